@@ -1,0 +1,444 @@
+// Dandenong-ECC shared definitions
+
+package dnd_pkg;
+
+  // Field and sizes
+  localparam int unsigned SYM_W = 8;
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned MAX_DIM = 256;
+  localparam int unsigned MAX_PARITY = 16;
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned MAX_PASSES = 6;
+  localparam int unsigned PASS_W = 3;
+  localparam int unsigned MAX_STREAMS = 8;
+  localparam int unsigned STREAM_W = 3;
+  localparam int unsigned TIME_W = 64;
+  localparam int unsigned HEADER_W = 64;
+  localparam int unsigned STAT_W = 16;
+  localparam int unsigned STAT_COUNT = 5;
+  localparam int unsigned THRESHOLD_W = 20;
+
+  // Block buffers
+  localparam int unsigned BUF_COUNT = 4;
+  localparam int unsigned BUF_ID_W = 2;
+  localparam int unsigned WORD_BYTES = 16;
+  localparam int unsigned BUF_WORD_W = WORD_BYTES * SYM_W;
+  localparam int unsigned BUF_ADDR_W = 12;
+  localparam int unsigned BUF_READ_LATENCY = 2;
+  localparam int unsigned MACRO_WORDS = 256;
+  localparam int unsigned CLEAR_CYCLES = MACRO_WORDS;
+
+  // AXI and APB
+  localparam int unsigned AXI_ADDR_W = 64;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_BURST_BEATS = 16;
+  localparam int unsigned AXI_MAX_OUTSTANDING = 8;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // Status record
+  localparam int unsigned RECORD_BYTES = 128;
+  localparam int unsigned RECORD_ALIGN = 256;
+
+  // Build parameters
+  typedef struct packed {
+    int unsigned rows;
+    int unsigned cols;
+    int unsigned row_parity;
+    int unsigned col_parity;
+    int unsigned chien_lanes;
+    int unsigned streams;
+  } build_t;
+
+  localparam build_t BUILD_DEFAULT = '{
+      rows: 208,
+      cols: 182,
+      row_parity: 10,
+      col_parity: 16,
+      chien_lanes: 8,
+      streams: 8
+  };
+
+  // Small geometry for the formal proofs
+  localparam build_t BUILD_SMALL = '{
+      rows: 24,
+      cols: 20,
+      row_parity: 4,
+      col_parity: 6,
+      chien_lanes: 4,
+      streams: 2
+  };
+
+  // Derived geometry
+  function automatic int unsigned data_rows(build_t build);
+    return build.rows - build.col_parity;
+  endfunction
+
+  function automatic int unsigned data_cols(build_t build);
+    return build.cols - build.row_parity;
+  endfunction
+
+  function automatic int unsigned block_bytes(build_t build);
+    return build.rows * build.cols;
+  endfunction
+
+  function automatic int unsigned buffer_words(build_t build);
+    return (block_bytes(build) + WORD_BYTES - 1) / WORD_BYTES;
+  endfunction
+
+  function automatic int unsigned buffer_macros(build_t build);
+    return (buffer_words(build) + MACRO_WORDS - 1) / MACRO_WORDS;
+  endfunction
+
+  // Round a row up to whole marks: a mark is accepted from three quarters of a row on
+  function automatic int unsigned mark_accept_distance(build_t build);
+    return (3 * build.cols + 3) / 4;
+  endfunction
+
+  // The record follows the largest data area, the raw block
+  function automatic int unsigned record_offset(build_t build);
+    return ((block_bytes(build) + RECORD_ALIGN - 1) / RECORD_ALIGN) * RECORD_ALIGN;
+  endfunction
+
+  function automatic int unsigned min_slot_stride(build_t build);
+    return record_offset(build) + RECORD_BYTES;
+  endfunction
+
+  // Shared vector types
+  typedef logic [SYM_W-1:0] symbol_t;
+  typedef logic [MAX_PARITY-1:0][SYM_W-1:0] syndromes_t;
+  typedef logic [MAX_PARITY-1:0][INDEX_W-1:0] positions_t;
+  typedef logic [TIME_W-1:0] time_t;
+  typedef logic [MAX_DIM-1:0] bitmap_t;
+
+  // Erasure policy of one pass
+  typedef enum logic [1:0] {
+    ERASE_NONE   = 2'd0,
+    ERASE_FLAGS  = 2'd1,
+    ERASE_FAILED = 2'd2
+  } erasure_policy_e;
+
+  // Drop reasons that leave a record
+  typedef enum logic [2:0] {
+    DROP_NONE        = 3'd0,
+    DROP_NO_BUFFER   = 3'd1,
+    DROP_NO_BANK     = 3'd2,
+    DROP_ENGINE_BUSY = 3'd3
+  } drop_reason_e;
+
+  // Ring of one stream
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] base;
+    logic [15:0]           slots;
+    logic [31:0]           stride;
+  } ring_cfg_t;
+
+  // Configuration, shadowed and applied at block boundaries
+  typedef struct packed {
+    logic                                     enable;
+    logic                                     raw_mode;
+    logic [PASS_W-1:0]                        passes;
+    erasure_policy_e [MAX_PASSES-1:0]         policy;
+    ring_cfg_t [MAX_STREAMS-1:0]              ring;
+    logic [STAT_COUNT-1:0][THRESHOLD_W-1:0]   threshold;
+  } cfg_t;
+
+  // Per-block statistics, in record order
+  typedef struct packed {
+    logic [STAT_W-1:0] erasures_used;
+    logic [STAT_W-1:0] symbols_corrected;
+    logic [STAT_W-1:0] cols_uncorrectable;
+    logic [STAT_W-1:0] rows_uncorrectable;
+    logic [STAT_W-1:0] rows_first_pass_errors;
+  } block_stats_t;
+
+  // Record flags
+  typedef struct packed {
+    logic [6:0]   reserved;
+    logic         ring_switch;
+    logic         multi_header;
+    logic         write_error;
+    logic         over_length;
+    logic         lost_rows;
+    drop_reason_e drop_reason;
+    logic         dropped;
+  } record_flags_t;
+
+  // Status record, byte k of the record is bits [8k+7:8k]
+  typedef struct packed {
+    logic [127:0]      reserved;
+    logic [7:0]        rows_received;
+    logic [7:0]        stream;
+    record_flags_t     flags;
+    logic [7:0]        mode;
+    logic [7:0]        passes;
+    block_stats_t      stats;
+    bitmap_t           col_failed;
+    bitmap_t           row_failed;
+    time_t             drain_time;
+    time_t             decode_time;
+    time_t             arrival_time;
+    logic [HEADER_W-1:0] header;
+  } record_t;
+
+  // Codeword kinds
+  typedef enum logic {
+    CW_ROW = 1'b0,
+    CW_COL = 1'b1
+  } cw_kind_e;
+
+  // Decode job: positions are byte indices within the codeword in matrix order
+  typedef struct packed {
+    cw_kind_e             kind;
+    logic                 first_pass;
+    logic                 force_fail;
+    logic [INDEX_W-1:0]   index;
+    logic [COUNT_W-1:0]   erasure_count;
+    positions_t           erasure_pos;
+    syndromes_t           syndrome;
+  } job_t;
+
+  // Key-equation result: locator and evaluator share one unknown scale
+  typedef struct packed {
+    cw_kind_e                             kind;
+    logic                                 first_pass;
+    logic                                 force_fail;
+    logic [INDEX_W-1:0]                   index;
+    logic [COUNT_W-1:0]                   erasure_count;
+    logic [COUNT_W-1:0]                   reg_length;
+    logic [MAX_PARITY:0][SYM_W-1:0]       lambda;
+    logic [MAX_PARITY-1:0][SYM_W-1:0]     omega;
+  } kes_result_t;
+
+  // Decode result: fixes in ascending position, all zero when not accepted
+  typedef struct packed {
+    cw_kind_e             kind;
+    logic                 first_pass;
+    logic                 force_fail;
+    logic [INDEX_W-1:0]   index;
+    logic                 accept;
+    logic [COUNT_W-1:0]   error_count;
+    logic [COUNT_W-1:0]   erasure_count;
+    logic [COUNT_W-1:0]   fix_count;
+    positions_t           fix_pos;
+    syndromes_t           fix_value;
+  } result_t;
+
+  // Codeword finished by the corrector
+  typedef struct packed {
+    cw_kind_e           kind;
+    logic [INDEX_W-1:0] index;
+    logic               accept;
+    logic [COUNT_W-1:0] erasure_count;
+    logic [COUNT_W-1:0] symbols_corrected;
+  } cw_done_t;
+
+  // Demodulator flags of one row
+  typedef struct packed {
+    logic               overflow;
+    logic [COUNT_W-1:0] flag_count;
+    positions_t         flag_pos;
+  } row_info_t;
+
+  // Block context captured at the first beat
+  typedef struct packed {
+    logic [HEADER_W-1:0]              header;
+    logic [STREAM_W-1:0]              stream;
+    time_t                            arrival_time;
+    logic [BUF_ID_W-1:0]              buffer;
+    logic                             bank;
+    logic                             raw_mode;
+    logic [PASS_W-1:0]                passes;
+    erasure_policy_e [MAX_PASSES-1:0] policy;
+    ring_cfg_t                        ring;
+    logic                             multi_header;
+    drop_reason_e                     drop_reason;
+  } block_ctx_t;
+
+  // Hand-off of a filled block at T + D0
+  typedef struct packed {
+    logic [BUF_ID_W-1:0]              buffer;
+    logic                             bank;
+    logic                             dropped;
+    logic                             raw_mode;
+    logic [PASS_W-1:0]                passes;
+    erasure_policy_e [MAX_PASSES-1:0] policy;
+    logic [INDEX_W:0]                 rows_received;
+    logic                             over_length;
+    logic                             lost_rows;
+    logic [STAT_W-1:0]                rows_first_pass_errors;
+    logic [STAT_W-1:0]                symbols_corrected;
+    logic [STAT_W-1:0]                erasures_used;
+    logic [INDEX_W:0]                 fail_count;
+    positions_t                       fail_rows;
+  } handoff_t;
+
+  // Decode-complete of a block, or the drop of a filled block
+  typedef struct packed {
+    logic [BUF_ID_W-1:0] buffer;
+    logic                dropped;
+    time_t               decode_time;
+    bitmap_t             row_failed;
+    bitmap_t             col_failed;
+    block_stats_t        stats;
+    logic [INDEX_W:0]    rows_received;
+    logic                over_length;
+    logic                lost_rows;
+  } completion_t;
+
+  // Block buffer accesses, byte address a is lane a % 16 of word a / 16
+  typedef struct packed {
+    logic [BUF_ID_W-1:0]   buffer;
+    logic [BUF_ADDR_W-1:0] addr;
+    logic [BUF_WORD_W-1:0] data;
+  } buf_write_t;
+
+  typedef struct packed {
+    logic [BUF_ID_W-1:0]   buffer;
+    logic                  write;
+    logic [BUF_ADDR_W-1:0] addr;
+    logic [BUF_WORD_W-1:0] data;
+  } buf_access_t;
+
+  // Buffer ownership
+  typedef enum logic [1:0] {
+    BUF_FREE     = 2'd0,
+    BUF_FILLING  = 2'd1,
+    BUF_DECODING = 2'd2,
+    BUF_DRAINING = 2'd3
+  } buf_state_e;
+
+  // Counted events, one-cycle pulses
+  typedef struct packed {
+    logic discarded_disabled;
+    logic dropped_no_header;
+    logic dropped_bad_stream;
+    logic dropped_no_buffer;
+    logic dropped_no_bank;
+    logic dropped_engine_busy;
+    logic stale_header;
+    logic over_length;
+  } ingest_events_t;
+
+  typedef struct packed {
+    logic dropped_queue_full;
+    logic discarded_ring_full;
+    logic write_error;
+  } dma_events_t;
+
+  // Stream ports
+  typedef struct packed {
+    logic       tvalid;
+    logic [7:0] tdata;
+    logic [1:0] tuser;
+    logic       tlast;
+  } data_req_t;
+
+  localparam int unsigned TUSER_ERASURE = 0;
+  localparam int unsigned TUSER_ROW_START = 1;
+
+  typedef struct packed {
+    logic tready;
+  } stream_rsp_t;
+
+  typedef struct packed {
+    logic                tvalid;
+    logic [HEADER_W-1:0] tdata;
+  } header_req_t;
+
+  // Header fields
+  localparam int unsigned HEADER_STREAM_LSB = 56;
+  localparam int unsigned HEADER_STREAM_W = 8;
+
+  // AXI4 write address and response channels
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic                  lock;
+    logic [3:0]            cache;
+    logic [2:0]            prot;
+    logic [3:0]            qos;
+  } axi_aw_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } axi_b_t;
+
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+
+  // Default 128-bit write master
+  typedef struct packed {
+    logic [127:0] data;
+    logic [15:0]  strb;
+    logic         last;
+  } axi_w_t;
+
+  typedef struct packed {
+    axi_aw_t aw;
+    logic    aw_valid;
+    axi_w_t  w;
+    logic    w_valid;
+    logic    b_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    axi_b_t b;
+    logic   b_valid;
+  } axi_rsp_t;
+
+  // APB4
+  typedef struct packed {
+    logic                  psel;
+    logic                  penable;
+    logic                  pwrite;
+    logic [APB_ADDR_W-1:0] paddr;
+    logic [2:0]            pprot;
+    logic [APB_DATA_W-1:0] pwdata;
+    logic [3:0]            pstrb;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic                  pready;
+    logic [APB_DATA_W-1:0] prdata;
+    logic                  pslverr;
+  } apb_rsp_t;
+
+  // GF(2^8) arithmetic
+  localparam logic [8:0] GF_POLY = 9'h11d;
+
+  function automatic symbol_t gf_mul(input symbol_t a, input symbol_t b);
+    logic [14:0] product;
+    product = '0;
+    for (int bit_index = 0; bit_index < SYM_W; bit_index++) begin
+      if (b[bit_index]) product ^= 15'(a) << bit_index;
+    end
+    for (int bit_index = 14; bit_index >= SYM_W; bit_index--) begin
+      if (product[bit_index]) product ^= 15'(GF_POLY) << (bit_index - SYM_W);
+    end
+    return product[SYM_W-1:0];
+  endfunction
+
+`include "dnd_gf_tables.svh"
+
+  // alpha^power for any non-negative power
+  function automatic symbol_t gf_pow_alpha(input int unsigned power);
+    return gf_exp(8'(power % 255));
+  endfunction
+
+  // Decode timing, in cycles
+  function automatic int unsigned handoff_delay(build_t build);
+    return 340;
+  endfunction
+
+  function automatic int unsigned decode_latency(build_t build, int unsigned passes);
+    return 20000;
+  endfunction
+
+endpackage
