@@ -1,0 +1,26 @@
+# Team EDA tool commands, included by the Makefile
+
+# Simulator: compile and run a testbench in one step
+SIM_RUN = poppy sim --check on
+SIM_SEED = --seed
+SIM_TOP = --top
+SIM_FILELIST = -f
+SIM_DEFINE = -D
+SIM_PARAM = -G
+SIM_RANDOM_STATE = -initreg random:$(1)
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_RUN = gatesyn lint --rules chip --no-latches --top dnd_top
+
+# Synthesis of the full design at the slow corner
+SYNTH_RUN = gatesyn tools/synth.tcl
+
+# Equivalence of a netlist with its RTL
+EQUIV_RUN = eqcheck --config
+
+# Fail early where a team tool is missing
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool >/dev/null || { echo "missing team tool: $$tool"; exit 1; }; \
+	done
