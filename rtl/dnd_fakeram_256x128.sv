@@ -1,0 +1,28 @@
+// Model of the 256 x 128 one-port macro
+
+module dnd_fakeram_256x128 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [127:0] wd_in,
+    output logic [127:0] rd_out
+);
+
+  logic [127:0] memory[256];
+
+  // Write or read one word
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+  end
+
+  // Keep the output until the next read
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule
