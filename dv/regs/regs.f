@@ -1,0 +1,12 @@
+-Irtl
+rtl/dnd_pkg.sv
+rtl/dnd_sync.sv
+rtl/dnd_fakeregfile_128x64.sv
+rtl/dnd_fakeregfile_64x64.sv
+rtl/dnd_fakeregfile_32x46.sv
+rtl/dnd_ram_1r1w.sv
+rtl/dnd_timebase.sv
+rtl/dnd_stats.sv
+rtl/dnd_regs_config.sv
+rtl/dnd_regs.sv
+dv/regs/tb_regs.sv

@@ -1,0 +1,121 @@
+/* Register header lookups for the testbench */
+
+#include <string.h>
+
+#include "dnd_regs.h"
+
+#ifdef __cplusplus
+#define DPI_EXPORT extern "C"
+#else
+#define DPI_EXPORT
+#endif
+
+#define NOT_FOUND 0xffffffffu
+
+#define SCALAR(name) \
+  if (strcmp(register_name, #name) == 0) return DND_##name##_OFFSET;
+#define PER_STREAM(name) \
+  if (strcmp(register_name, #name) == 0) return DND_##name##_OFFSET(first);
+#define PER_COUNT(name) \
+  if (strcmp(register_name, #name) == 0) return DND_##name##_OFFSET(first);
+#define PER_STREAM_COUNT(name) \
+  if (strcmp(register_name, #name) == 0) return DND_##name##_OFFSET(first, second);
+
+/* Offset of a register copy, or all ones when the header lacks it */
+DPI_EXPORT unsigned dnd_offset(const char *register_name, int first, int second) {
+  (void)second;
+  SCALAR(CTRL)
+  SCALAR(POLICY)
+  SCALAR(COMMIT)
+  SCALAR(COMMIT_STATUS)
+  SCALAR(ACTIVE_CTRL)
+  SCALAR(ACTIVE_POLICY)
+  SCALAR(LATENCY)
+  SCALAR(INT_STATUS)
+  SCALAR(INT_ENABLE)
+  SCALAR(TIME_LO)
+  SCALAR(TIME_HI)
+  SCALAR(TIME_LOAD_LO)
+  SCALAR(TIME_LOAD_HI)
+  PER_COUNT(THRESHOLD)
+  SCALAR(BUILD_GEOMETRY)
+  SCALAR(BUILD_CODE)
+  SCALAR(BUILD_PORTS)
+  SCALAR(RECORD_OFFSET)
+  SCALAR(MIN_SLOT_STRIDE)
+  SCALAR(COUNT_DISCARDED_DISABLED)
+  SCALAR(COUNT_DROPPED_NO_HEADER)
+  SCALAR(COUNT_DROPPED_BAD_STREAM)
+  SCALAR(COUNT_DROPPED_NO_BUFFER)
+  SCALAR(COUNT_DROPPED_NO_BANK)
+  SCALAR(COUNT_DROPPED_ENGINE_BUSY)
+  SCALAR(COUNT_STALE_HEADER)
+  SCALAR(COUNT_OVER_LENGTH)
+  SCALAR(COUNT_DROPPED_QUEUE_FULL)
+  SCALAR(COUNT_DISCARDED_RING_FULL)
+  SCALAR(COUNT_WRITE_ERROR)
+  PER_STREAM(RING_BASE_LO)
+  PER_STREAM(RING_BASE_HI)
+  PER_STREAM(RING_SLOTS)
+  PER_STREAM(RING_STRIDE)
+  PER_STREAM(CONSUMER)
+  PER_STREAM(PRODUCER)
+  PER_STREAM(OLD_PRODUCER)
+  PER_STREAM(RING_STATUS)
+  PER_STREAM_COUNT(STAT_TOTAL)
+  PER_STREAM_COUNT(STAT_WINDOW)
+  PER_STREAM(STAT_FILL)
+  PER_STREAM(STAT_CROSSED)
+  return NOT_FOUND;
+}
+
+#define FIELD(name)                                          \
+  if (strcmp(field_name, #name) == 0) {                      \
+    *shift = DND_##name##_SHIFT;                             \
+    *mask = DND_##name##_MASK;                               \
+    return 1;                                                \
+  }
+
+/* Shift and in-place mask of a field named REGISTER_FIELD */
+DPI_EXPORT int dnd_field(const char *field_name, unsigned *shift, unsigned *mask) {
+  FIELD(CTRL_ENABLE)
+  FIELD(CTRL_RAW_MODE)
+  FIELD(CTRL_PASSES)
+  FIELD(POLICY_PASS1)
+  FIELD(POLICY_PASS2)
+  FIELD(POLICY_PASS3)
+  FIELD(POLICY_PASS4)
+  FIELD(POLICY_PASS5)
+  FIELD(POLICY_PASS6)
+  FIELD(COMMIT_REQUEST)
+  FIELD(COMMIT_STATUS_PASSES)
+  FIELD(COMMIT_STATUS_POLICY)
+  FIELD(COMMIT_STATUS_RING_LAYOUT)
+  FIELD(COMMIT_STATUS_RING_SWITCH)
+  FIELD(INT_STATUS_COMMIT_DONE)
+  FIELD(INT_STATUS_COMMIT_ERROR)
+  FIELD(INT_STATUS_PRODUCER)
+  FIELD(INT_STATUS_RING_SWITCH)
+  FIELD(INT_STATUS_THRESHOLD)
+  FIELD(INT_STATUS_WRITE_ERROR)
+  FIELD(INT_STATUS_DROP)
+  FIELD(THRESHOLD_VALUE)
+  FIELD(BUILD_GEOMETRY_ROWS)
+  FIELD(BUILD_GEOMETRY_COLS)
+  FIELD(BUILD_CODE_ROW_PARITY)
+  FIELD(BUILD_CODE_COL_PARITY)
+  FIELD(BUILD_CODE_CHIEN_LANES)
+  FIELD(BUILD_PORTS_STREAMS)
+  FIELD(BUILD_PORTS_AXI_DATA_WIDTH)
+  FIELD(RING_SLOTS_COUNT)
+  FIELD(CONSUMER_INDEX)
+  FIELD(PRODUCER_INDEX)
+  FIELD(OLD_PRODUCER_INDEX)
+  FIELD(RING_STATUS_SWITCH)
+  FIELD(STAT_WINDOW_VALUE)
+  FIELD(STAT_FILL_BLOCKS)
+  FIELD(STAT_CROSSED_COUNTS)
+  *shift = 0;
+  *mask = 0;
+  return 0;
+}

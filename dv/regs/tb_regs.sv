@@ -1,0 +1,1194 @@
+// Registers, timebase and statistics testbench
+
+`timescale 1ns / 1ps
+
+module tb_regs #(
+    parameter int unsigned STREAMS = 8
+);
+
+  import dnd_pkg::*;
+
+  localparam build_t BUILD = '{
+      rows: 208,
+      cols: 182,
+      row_parity: 10,
+      col_parity: 16,
+      chien_lanes: 8,
+      streams: STREAMS
+  };
+  localparam int unsigned AXI_DATA_WIDTH = 128;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned WINDOW = 8;
+  localparam int unsigned COUNTERS = 11;
+  localparam logic [31:0] NOT_FOUND = 32'hffff_ffff;
+
+  // Software header lookups
+  import "DPI-C" function int unsigned dnd_offset(
+    input string register_name,
+    input int first,
+    input int second
+  );
+  import "DPI-C" function int dnd_field(
+    input string field_name,
+    output int unsigned shift,
+    output int unsigned mask
+  );
+
+  // Clock, reset and cycle count
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (rst_n) cycle <= cycle + 1;
+  end
+
+  // Stimulus
+  logic                                             psel = 1'b0;
+  logic                                             penable = 1'b0;
+  logic                                             pwrite = 1'b0;
+  logic           [           11:0]                 paddr = '0;
+  logic           [           31:0]                 pwdata = '0;
+  logic                                             block_open = 1'b0;
+  logic                                             sync_in = 1'b0;
+  ingest_events_t                                   ingest_events = '0;
+  dma_events_t                                      dma_events = '0;
+  logic           [MAX_STREAMS-1:0][          15:0] producer = '0;
+  logic           [MAX_STREAMS-1:0][          15:0] consumer = '0;
+  logic           [MAX_STREAMS-1:0]                 ring_switch = '0;
+  logic           [MAX_STREAMS-1:0][          15:0] old_producer = '0;
+  logic                                             record_valid = 1'b0;
+  record_t                                          record = '0;
+
+  // Design outputs
+  apb_req_t                                         apb_req;
+  apb_rsp_t                                         apb_rsp;
+  logic                                             irq;
+  cfg_t                                             cfg;
+  time_t                                            now;
+  time_t                                            timebase_load;
+  logic           [MAX_STREAMS-1:0]                 consumer_write;
+  logic           [           15:0]                 consumer_data;
+  logic           [MAX_STREAMS-1:0]                 switch_clear;
+  logic           [   STREAM_W-1:0]                 stats_stream;
+  logic           [ STAT_COUNT-1:0][          31:0] stats_total;
+  logic           [ STAT_COUNT-1:0][          31:0] stats_window;
+  logic           [            3:0]                 stats_fill;
+  logic           [MAX_STREAMS-1:0][STAT_COUNT-1:0] stats_crossed;
+  logic           [MAX_STREAMS-1:0][STAT_COUNT-1:0] stats_crossed_clear;
+  logic                                             threshold_irq;
+
+  always_comb begin
+    apb_req         = '0;
+    apb_req.psel    = psel;
+    apb_req.penable = penable;
+    apb_req.pwrite  = pwrite;
+    apb_req.paddr   = paddr;
+    apb_req.pwdata  = pwdata;
+    apb_req.pstrb   = 4'hf;
+  end
+
+  // Units under test
+  dnd_timebase u_timebase (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .sync_i      (sync_in),
+      .load_value_i(timebase_load),
+      .now_o       (now)
+  );
+
+  dnd_stats #(
+      .BUILD(BUILD)
+  ) u_stats (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .record_valid_i (record_valid),
+      .record_i       (record),
+      .read_stream_i  (stats_stream),
+      .total_o        (stats_total),
+      .window_o       (stats_window),
+      .fill_o         (stats_fill),
+      .crossed_o      (stats_crossed),
+      .crossed_clear_i(stats_crossed_clear),
+      .threshold_irq_o(threshold_irq)
+  );
+
+  dnd_regs #(
+      .BUILD         (BUILD),
+      .AXI_DATA_WIDTH(AXI_DATA_WIDTH)
+  ) u_regs (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .apb_req_i            (apb_req),
+      .apb_rsp_o            (apb_rsp),
+      .irq_o                (irq),
+      .cfg_o                (cfg),
+      .block_open_i         (block_open),
+      .now_i                (now),
+      .timebase_load_o      (timebase_load),
+      .ingest_events_i      (ingest_events),
+      .dma_events_i         (dma_events),
+      .consumer_write_o     (consumer_write),
+      .consumer_data_o      (consumer_data),
+      .switch_clear_o       (switch_clear),
+      .producer_i           (producer),
+      .consumer_i           (consumer),
+      .ring_switch_i        (ring_switch),
+      .old_producer_i       (old_producer),
+      .stats_stream_o       (stats_stream),
+      .stats_total_i        (stats_total),
+      .stats_window_i       (stats_window),
+      .stats_fill_i         (stats_fill),
+      .stats_crossed_i      (stats_crossed),
+      .stats_crossed_clear_o(stats_crossed_clear),
+      .threshold_irq_i      (threshold_irq)
+  );
+
+  // Drive after the edge, sample just before it
+  clocking cb @(posedge clk);
+    default input #1step output #1;
+    output psel, penable, pwrite, paddr, pwdata, block_open, ingest_events, dma_events;
+    output producer, consumer, ring_switch, old_producer, record_valid, record;
+    input apb_rsp, irq, cfg, now, cycle, consumer_write, consumer_data, switch_clear;
+    input threshold_irq;
+  endclocking
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0t] FAIL %s", $time, what);
+    end
+  endfunction
+
+  // Header access
+  function automatic logic [11:0] offset(string name, int first = 0, int second = 0);
+    int unsigned value = dnd_offset(name, first, second);
+    if (value == NOT_FOUND) begin
+      failed++;
+      $display("FAIL %s missing from the header", name);
+      return 12'hffc;
+    end
+    return 12'(value);
+  endfunction
+
+  function automatic logic [31:0] field_mask(string name);
+    int unsigned shift;
+    int unsigned mask;
+    if (dnd_field(name, shift, mask) == 0) begin
+      failed++;
+      $display("FAIL field %s missing from the header", name);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] put(string name, longint unsigned value);
+    int unsigned shift;
+    int unsigned mask;
+    void'(dnd_field(name, shift, mask));
+    return 32'(value << shift) & mask;
+  endfunction
+
+  function automatic logic [31:0] get(string name, logic [31:0] word);
+    int unsigned shift;
+    int unsigned mask;
+    void'(dnd_field(name, shift, mask));
+    return (word & mask) >> shift;
+  endfunction
+
+  // APB master
+  longint setup_cycle;
+
+  task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
+                            output logic [31:0] read_data, output logic error);
+    cb.psel    <= 1'b1;
+    cb.penable <= 1'b0;
+    cb.pwrite  <= write;
+    cb.paddr   <= address;
+    cb.pwdata  <= write ? data : 32'($urandom);
+    @(cb);
+    setup_cycle = cb.cycle;
+    cb.penable <= 1'b1;
+    @(cb);
+    while (!cb.apb_rsp.pready) @(cb);
+    read_data = cb.apb_rsp.prdata;
+    error     = cb.apb_rsp.pslverr;
+    cb.psel    <= 1'b0;
+    cb.penable <= 1'b0;
+    cb.paddr   <= 12'($urandom);
+    cb.pwrite  <= 1'($urandom);
+  endtask
+
+  task automatic apb_write(input logic [11:0] address, input logic [31:0] data,
+                           input bit expect_error = 0);
+    logic [31:0] unused;
+    logic error;
+    apb_access(1'b1, address, data, unused, error);
+    check(error == expect_error, $sformatf(
+          "write 0x%03x error %0d, expected %0d", address, error, expect_error));
+  endtask
+
+  task automatic apb_read(input logic [11:0] address, output logic [31:0] data,
+                          input bit expect_error = 0);
+    logic error;
+    apb_access(1'b0, address, 32'h0, data, error);
+    check(error == expect_error, $sformatf(
+          "read 0x%03x error %0d, expected %0d", address, error, expect_error));
+  endtask
+
+  task automatic expect_read(input logic [11:0] address, input logic [31:0] expected, string what);
+    logic [31:0] data;
+    apb_read(address, data);
+    check(data === expected, $sformatf(
+          "%s at 0x%03x read 0x%08x, expected 0x%08x", what, address, data, expected));
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(cb);
+  endtask
+
+  // Reference configuration, as software wrote it
+  typedef struct {
+    logic [31:0] ctrl;
+    logic [31:0] policy;
+    logic [STAT_COUNT-1:0][19:0] threshold;
+    logic [MAX_STREAMS-1:0][63:0] base;
+    logic [MAX_STREAMS-1:0][15:0] slots;
+    logic [MAX_STREAMS-1:0][31:0] stride;
+  } soft_cfg_t;
+
+  soft_cfg_t shadow_model;
+  soft_cfg_t active_model;
+
+  function automatic int unsigned record_offset_bytes();
+    return ((BUILD.rows * BUILD.cols + 255) / 256) * 256;
+  endfunction
+
+  function automatic int unsigned min_stride_bytes();
+    return record_offset_bytes() + 128;
+  endfunction
+
+  function automatic logic [31:0] reset_ctrl();
+    return put("CTRL_PASSES", 4);
+  endfunction
+
+  function automatic logic [31:0] reset_policy();
+    return put("POLICY_PASS1", 1) | put("POLICY_PASS2", 2) | put("POLICY_PASS3", 2) |
+        put("POLICY_PASS4", 2) | put("POLICY_PASS5", 2) | put("POLICY_PASS6", 2);
+  endfunction
+
+  function automatic soft_cfg_t reset_model();
+    soft_cfg_t value;
+    value.ctrl      = reset_ctrl();
+    value.policy    = reset_policy();
+    value.threshold = '1;
+    value.base      = '0;
+    value.slots     = '0;
+    value.stride    = '0;
+    return value;
+  endfunction
+
+  function automatic logic [1:0] policy_of(logic [31:0] word, int pass);
+    return 2'(get($sformatf("POLICY_PASS%0d", pass + 1), word));
+  endfunction
+
+  // Compare the active struct with the model
+  function automatic void check_active(string what);
+    bit same;
+    same = cb.cfg.enable == get("CTRL_ENABLE", active_model.ctrl) &&
+        cb.cfg.raw_mode == get("CTRL_RAW_MODE", active_model.ctrl) &&
+        cb.cfg.passes == get("CTRL_PASSES", active_model.ctrl);
+    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+      same &= cb.cfg.policy[pass] == policy_of(active_model.policy, pass);
+    end
+    for (int k = 0; k < STAT_COUNT; k++) same &= cb.cfg.threshold[k] == active_model.threshold[k];
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      same &= cb.cfg.ring[s].base == active_model.base[s];
+      same &= cb.cfg.ring[s].slots == active_model.slots[s];
+      same &= cb.cfg.ring[s].stride == active_model.stride[s];
+    end
+    check(same, {what, ": active configuration differs from the model"});
+  endfunction
+
+  task automatic write_shadow(input soft_cfg_t value);
+    apb_write(offset("CTRL"), value.ctrl);
+    apb_write(offset("POLICY"), value.policy);
+    for (int k = 0; k < STAT_COUNT; k++) apb_write(offset("THRESHOLD", k), 32'(value.threshold[k]));
+    for (int s = 0; s < STREAMS; s++) begin
+      apb_write(offset("RING_BASE_LO", s), value.base[s][31:0]);
+      apb_write(offset("RING_BASE_HI", s), value.base[s][63:32]);
+      apb_write(offset("RING_SLOTS", s), 32'(value.slots[s]));
+      apb_write(offset("RING_STRIDE", s), value.stride[s]);
+    end
+    shadow_model = value;
+  endtask
+
+  function automatic soft_cfg_t legal_cfg();
+    soft_cfg_t value;
+    value.ctrl = put("CTRL_ENABLE", $urandom_range(1)) | put("CTRL_RAW_MODE", $urandom_range(1)) |
+        put("CTRL_PASSES", $urandom_range(6, 1));
+    value.policy = put("POLICY_PASS1", $urandom_range(1));
+    for (int pass = 1; pass < MAX_PASSES; pass++) begin
+      value.policy |= put(
+          $sformatf(
+              "POLICY_PASS%0d", pass + 1
+          ),
+          pass % 2 == 1 ? 2 * $urandom_range(
+              1
+          ) : $urandom_range(
+              2)
+      );
+    end
+    for (int k = 0; k < STAT_COUNT; k++) value.threshold[k] = 20'($urandom);
+    value.base   = '0;
+    value.slots  = '0;
+    value.stride = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      value.base[s]   = {32'($urandom), 32'($urandom)} & ~64'hff;
+      value.slots[s]  = 16'($urandom_range(64, 1));
+      value.stride[s] = min_stride_bytes() + 256 * $urandom_range(16);
+      value.stride[s] = (value.stride[s] + 255) & ~32'hff;
+    end
+    return value;
+  endfunction
+
+  // Threshold pulse monitor
+  int threshold_pulses = 0;
+
+  always @(cb) begin
+    if (rst_n && cb.threshold_irq) threshold_pulses++;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+  // Register names
+  string counter_names[COUNTERS] = '{
+      "COUNT_DISCARDED_DISABLED",
+      "COUNT_DROPPED_NO_HEADER",
+      "COUNT_DROPPED_BAD_STREAM",
+      "COUNT_DROPPED_NO_BUFFER",
+      "COUNT_DROPPED_NO_BANK",
+      "COUNT_DROPPED_ENGINE_BUSY",
+      "COUNT_STALE_HEADER",
+      "COUNT_OVER_LENGTH",
+      "COUNT_DROPPED_QUEUE_FULL",
+      "COUNT_DISCARDED_RING_FULL",
+      "COUNT_WRITE_ERROR"
+  };
+
+  string ring_names[8] = '{
+      "RING_BASE_LO",
+      "RING_BASE_HI",
+      "RING_SLOTS",
+      "RING_STRIDE",
+      "CONSUMER",
+      "PRODUCER",
+      "OLD_PRODUCER",
+      "RING_STATUS"
+  };
+
+  string read_only_names[11] = '{
+      "COMMIT_STATUS",
+      "ACTIVE_CTRL",
+      "ACTIVE_POLICY",
+      "LATENCY",
+      "TIME_LO",
+      "TIME_HI",
+      "BUILD_GEOMETRY",
+      "BUILD_CODE",
+      "BUILD_PORTS",
+      "RECORD_OFFSET",
+      "MIN_SLOT_STRIDE"
+  };
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset state and the address map
+
+  task automatic test_reset();
+    logic [31:0] data;
+    $display("[regs] reset values");
+    shadow_model = reset_model();
+    active_model = reset_model();
+    check_active("reset");
+
+    expect_read(offset("CTRL"), reset_ctrl(), "CTRL reset");
+    expect_read(offset("POLICY"), reset_policy(), "POLICY reset");
+    expect_read(offset("COMMIT"), 0, "COMMIT reset");
+    expect_read(offset("COMMIT_STATUS"), 0, "COMMIT_STATUS reset");
+    expect_read(offset("ACTIVE_CTRL"), reset_ctrl(), "ACTIVE_CTRL reset");
+    expect_read(offset("ACTIVE_POLICY"), reset_policy(), "ACTIVE_POLICY reset");
+    expect_read(offset("LATENCY"), decode_latency(BUILD, 4), "LATENCY reset");
+    expect_read(offset("INT_STATUS"), 0, "INT_STATUS reset");
+    expect_read(offset("INT_ENABLE"), 0, "INT_ENABLE reset");
+    expect_read(offset("TIME_HI"), 0, "TIME_HI reset");
+    expect_read(offset("TIME_LOAD_LO"), 0, "TIME_LOAD_LO reset");
+    expect_read(offset("TIME_LOAD_HI"), 0, "TIME_LOAD_HI reset");
+    for (int k = 0; k < STAT_COUNT; k++)
+      expect_read(offset("THRESHOLD", k), 32'hfffff, "THRESHOLD");
+    expect_read(offset("BUILD_GEOMETRY"), put("BUILD_GEOMETRY_ROWS", BUILD.rows) | put(
+                "BUILD_GEOMETRY_COLS", BUILD.cols), "BUILD_GEOMETRY");
+    expect_read(offset("BUILD_CODE"), put("BUILD_CODE_ROW_PARITY", BUILD.row_parity) | put(
+                "BUILD_CODE_COL_PARITY", BUILD.col_parity) | put(
+                "BUILD_CODE_CHIEN_LANES", BUILD.chien_lanes), "BUILD_CODE");
+    expect_read(offset("BUILD_PORTS"), put("BUILD_PORTS_STREAMS", STREAMS) | put(
+                "BUILD_PORTS_AXI_DATA_WIDTH", AXI_DATA_WIDTH), "BUILD_PORTS");
+    expect_read(offset("RECORD_OFFSET"), record_offset_bytes(), "RECORD_OFFSET");
+    expect_read(offset("MIN_SLOT_STRIDE"), min_stride_bytes(), "MIN_SLOT_STRIDE");
+    foreach (counter_names[index]) expect_read(offset(counter_names[index]), 0, "counter reset");
+    for (int s = 0; s < STREAMS; s++) begin
+      foreach (ring_names[index]) expect_read(offset(ring_names[index], s), 0, "ring reset");
+      for (int k = 0; k < STAT_COUNT; k++) begin
+        expect_read(offset("STAT_TOTAL", s, k), 0, "STAT_TOTAL reset");
+        expect_read(offset("STAT_WINDOW", s, k), 0, "STAT_WINDOW reset");
+      end
+      expect_read(offset("STAT_FILL", s), 0, "STAT_FILL reset");
+      expect_read(offset("STAT_CROSSED", s), 0, "STAT_CROSSED reset");
+    end
+
+    // Timebase counts from reset
+    apb_read(offset("TIME_LO"), data);
+    check(data == 32'(setup_cycle), $sformatf("TIME_LO read %0d, expected %0d", data, setup_cycle));
+  endtask
+
+  // Every word of the map answers, every other word errs
+  task automatic test_map();
+    bit mapped[int];
+    bit read_only[int];
+    logic [31:0] data;
+    $display("[regs] address map sweep");
+    mapped[offset("CTRL")] = 1;
+    mapped[offset("POLICY")] = 1;
+    mapped[offset("COMMIT")] = 1;
+    mapped[offset("INT_STATUS")] = 1;
+    mapped[offset("INT_ENABLE")] = 1;
+    mapped[offset("TIME_LOAD_LO")] = 1;
+    mapped[offset("TIME_LOAD_HI")] = 1;
+    foreach (read_only_names[index]) begin
+      mapped[offset(read_only_names[index])] = 1;
+      read_only[offset(read_only_names[index])] = 1;
+    end
+    foreach (counter_names[index]) begin
+      mapped[offset(counter_names[index])] = 1;
+      read_only[offset(counter_names[index])] = 1;
+    end
+    for (int k = 0; k < STAT_COUNT; k++) mapped[offset("THRESHOLD", k)] = 1;
+    for (int s = 0; s < STREAMS; s++) begin
+      foreach (ring_names[index]) mapped[offset(ring_names[index], s)] = 1;
+      read_only[offset("PRODUCER", s)] = 1;
+      read_only[offset("OLD_PRODUCER", s)] = 1;
+      for (int k = 0; k < STAT_COUNT; k++) begin
+        mapped[offset("STAT_TOTAL", s, k)] = 1;
+        mapped[offset("STAT_WINDOW", s, k)] = 1;
+        read_only[offset("STAT_TOTAL", s, k)] = 1;
+        read_only[offset("STAT_WINDOW", s, k)] = 1;
+      end
+      mapped[offset("STAT_FILL", s)] = 1;
+      read_only[offset("STAT_FILL", s)] = 1;
+      mapped[offset("STAT_CROSSED", s)] = 1;
+    end
+
+    // Read every word
+    for (int address = 0; address < 4096; address += 4) begin
+      bit expect_error = !mapped.exists(address);
+      apb_read(12'(address), data, expect_error);
+      if (expect_error) check(data == 0, $sformatf("unmapped 0x%03x read nonzero", address));
+    end
+
+    // Writes to read-only words fail and change nothing
+    foreach (read_only[address]) begin
+      logic [31:0] read_before;
+      logic [31:0] read_after;
+      if (address == offset("TIME_LO")) continue;
+      apb_read(12'(address), read_before);
+      apb_write(12'(address), 32'($urandom), 1);
+      apb_read(12'(address), read_after);
+      check(read_before == read_after, $sformatf("read-only 0x%03x changed by a write", address));
+    end
+    apb_write(offset("TIME_LO"), 32'($urandom), 1);
+
+    // Writes to unmapped words fail
+    repeat (40) begin
+      int address = 4 * $urandom_range(1023);
+      if (!mapped.exists(address)) apb_write(12'(address), 32'($urandom), 1);
+    end
+    expect_read(offset("CTRL"), shadow_model.ctrl, "CTRL after error writes");
+  endtask
+
+  // Shadow and live read-write registers keep what was written
+  task automatic test_read_write();
+    logic [31:0] ctrl_mask;
+    logic [31:0] policy_mask;
+    logic [31:0] interrupt_mask;
+    $display("[regs] read-write registers");
+    ctrl_mask = field_mask("CTRL_ENABLE") | field_mask("CTRL_RAW_MODE") | field_mask("CTRL_PASSES");
+    policy_mask = '0;
+    for (int pass = 1; pass <= MAX_PASSES; pass++) begin
+      policy_mask |= field_mask($sformatf("POLICY_PASS%0d", pass));
+    end
+    interrupt_mask = field_mask("INT_STATUS_COMMIT_DONE") | field_mask("INT_STATUS_COMMIT_ERROR") |
+        field_mask("INT_STATUS_PRODUCER") | field_mask("INT_STATUS_RING_SWITCH") |
+        field_mask("INT_STATUS_THRESHOLD") | field_mask("INT_STATUS_WRITE_ERROR") |
+        field_mask("INT_STATUS_DROP");
+
+    repeat (4) begin
+      logic [31:0] value;
+      value = $urandom;
+      apb_write(offset("CTRL"), value);
+      expect_read(offset("CTRL"), value & ctrl_mask, "CTRL");
+      value = $urandom;
+      apb_write(offset("POLICY"), value);
+      expect_read(offset("POLICY"), value & policy_mask, "POLICY");
+      value = $urandom;
+      apb_write(offset("INT_ENABLE"), value);
+      expect_read(offset("INT_ENABLE"), value & interrupt_mask, "INT_ENABLE");
+      value = $urandom;
+      apb_write(offset("TIME_LOAD_LO"), value);
+      expect_read(offset("TIME_LOAD_LO"), value, "TIME_LOAD_LO");
+      value = $urandom;
+      apb_write(offset("TIME_LOAD_HI"), value);
+      expect_read(offset("TIME_LOAD_HI"), value, "TIME_LOAD_HI");
+      for (int k = 0; k < STAT_COUNT; k++) begin
+        value = $urandom;
+        apb_write(offset("THRESHOLD", k), value);
+        expect_read(offset("THRESHOLD", k), value & field_mask("THRESHOLD_VALUE"), "THRESHOLD");
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        value = $urandom;
+        apb_write(offset("RING_BASE_LO", s), value);
+        expect_read(offset("RING_BASE_LO", s), value, "RING_BASE_LO");
+        value = $urandom;
+        apb_write(offset("RING_BASE_HI", s), value);
+        expect_read(offset("RING_BASE_HI", s), value, "RING_BASE_HI");
+        value = $urandom;
+        apb_write(offset("RING_SLOTS", s), value);
+        expect_read(offset("RING_SLOTS", s), value & field_mask("RING_SLOTS_COUNT"), "RING_SLOTS");
+        value = $urandom;
+        apb_write(offset("RING_STRIDE", s), value);
+        expect_read(offset("RING_STRIDE", s), value, "RING_STRIDE");
+      end
+    end
+    check_active("shadow writes alone");
+    apb_write(offset("INT_ENABLE"), 0);
+    apb_write(offset("TIME_LOAD_LO"), 0);
+    apb_write(offset("TIME_LOAD_HI"), 0);
+    write_shadow(reset_model());
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Commit
+
+  task automatic clear_interrupts();
+    apb_write(offset("INT_STATUS"), 32'hffff_ffff);
+  endtask
+
+  task automatic test_commit_timing();
+    soft_cfg_t value;
+    $display("[regs] commit at block boundaries");
+
+    // Commit with no block open takes effect after the access phase
+    cb.block_open <= 1'b0;
+    clear_interrupts();
+    value = legal_cfg();
+    write_shadow(value);
+    check_active("before the commit");
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+    check_active("in the access phase");
+    @(cb);
+    active_model = value;
+    check_active("after an immediate commit");
+    expect_read(offset("COMMIT"), 0, "COMMIT after an immediate commit");
+    expect_read(offset("ACTIVE_CTRL"), value.ctrl, "ACTIVE_CTRL");
+    expect_read(offset("ACTIVE_POLICY"), value.policy, "ACTIVE_POLICY");
+    expect_read(offset("LATENCY"), decode_latency(BUILD, get("CTRL_PASSES", value.ctrl)),
+                "LATENCY");
+    expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), "COMMIT_DONE cause");
+    clear_interrupts();
+
+    // Writing zero to COMMIT requests nothing
+    write_shadow(legal_cfg());
+    apb_write(offset("COMMIT"), 0);
+    idle(3);
+    check_active("after a zero write to COMMIT");
+    expect_read(offset("INT_STATUS"), 0, "no cause after a zero write to COMMIT");
+
+    // A commit waits while a block is open
+    repeat (6) begin
+      int hold = $urandom_range(12, 1);
+      value = legal_cfg();
+      write_shadow(value);
+      cb.block_open <= 1'b1;
+      @(cb);
+      apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+      repeat (hold) begin
+        @(cb);
+        check_active("while the block is open");
+      end
+      expect_read(offset("COMMIT"), put("COMMIT_REQUEST", 1), "COMMIT pending");
+      cb.block_open <= 1'b0;
+      @(cb);
+      check_active("in the first cycle without a block");
+      @(cb);
+      active_model = value;
+      check_active("after the block closed");
+      expect_read(offset("COMMIT"), 0, "COMMIT after the block closed");
+    end
+
+    // A pulse of block_open between blocks only delays it
+    value = legal_cfg();
+    write_shadow(value);
+    cb.block_open <= 1'b1;
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+    cb.block_open <= 1'b0;
+    @(cb);
+    cb.block_open <= 1'b1;
+    @(cb);
+    active_model = value;
+    check_active("one cycle without a block");
+    idle(4);
+    check_active("block open again");
+    cb.block_open <= 1'b0;
+
+    // A shadow write right before the boundary delays the commit by one cycle
+    value = legal_cfg();
+    write_shadow(value);
+    cb.block_open <= 1'b1;
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+    idle(3);
+    value.ctrl = put("CTRL_ENABLE", 1) | put("CTRL_PASSES", 5);
+    apb_write(offset("CTRL"), value.ctrl);
+    cb.block_open <= 1'b0;
+    @(cb);
+    check_active("cycle after a shadow write");
+    @(cb);
+    check_active("second cycle after a shadow write");
+    @(cb);
+    active_model = value;
+    check_active("commit after the shadow write");
+    clear_interrupts();
+    expect_read(offset("INT_STATUS"), 0, "interrupt status cleared");
+  endtask
+
+  // Refused commits keep the active copy and the shadow
+  task automatic refused_commit(input soft_cfg_t value, input logic [31:0] reasons, string what);
+    write_shadow(value);
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+    @(cb);
+    check_active(what);
+    expect_read(offset("COMMIT_STATUS"), reasons, {what, ": COMMIT_STATUS"});
+    expect_read(offset("COMMIT"), 0, {what, ": COMMIT"});
+    expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_ERROR", 1), {what, ": cause"});
+    expect_read(offset("CTRL"), value.ctrl, {what, ": shadow CTRL kept"});
+    expect_read(offset("POLICY"), value.policy, {what, ": shadow POLICY kept"});
+    clear_interrupts();
+  endtask
+
+  task automatic accepted_commit(input soft_cfg_t value, string what);
+    write_shadow(value);
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+    @(cb);
+    active_model = value;
+    check_active(what);
+    expect_read(offset("COMMIT_STATUS"), 0, {what, ": COMMIT_STATUS"});
+    expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), {what, ": cause"});
+    clear_interrupts();
+  endtask
+
+  task automatic test_commit_refused();
+    soft_cfg_t base;
+    soft_cfg_t value;
+    int stream;
+    $display("[regs] refused commits");
+    cb.block_open <= 1'b0;
+    base = legal_cfg();
+    accepted_commit(base, "legal configuration");
+
+    // Pass count
+    value = base;
+    value.ctrl = (value.ctrl & ~field_mask("CTRL_PASSES")) | put("CTRL_PASSES", 0);
+    refused_commit(value, put("COMMIT_STATUS_PASSES", 1), "zero passes");
+    value.ctrl = (value.ctrl & ~field_mask("CTRL_PASSES")) | put("CTRL_PASSES", 7);
+    refused_commit(value, put("COMMIT_STATUS_PASSES", 1), "seven passes");
+
+    // Policy per pass
+    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+      for (int policy = 0; policy < 4; policy++) begin
+        bit legal;
+        string name = $sformatf("POLICY_PASS%0d", pass + 1);
+        legal = pass == 0 ? policy <= 1 : (pass % 2 == 1 ? policy == 0 || policy == 2 : policy <= 2);
+        value = base;
+        value.policy = (value.policy & ~field_mask(name)) | put(name, policy);
+        if (legal) begin
+          accepted_commit(value, $sformatf("pass %0d policy %0d", pass + 1, policy));
+          base = value;
+        end else begin
+          refused_commit(value, put("COMMIT_STATUS_POLICY", 1), $sformatf(
+                         "pass %0d policy %0d", pass + 1, policy));
+        end
+      end
+    end
+
+    // Ring layout
+    stream = $urandom_range(STREAMS - 1);
+    value = base;
+    value.base[stream][7:0] = 8'($urandom_range(255, 1));
+    refused_commit(value, put("COMMIT_STATUS_RING_LAYOUT", 1 << stream), "unaligned base");
+    value.slots[stream] = 0;
+    accepted_commit(value, "unaligned base without slots");
+    base = value;
+    value.slots[stream] = 1;
+    value.base[stream][7:0] = 0;
+    value.stride[stream] = min_stride_bytes() + 256 + 32'($urandom_range(255, 1));
+    refused_commit(value, put("COMMIT_STATUS_RING_LAYOUT", 1 << stream), "unaligned stride");
+    value.stride[stream] = (min_stride_bytes() - 1) & ~32'hff;
+    refused_commit(value, put("COMMIT_STATUS_RING_LAYOUT", 1 << stream), "short stride");
+    value.stride[stream] = (min_stride_bytes() + 255) & ~32'hff;
+    accepted_commit(value, "smallest stride");
+    base   = value;
+
+    // Ring change while the stream's switch is pending
+    stream = $urandom_range(STREAMS - 1);
+    cb.ring_switch <= MAX_STREAMS'(1) << stream;
+    idle(2);
+    clear_interrupts();
+    value = base;
+    value.slots[stream] = value.slots[stream] + 1;
+    refused_commit(value, put("COMMIT_STATUS_RING_SWITCH", 1 << stream), "ring change in a switch");
+    value = base;
+    value.ctrl = value.ctrl ^ put("CTRL_RAW_MODE", 1);
+    accepted_commit(value, "other fields in a switch");
+    base = value;
+    if (STREAMS > 1) begin
+      int other = (stream + 1) % STREAMS;
+      value = base;
+      value.base[other] = value.base[other] + 64'h100;
+      accepted_commit(value, "ring change of another stream");
+      base = value;
+    end
+    cb.ring_switch <= '0;
+    @(cb);
+    value = base;
+    value.slots[stream] = value.slots[stream] + 1;
+    accepted_commit(value, "ring change after the switch cleared");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Live ring registers and interrupts
+
+  task automatic test_live();
+    logic [31:0] data;
+    logic [MAX_STREAMS-1:0][15:0] producer_value;
+    logic [MAX_STREAMS-1:0][15:0] consumer_value;
+    logic [MAX_STREAMS-1:0][15:0] old_producer_value;
+    $display("[regs] ring indices and interrupts");
+    clear_interrupts();
+
+    // Indices come from the DMA
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      producer_value[s] = 16'($urandom);
+      consumer_value[s] = 16'($urandom);
+      old_producer_value[s] = 16'($urandom);
+    end
+    cb.producer <= producer_value;
+    cb.consumer <= consumer_value;
+    cb.old_producer <= old_producer_value;
+    idle(2);
+    for (int s = 0; s < STREAMS; s++) begin
+      expect_read(offset("PRODUCER", s), 32'(producer_value[s]), "PRODUCER");
+      expect_read(offset("CONSUMER", s), 32'(consumer_value[s]), "CONSUMER");
+      expect_read(offset("OLD_PRODUCER", s), 32'(old_producer_value[s]), "OLD_PRODUCER");
+    end
+    expect_read(offset("INT_STATUS"), put("INT_STATUS_PRODUCER", 1), "PRODUCER cause");
+    clear_interrupts();
+
+    // Consumer writes go to the DMA one cycle after the access phase
+    for (int s = 0; s < STREAMS; s++) begin
+      logic [15:0] value = 16'($urandom);
+      apb_write(offset("CONSUMER", s), {16'($urandom), value});
+      check(cb.consumer_write == '0, "consumer write in the access phase");
+      @(cb);
+      check(cb.consumer_write == MAX_STREAMS'(1) << s && cb.consumer_data == value, $sformatf(
+            "consumer write of stream %0d", s));
+      @(cb);
+      check(cb.consumer_write == '0, "consumer write lasts one cycle");
+    end
+
+    // Switch status and its write-one-to-clear
+    for (int s = 0; s < STREAMS; s++) begin
+      cb.ring_switch <= MAX_STREAMS'(1) << s;
+      idle(2);
+      expect_read(offset("RING_STATUS", s), put("RING_STATUS_SWITCH", 1), "RING_STATUS set");
+      expect_read(offset("INT_STATUS"), put("INT_STATUS_RING_SWITCH", 1), "RING_SWITCH cause");
+      apb_write(offset("RING_STATUS", s), 0);
+      @(cb);
+      check(cb.switch_clear == '0, "a zero write cleared the switch");
+      apb_write(offset("RING_STATUS", s), put("RING_STATUS_SWITCH", 1));
+      @(cb);
+      check(cb.switch_clear == MAX_STREAMS'(1) << s, "switch clear pulse");
+      cb.ring_switch <= '0;
+      clear_interrupts();
+    end
+
+    // Interrupt line follows status and enable
+    cb.dma_events <= '{write_error: 1'b1, default: 1'b0};
+    @(cb);
+    cb.dma_events <= '0;
+    cb.ingest_events <= '{dropped_no_buffer: 1'b1, default: 1'b0};
+    @(cb);
+    cb.ingest_events <= '0;
+    idle(1);
+    data = put("INT_STATUS_WRITE_ERROR", 1) | put("INT_STATUS_DROP", 1);
+    expect_read(offset("INT_STATUS"), data, "WRITE_ERROR and DROP causes");
+    check(!cb.irq, "irq with every cause disabled");
+    apb_write(offset("INT_ENABLE"), put("INT_STATUS_DROP", 1));
+    @(cb);
+    check(cb.irq, "irq with DROP enabled");
+    apb_write(offset("INT_STATUS"), put("INT_STATUS_DROP", 1));
+    @(cb);
+    check(!cb.irq, "irq after DROP cleared");
+    expect_read(offset("INT_STATUS"), put("INT_STATUS_WRITE_ERROR", 1), "WRITE_ERROR kept");
+    apb_write(offset("INT_ENABLE"), put("INT_STATUS_WRITE_ERROR", 1));
+    @(cb);
+    check(cb.irq, "irq with WRITE_ERROR enabled");
+
+    // A cause in the access phase of its clear stays set
+    apb_write(offset("INT_ENABLE"), put("INT_STATUS_DROP", 1));
+    fork
+      apb_write(offset("INT_STATUS"), 32'hffff_ffff);
+      begin
+        @(cb);
+        cb.dma_events <= '{discarded_ring_full: 1'b1, default: 1'b0};
+        @(cb);
+        cb.dma_events <= '0;
+      end
+    join
+    expect_read(offset("INT_STATUS"), put("INT_STATUS_DROP", 1), "cause wins over its clear");
+    check(cb.irq, "irq after a cause met its clear");
+    clear_interrupts();
+    apb_write(offset("INT_ENABLE"), 0);
+    @(cb);
+    check(!cb.irq, "irq after clearing");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Event counters
+
+  task automatic test_counters();
+    longint expected[COUNTERS];
+    $display("[regs] event counters");
+    foreach (expected[index]) begin
+      logic [31:0] start;
+      apb_read(offset(counter_names[index]), start);
+      expected[index] = start;
+    end
+    repeat (3000) begin
+      logic [COUNTERS-1:0] pulse;
+      for (int index = 0; index < COUNTERS; index++) pulse[index] = $urandom_range(3) == 0;
+      cb.ingest_events <= '{
+          discarded_disabled: pulse[0],
+          dropped_no_header: pulse[1],
+          dropped_bad_stream: pulse[2],
+          dropped_no_buffer: pulse[3],
+          dropped_no_bank: pulse[4],
+          dropped_engine_busy: pulse[5],
+          stale_header: pulse[6],
+          over_length: pulse[7]
+      };
+      cb.dma_events <= '{
+          dropped_queue_full: pulse[8],
+          discarded_ring_full: pulse[9],
+          write_error: pulse[10]
+      };
+      for (int index = 0; index < COUNTERS; index++) expected[index] += pulse[index];
+      @(cb);
+    end
+    cb.ingest_events <= '0;
+    cb.dma_events <= '0;
+    idle(2);
+    for (int index = 0; index < COUNTERS; index++) begin
+      expect_read(offset(counter_names[index]), 32'(expected[index]), counter_names[index]);
+    end
+    clear_interrupts();
+  endtask
+
+  // Counters stop at all ones
+  task automatic test_saturation();
+    $display("[regs] saturation");
+    u_regs.counter_q[3] = 32'hffff_fffd;
+    repeat (5) begin
+      cb.ingest_events <= '{dropped_no_buffer: 1'b1, default: 1'b0};
+      @(cb);
+    end
+    cb.ingest_events <= '0;
+    idle(2);
+    expect_read(offset("COUNT_DROPPED_NO_BUFFER"), 32'hffff_ffff, "saturated counter");
+    clear_interrupts();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Timebase
+
+  task automatic test_timebase();
+    logic [31:0] low;
+    logic [31:0] high;
+    time_t load;
+    time_t count;
+    longint load_edge;
+    $display("[regs] timebase");
+
+    // Counting and the high-word latch
+    apb_read(offset("TIME_LO"), low);
+    check(low == 32'(setup_cycle), $sformatf("TIME_LO %0d, expected %0d", low, setup_cycle));
+    apb_read(offset("TIME_HI"), high);
+    check(high == 32'(setup_cycle >> 32), "TIME_HI after TIME_LO");
+
+    // Sync pulses at random points in the cycle
+    repeat (6) begin
+      load = {32'($urandom), 32'($urandom)};
+      if ($urandom_range(1))
+        load = {32'($urandom_range(3)), 32'hffff_ff00 + 32'($urandom_range(64))};
+      apb_write(offset("TIME_LOAD_LO"), load[31:0]);
+      apb_write(offset("TIME_LOAD_HI"), load[63:32]);
+      idle($urandom_range(5));
+      @(negedge clk);
+      #($urandom_range(4, 1));
+      sync_in = 1'b1;
+      @(cb);
+      load_edge = cb.cycle;
+      count = cb.now;
+      @(cb);
+      check(cb.now == count + 1, "count before the load edge");
+      @(cb);
+      check(cb.now == count + 2, "count at the load edge");
+      @(cb);
+      check(cb.now == load, $sformatf(
+            "now 0x%016x in the cycle after edge E2, expected 0x%016x", cb.now, load));
+      @(cb);
+      check(cb.now == load + 1, "count after the load");
+      idle($urandom_range(10));
+      @(negedge clk);
+      sync_in = 1'b0;
+      idle(3);
+
+      // Software sees the loaded count through the latch
+      apb_read(offset("TIME_LO"), low);
+      load = load + time_t'(setup_cycle - (load_edge + 3));
+      check(low == load[31:0], $sformatf("TIME_LO 0x%08x, expected 0x%08x", low, load[31:0]));
+      idle($urandom_range(300, 200));
+      apb_read(offset("TIME_HI"), high);
+      check(high == load[63:32], $sformatf(
+            "TIME_HI 0x%08x, expected latched 0x%08x", high, load[63:32]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Statistics
+
+  typedef logic [STAT_COUNT-1:0][15:0] counts_t;
+
+  counts_t                  history             [MAX_STREAMS] [         $];
+  longint                   total_model         [MAX_STREAMS] [STAT_COUNT];
+  logic    [STAT_COUNT-1:0] crossed_model       [MAX_STREAMS];
+  int                       expected_pulses = 0;
+
+  function automatic longint window_sum(int stream, int k);
+    longint sum = 0;
+    for (int index = 0; index < history[stream].size(); index++) sum += history[stream][index][k];
+    return sum;
+  endfunction
+
+  // Model one decoded block of a stream
+  function automatic void model_block(int stream, counts_t counts);
+    longint sum_before[STAT_COUNT];
+    bit crossing = 0;
+    for (int k = 0; k < STAT_COUNT; k++) sum_before[k] = window_sum(stream, k);
+    history[stream].push_back(counts);
+    if (history[stream].size() > WINDOW) void'(history[stream].pop_front());
+    for (int k = 0; k < STAT_COUNT; k++) begin
+      longint sum_after = window_sum(stream, k);
+      total_model[stream][k] += counts[k];
+      if (total_model[stream][k] > 64'hffff_ffff) total_model[stream][k] = 64'hffff_ffff;
+      if (sum_before[k] <= active_model.threshold[k] && sum_after > active_model.threshold[k]) begin
+        crossed_model[stream][k] = 1'b1;
+        crossing = 1;
+      end
+    end
+    expected_pulses += crossing;
+  endfunction
+
+  task automatic check_stream(int stream);
+    for (int k = 0; k < STAT_COUNT; k++) begin
+      expect_read(offset("STAT_TOTAL", stream, k), 32'(total_model[stream][k]), $sformatf(
+                  "stream %0d total %0d", stream, k));
+      expect_read(offset("STAT_WINDOW", stream, k), 32'(window_sum(stream, k)), $sformatf(
+                  "stream %0d window %0d", stream, k));
+    end
+    expect_read(offset("STAT_FILL", stream), history[stream].size(), $sformatf(
+                "stream %0d fill", stream));
+    expect_read(offset("STAT_CROSSED", stream), 32'(crossed_model[stream]), $sformatf(
+                "stream %0d crossed", stream));
+  endtask
+
+  // Feed records with random gaps, back to back included
+  task automatic feed_records(int count, int largest, int focus);
+    repeat (count) begin
+      record_t value;
+      int stream;
+      counts_t counts;
+      value = {
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      };
+      stream = focus >= 0 && $urandom_range(1) ? focus : $urandom_range(STREAMS - 1);
+      for (int k = 0; k < STAT_COUNT; k++) counts[k] = 16'($urandom_range(largest));
+      value.stream = 8'(stream);
+      value.flags.dropped = $urandom_range(4) == 0;
+      value.stats = counts;
+      if (!value.flags.dropped) model_block(stream, counts);
+      cb.record_valid <= 1'b1;
+      cb.record <= value;
+      @(cb);
+      cb.record_valid <= 1'b0;
+      idle($urandom_range(3) == 0 ? $urandom_range(3) : 0);
+    end
+    cb.record_valid <= 1'b0;
+    idle(5);
+  endtask
+
+  task automatic test_stats();
+    soft_cfg_t value;
+    $display("[regs] statistics windows");
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      history[s].delete();
+      crossed_model[s] = '0;
+      for (int k = 0; k < STAT_COUNT; k++) total_model[s][k] = 0;
+    end
+    threshold_pulses = 0;
+    expected_pulses  = 0;
+    clear_interrupts();
+
+    // Moderate thresholds so that sums cross both ways
+    value = active_model;
+    for (int k = 0; k < STAT_COUNT; k++) value.threshold[k] = 20'($urandom_range(400, 100));
+    accepted_commit(value, "statistics thresholds");
+
+    for (int round = 0; round < 40; round++) begin
+      int focus = $urandom_range(STREAMS - 1);
+      feed_records($urandom_range(12, 1), 100, focus);
+      check_stream(focus);
+      check(threshold_pulses == expected_pulses, $sformatf(
+            "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+      if (round % 5 == 4) begin
+        logic [STAT_COUNT-1:0] clear = STAT_COUNT'($urandom);
+        apb_write(offset("STAT_CROSSED", focus), 32'(clear));
+        crossed_model[focus] &= ~clear;
+        idle(2);
+        check_stream(focus);
+      end
+      $display("[regs] statistics round %0d, %0d crossings", round, expected_pulses);
+    end
+    for (int s = 0; s < STREAMS; s++) check_stream(s);
+    if (expected_pulses > 0) begin
+      logic [31:0] status;
+      apb_read(offset("INT_STATUS"), status);
+      check(get("INT_STATUS_THRESHOLD", status) == 1, "THRESHOLD cause");
+    end
+    clear_interrupts();
+    check(expected_pulses > 10, "too few threshold crossings to be a test");
+
+    // Large counts with thresholds near the top of the range
+    value = active_model;
+    for (int k = 0; k < STAT_COUNT; k++) value.threshold[k] = 20'($urandom_range(500000, 300000));
+    accepted_commit(value, "large thresholds");
+    for (int round = 0; round < 10; round++) begin
+      int focus = $urandom_range(STREAMS - 1);
+      feed_records(10, 65535, focus);
+      check_stream(focus);
+    end
+    check(threshold_pulses == expected_pulses, $sformatf(
+          "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+
+    // Totals saturate
+    u_stats.total_q[0][2] = 32'hffff_fff0;
+    total_model[0][2] = 64'hffff_fff0;
+    feed_records(4, 65535, 0);
+    check_stream(0);
+    for (int s = 0; s < STREAMS; s++) check_stream(s);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+
+  initial begin
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    $display("[regs] seed %0d, %0d streams", seed, STREAMS);
+
+    // PREADY stays low in reset
+    repeat (3) @(negedge clk);
+    check(!apb_rsp.pready, "PREADY in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(cb);
+
+    test_reset();
+    test_map();
+    test_read_write();
+    test_commit_timing();
+    test_commit_refused();
+    test_live();
+    test_counters();
+    test_saturation();
+    test_timebase();
+    test_stats();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "register tests failed");
+    $finish;
+  end
+
+endmodule

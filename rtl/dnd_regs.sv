@@ -1,0 +1,643 @@
+// Dandenong-ECC registers
+
+module dnd_regs #(
+    parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT,
+    parameter int unsigned AXI_DATA_WIDTH = 128,
+    parameter type apb_req_t = dnd_pkg::apb_req_t,
+    parameter type apb_rsp_t = dnd_pkg::apb_rsp_t,
+    parameter type cfg_t = dnd_pkg::cfg_t
+) (
+    input logic clk_i,
+    // The assertions sample the reset synchronously, which is harmless.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    output logic irq_o,
+    output cfg_t cfg_o,
+    input logic block_open_i,
+    input dnd_pkg::time_t now_i,
+    output dnd_pkg::time_t timebase_load_o,
+    input dnd_pkg::ingest_events_t ingest_events_i,
+    input dnd_pkg::dma_events_t dma_events_i,
+    output logic [dnd_pkg::MAX_STREAMS-1:0] consumer_write_o,
+    output logic [15:0] consumer_data_o,
+    output logic [dnd_pkg::MAX_STREAMS-1:0] switch_clear_o,
+    input logic [dnd_pkg::MAX_STREAMS-1:0][15:0] producer_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0][15:0] consumer_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_switch_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0][15:0] old_producer_i,
+    output logic [dnd_pkg::STREAM_W-1:0] stats_stream_o,
+    input logic [dnd_pkg::STAT_COUNT-1:0][31:0] stats_total_i,
+    input logic [dnd_pkg::STAT_COUNT-1:0][31:0] stats_window_i,
+    input logic [3:0] stats_fill_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0][dnd_pkg::STAT_COUNT-1:0] stats_crossed_i,
+    output logic [dnd_pkg::MAX_STREAMS-1:0][dnd_pkg::STAT_COUNT-1:0] stats_crossed_clear_o,
+    input logic threshold_irq_i
+);
+
+  import dnd_pkg::*;
+
+  // The map lists every field, and only some are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dnd_regs_map.svh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int unsigned WORD_W = APB_DATA_W;
+  localparam int unsigned ADDR_W = APB_ADDR_W;
+  localparam int unsigned STREAMS = BUILD.streams;
+  localparam int unsigned MIN_STRIDE = min_slot_stride(BUILD);
+  localparam int unsigned COUNTER_COUNT = 11;
+  localparam int unsigned CAUSE_COUNT = 7;
+  localparam int unsigned PASS_COUNTS = 2 ** PASS_W;
+  localparam int unsigned COUNT_INDEX_W = $clog2(STAT_COUNT);
+
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [ADDR_W-1:0] address_t;
+  typedef logic [PASS_COUNTS-1:0][WORD_W-1:0] latency_table_t;
+
+  typedef enum logic [1:0] {
+    STATS_TOTAL  = 2'd0,
+    STATS_WINDOW = 2'd1,
+    STATS_FILL   = 2'd2
+  } stats_kind_e;
+
+  // Latency per pass count
+  function automatic latency_table_t latency_table();
+    latency_table_t table_value;
+    for (int passes = 0; passes < PASS_COUNTS; passes++) begin
+      table_value[passes] = passes >= 1 && passes <= MAX_PASSES ? decode_latency(BUILD, passes) : 0;
+    end
+    return table_value;
+  endfunction
+
+  localparam latency_table_t LATENCY_TABLE = latency_table();
+
+  // Event counter addresses, in the order of event_pulse
+  localparam address_t COUNTER_OFFSET[COUNTER_COUNT] = '{
+      COUNT_DISCARDED_DISABLED_OFFSET,
+      COUNT_DROPPED_NO_HEADER_OFFSET,
+      COUNT_DROPPED_BAD_STREAM_OFFSET,
+      COUNT_DROPPED_NO_BUFFER_OFFSET,
+      COUNT_DROPPED_NO_BANK_OFFSET,
+      COUNT_DROPPED_ENGINE_BUSY_OFFSET,
+      COUNT_STALE_HEADER_OFFSET,
+      COUNT_OVER_LENGTH_OFFSET,
+      COUNT_DROPPED_QUEUE_FULL_OFFSET,
+      COUNT_DISCARDED_RING_FULL_OFFSET,
+      COUNT_WRITE_ERROR_OFFSET
+  };
+
+  // APB phases
+  logic                                            pready_q;
+  logic                                            setup;
+  logic                                            access;
+  logic                                            write_enable;
+  address_t                                        address;
+
+  // Address decode
+  logic                                            hit;
+  logic                                            read_only;
+  word_t                                           read_value;
+  logic                                            stats_read;
+  stats_kind_e                                     stats_kind;
+  logic        [COUNT_INDEX_W-1:0]                 stats_index;
+  logic        [     STREAM_W-1:0]                 stats_stream;
+  logic                                            target_ctrl;
+  logic                                            target_policy;
+  logic                                            target_commit;
+  logic                                            target_int_status;
+  logic                                            target_int_enable;
+  logic                                            target_load_lo;
+  logic                                            target_load_hi;
+  logic                                            target_time_lo;
+  logic        [   STAT_COUNT-1:0]                 target_threshold;
+  logic        [  MAX_STREAMS-1:0]                 target_base_lo;
+  logic        [  MAX_STREAMS-1:0]                 target_base_hi;
+  logic        [  MAX_STREAMS-1:0]                 target_slots;
+  logic        [  MAX_STREAMS-1:0]                 target_stride;
+  logic        [  MAX_STREAMS-1:0]                 target_consumer;
+  logic        [  MAX_STREAMS-1:0]                 target_ring_status;
+  logic        [  MAX_STREAMS-1:0]                 target_crossed;
+
+  // Read response
+  word_t                                           read_data_q;
+  logic                                            error_q;
+  logic                                            stats_read_q;
+  stats_kind_e                                     stats_kind_q;
+  logic        [COUNT_INDEX_W-1:0]                 stats_index_q;
+  word_t                                           stats_value;
+  logic        [       WORD_W-1:0]                 time_high_q;
+
+  // Configuration
+  cfg_t                                            shadow;
+  cfg_t                                            active;
+  logic                                            commit_pending;
+  logic                                            commit_done;
+  logic                                            commit_error;
+  logic                                            reason_passes;
+  logic                                            reason_policy;
+  logic        [  MAX_STREAMS-1:0]                 reason_layout;
+  logic        [  MAX_STREAMS-1:0]                 reason_switch;
+
+  // Live registers
+  time_t                                           load_value_q;
+  logic        [  CAUSE_COUNT-1:0]                 int_status_q;
+  logic        [  CAUSE_COUNT-1:0]                 int_enable_q;
+  logic        [  CAUSE_COUNT-1:0]                 cause;
+  logic        [  MAX_STREAMS-1:0][          15:0] producer_previous_q;
+  logic        [  MAX_STREAMS-1:0]                 ring_switch_previous_q;
+  logic        [COUNTER_COUNT-1:0]                 event_pulse;
+  logic        [COUNTER_COUNT-1:0][    WORD_W-1:0] counter_q;
+  logic        [  MAX_STREAMS-1:0]                 consumer_write_q;
+  logic        [             15:0]                 consumer_data_q;
+  logic        [  MAX_STREAMS-1:0]                 switch_clear_q;
+  logic        [  MAX_STREAMS-1:0][STAT_COUNT-1:0] crossed_clear_q;
+
+  // Field views of the configuration
+  function automatic word_t ctrl_word(logic enable, logic raw_mode, logic [PASS_W-1:0] passes);
+    word_t value;
+    value = '0;
+    value[CTRL_ENABLE_LSB] = enable;
+    value[CTRL_RAW_MODE_LSB] = raw_mode;
+    value[CTRL_PASSES_LSB+:CTRL_PASSES_WIDTH] = passes;
+    return value;
+  endfunction
+
+  function automatic word_t policy_word(erasure_policy_e [MAX_PASSES-1:0] policy);
+    word_t value;
+    value = '0;
+    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+      value[POLICY_PASS1_LSB+pass*POLICY_PASS1_WIDTH+:POLICY_PASS1_WIDTH] = policy[pass];
+    end
+    return value;
+  endfunction
+
+  // PPROT and PSTRB are ignored, every write is a full word
+  logic unused_request;
+  assign unused_request = ^{apb_req_i.pprot, apb_req_i.pstrb};
+
+  // Track the APB phases
+  assign address = apb_req_i.paddr;
+  assign setup = apb_req_i.psel && !apb_req_i.penable;
+  assign access = apb_req_i.psel && apb_req_i.penable && pready_q;
+  assign write_enable = access && apb_req_i.pwrite && !error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q <= 1'b0;
+    end else begin
+      pready_q <= 1'b1;
+    end
+  end
+
+  // Decode the address
+  always_comb begin
+    hit                = 1'b0;
+    read_only          = 1'b0;
+    read_value         = '0;
+    stats_read         = 1'b0;
+    stats_kind         = STATS_TOTAL;
+    stats_index        = '0;
+    stats_stream       = '0;
+    target_ctrl        = 1'b0;
+    target_policy      = 1'b0;
+    target_commit      = 1'b0;
+    target_int_status  = 1'b0;
+    target_int_enable  = 1'b0;
+    target_load_lo     = 1'b0;
+    target_load_hi     = 1'b0;
+    target_time_lo     = 1'b0;
+    target_threshold   = '0;
+    target_base_lo     = '0;
+    target_base_hi     = '0;
+    target_slots       = '0;
+    target_stride      = '0;
+    target_consumer    = '0;
+    target_ring_status = '0;
+    target_crossed     = '0;
+
+    // Global registers
+    case (address)
+      CTRL_OFFSET: begin
+        hit = 1'b1;
+        target_ctrl = 1'b1;
+        read_value = ctrl_word(shadow.enable, shadow.raw_mode, shadow.passes);
+      end
+      POLICY_OFFSET: begin
+        hit = 1'b1;
+        target_policy = 1'b1;
+        read_value = policy_word(shadow.policy);
+      end
+      COMMIT_OFFSET: begin
+        hit = 1'b1;
+        target_commit = 1'b1;
+        read_value[COMMIT_REQUEST_LSB] = commit_pending;
+      end
+      COMMIT_STATUS_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value[COMMIT_STATUS_PASSES_LSB] = reason_passes;
+        read_value[COMMIT_STATUS_POLICY_LSB] = reason_policy;
+        read_value[COMMIT_STATUS_RING_LAYOUT_LSB+:MAX_STREAMS] = reason_layout;
+        read_value[COMMIT_STATUS_RING_SWITCH_LSB+:MAX_STREAMS] = reason_switch;
+      end
+      ACTIVE_CTRL_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value = ctrl_word(active.enable, active.raw_mode, active.passes);
+      end
+      ACTIVE_POLICY_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value = policy_word(active.policy);
+      end
+      LATENCY_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value = LATENCY_TABLE[active.passes];
+      end
+      INT_STATUS_OFFSET: begin
+        hit = 1'b1;
+        target_int_status = 1'b1;
+        read_value[CAUSE_COUNT-1:0] = int_status_q;
+      end
+      INT_ENABLE_OFFSET: begin
+        hit = 1'b1;
+        target_int_enable = 1'b1;
+        read_value[CAUSE_COUNT-1:0] = int_enable_q;
+      end
+      TIME_LO_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        target_time_lo = 1'b1;
+        read_value = now_i[WORD_W-1:0];
+      end
+      TIME_HI_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value = time_high_q;
+      end
+      TIME_LOAD_LO_OFFSET: begin
+        hit = 1'b1;
+        target_load_lo = 1'b1;
+        read_value = load_value_q[WORD_W-1:0];
+      end
+      TIME_LOAD_HI_OFFSET: begin
+        hit = 1'b1;
+        target_load_hi = 1'b1;
+        read_value = load_value_q[TIME_W-1:WORD_W];
+      end
+      BUILD_GEOMETRY_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value[BUILD_GEOMETRY_ROWS_LSB+:BUILD_GEOMETRY_ROWS_WIDTH] =
+            BUILD_GEOMETRY_ROWS_WIDTH'(BUILD.rows);
+        read_value[BUILD_GEOMETRY_COLS_LSB+:BUILD_GEOMETRY_COLS_WIDTH] =
+            BUILD_GEOMETRY_COLS_WIDTH'(BUILD.cols);
+      end
+      BUILD_CODE_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value[BUILD_CODE_ROW_PARITY_LSB+:BUILD_CODE_ROW_PARITY_WIDTH] =
+            BUILD_CODE_ROW_PARITY_WIDTH'(BUILD.row_parity);
+        read_value[BUILD_CODE_COL_PARITY_LSB+:BUILD_CODE_COL_PARITY_WIDTH] =
+            BUILD_CODE_COL_PARITY_WIDTH'(BUILD.col_parity);
+        read_value[BUILD_CODE_CHIEN_LANES_LSB+:BUILD_CODE_CHIEN_LANES_WIDTH] =
+            BUILD_CODE_CHIEN_LANES_WIDTH'(BUILD.chien_lanes);
+      end
+      BUILD_PORTS_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value[BUILD_PORTS_STREAMS_LSB+:BUILD_PORTS_STREAMS_WIDTH] =
+            BUILD_PORTS_STREAMS_WIDTH'(BUILD.streams);
+        read_value[BUILD_PORTS_AXI_DATA_WIDTH_LSB+:BUILD_PORTS_AXI_DATA_WIDTH_WIDTH] =
+            BUILD_PORTS_AXI_DATA_WIDTH_WIDTH'(AXI_DATA_WIDTH);
+      end
+      RECORD_OFFSET_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value = WORD_W'(record_offset(BUILD));
+      end
+      MIN_SLOT_STRIDE_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value = WORD_W'(MIN_STRIDE);
+      end
+      default: ;
+    endcase
+
+    // Thresholds
+    for (int k = 0; k < STAT_COUNT; k++) begin
+      if (address == THRESHOLD_OFFSET + address_t'(k) * THRESHOLD_STRIDE0) begin
+        hit = 1'b1;
+        target_threshold[k] = 1'b1;
+        read_value[THRESHOLD_VALUE_LSB+:THRESHOLD_VALUE_WIDTH] = shadow.threshold[k];
+      end
+    end
+
+    // Event counters
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      if (address == COUNTER_OFFSET[index]) begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value = counter_q[index];
+      end
+    end
+
+    // Rings of the built streams
+    for (int s = 0; s < STREAMS; s++) begin
+      if (address == RING_BASE_LO_OFFSET + address_t'(s) * RING_BASE_LO_STRIDE0) begin
+        hit = 1'b1;
+        target_base_lo[s] = 1'b1;
+        read_value = shadow.ring[s].base[WORD_W-1:0];
+      end
+      if (address == RING_BASE_HI_OFFSET + address_t'(s) * RING_BASE_HI_STRIDE0) begin
+        hit = 1'b1;
+        target_base_hi[s] = 1'b1;
+        read_value = shadow.ring[s].base[AXI_ADDR_W-1:WORD_W];
+      end
+      if (address == RING_SLOTS_OFFSET + address_t'(s) * RING_SLOTS_STRIDE0) begin
+        hit = 1'b1;
+        target_slots[s] = 1'b1;
+        read_value[RING_SLOTS_COUNT_LSB+:RING_SLOTS_COUNT_WIDTH] = shadow.ring[s].slots;
+      end
+      if (address == RING_STRIDE_OFFSET + address_t'(s) * RING_STRIDE_STRIDE0) begin
+        hit = 1'b1;
+        target_stride[s] = 1'b1;
+        read_value = shadow.ring[s].stride;
+      end
+      if (address == CONSUMER_OFFSET + address_t'(s) * CONSUMER_STRIDE0) begin
+        hit = 1'b1;
+        target_consumer[s] = 1'b1;
+        read_value[CONSUMER_INDEX_LSB+:CONSUMER_INDEX_WIDTH] = consumer_i[s];
+      end
+      if (address == PRODUCER_OFFSET + address_t'(s) * PRODUCER_STRIDE0) begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value[PRODUCER_INDEX_LSB+:PRODUCER_INDEX_WIDTH] = producer_i[s];
+      end
+      if (address == OLD_PRODUCER_OFFSET + address_t'(s) * OLD_PRODUCER_STRIDE0) begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        read_value[OLD_PRODUCER_INDEX_LSB+:OLD_PRODUCER_INDEX_WIDTH] = old_producer_i[s];
+      end
+      if (address == RING_STATUS_OFFSET + address_t'(s) * RING_STATUS_STRIDE0) begin
+        hit = 1'b1;
+        target_ring_status[s] = 1'b1;
+        read_value[RING_STATUS_SWITCH_LSB] = ring_switch_i[s];
+      end
+    end
+
+    // Statistics of the built streams, read from the statistics unit
+    for (int s = 0; s < STREAMS; s++) begin
+      for (int k = 0; k < STAT_COUNT; k++) begin
+        if (address == STAT_TOTAL_OFFSET + address_t'(s) * STAT_TOTAL_STRIDE0
+            + address_t'(k) * STAT_TOTAL_STRIDE1) begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          stats_read = 1'b1;
+          stats_kind = STATS_TOTAL;
+          stats_index = COUNT_INDEX_W'(k);
+          stats_stream = STREAM_W'(s);
+        end
+        if (address == STAT_WINDOW_OFFSET + address_t'(s) * STAT_WINDOW_STRIDE0
+            + address_t'(k) * STAT_WINDOW_STRIDE1) begin
+          hit = 1'b1;
+          read_only = 1'b1;
+          stats_read = 1'b1;
+          stats_kind = STATS_WINDOW;
+          stats_index = COUNT_INDEX_W'(k);
+          stats_stream = STREAM_W'(s);
+        end
+      end
+      if (address == STAT_FILL_OFFSET + address_t'(s) * STAT_FILL_STRIDE0) begin
+        hit = 1'b1;
+        read_only = 1'b1;
+        stats_read = 1'b1;
+        stats_kind = STATS_FILL;
+        stats_stream = STREAM_W'(s);
+      end
+      if (address == STAT_CROSSED_OFFSET + address_t'(s) * STAT_CROSSED_STRIDE0) begin
+        hit = 1'b1;
+        target_crossed[s] = 1'b1;
+        read_value[STAT_CROSSED_COUNTS_LSB+:STAT_CROSSED_COUNTS_WIDTH] = stats_crossed_i[s];
+      end
+    end
+  end
+
+  assign stats_stream_o = stats_stream;
+
+  // Sample read data and errors in the setup phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q   <= '0;
+      error_q       <= 1'b0;
+      stats_read_q  <= 1'b0;
+      stats_kind_q  <= STATS_TOTAL;
+      stats_index_q <= '0;
+      time_high_q   <= '0;
+    end else if (setup) begin
+      read_data_q   <= apb_req_i.pwrite ? '0 : read_value;
+      error_q       <= !hit || (apb_req_i.pwrite && read_only);
+      stats_read_q  <= stats_read && !apb_req_i.pwrite;
+      stats_kind_q  <= stats_kind;
+      stats_index_q <= stats_index;
+      if (target_time_lo && !apb_req_i.pwrite) begin
+        time_high_q <= now_i[TIME_W-1:WORD_W];
+      end
+    end
+  end
+
+  // Pick the statistics word, which arrives in the access phase
+  always_comb begin
+    stats_value = '0;
+    unique case (stats_kind_q)
+      STATS_TOTAL: stats_value = stats_total_i[stats_index_q];
+      STATS_WINDOW: stats_value = stats_window_i[stats_index_q];
+      default: stats_value[STAT_FILL_BLOCKS_LSB+:STAT_FILL_BLOCKS_WIDTH] = stats_fill_i;
+    endcase
+  end
+
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = pready_q;
+    apb_rsp_o.prdata  = stats_read_q ? stats_value : read_data_q;
+    apb_rsp_o.pslverr = access && error_q;
+  end
+
+  // Shadow and active configuration
+  dnd_regs_config #(
+      .BUILD(BUILD),
+      .cfg_t(cfg_t)
+  ) u_config (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .write_i           (write_enable),
+      .write_data_i      (apb_req_i.pwdata),
+      .ctrl_select_i     (target_ctrl),
+      .policy_select_i   (target_policy),
+      .commit_select_i   (target_commit),
+      .threshold_select_i(target_threshold),
+      .base_lo_select_i  (target_base_lo),
+      .base_hi_select_i  (target_base_hi),
+      .slots_select_i    (target_slots),
+      .stride_select_i   (target_stride),
+      .block_open_i      (block_open_i),
+      .ring_switch_i     (ring_switch_i),
+      .shadow_o          (shadow),
+      .active_o          (active),
+      .pending_o         (commit_pending),
+      .done_o            (commit_done),
+      .error_o           (commit_error),
+      .reason_passes_o   (reason_passes),
+      .reason_policy_o   (reason_policy),
+      .reason_layout_o   (reason_layout),
+      .reason_switch_o   (reason_switch)
+  );
+
+  assign cfg_o = active;
+
+  // Timebase load value and interrupt enables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_value_q <= '0;
+      int_enable_q <= '0;
+    end else if (write_enable) begin
+      if (target_load_lo) load_value_q[WORD_W-1:0] <= apb_req_i.pwdata;
+      if (target_load_hi) load_value_q[TIME_W-1:WORD_W] <= apb_req_i.pwdata;
+      if (target_int_enable) int_enable_q <= apb_req_i.pwdata[CAUSE_COUNT-1:0];
+    end
+  end
+
+  assign timebase_load_o = load_value_q;
+
+  // Collect interrupt causes
+  always_comb begin
+    cause = '0;
+    cause[INT_STATUS_COMMIT_DONE_LSB] = commit_done;
+    cause[INT_STATUS_COMMIT_ERROR_LSB] = commit_error;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (producer_i[s] != producer_previous_q[s]) cause[INT_STATUS_PRODUCER_LSB] = 1'b1;
+      if (ring_switch_i[s] && !ring_switch_previous_q[s]) cause[INT_STATUS_RING_SWITCH_LSB] = 1'b1;
+    end
+    cause[INT_STATUS_THRESHOLD_LSB] = threshold_irq_i;
+    cause[INT_STATUS_WRITE_ERROR_LSB] = dma_events_i.write_error;
+    cause[INT_STATUS_DROP_LSB] = ingest_events_i.dropped_no_header
+        || ingest_events_i.dropped_bad_stream || ingest_events_i.dropped_no_buffer
+        || ingest_events_i.dropped_no_bank || ingest_events_i.dropped_engine_busy
+        || dma_events_i.dropped_queue_full || dma_events_i.discarded_ring_full;
+  end
+
+  // Keep interrupt status, a new cause wins over a clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_status_q           <= '0;
+      producer_previous_q    <= '0;
+      ring_switch_previous_q <= '0;
+    end else begin
+      producer_previous_q    <= producer_i;
+      ring_switch_previous_q <= ring_switch_i;
+      if (write_enable && target_int_status) begin
+        int_status_q <= (int_status_q & ~apb_req_i.pwdata[CAUSE_COUNT-1:0]) | cause;
+      end else begin
+        int_status_q <= int_status_q | cause;
+      end
+    end
+  end
+
+  assign irq_o = |(int_status_q & int_enable_q);
+
+  // Count events, saturating
+  always_comb begin
+    event_pulse     = '0;
+    event_pulse[0]  = ingest_events_i.discarded_disabled;
+    event_pulse[1]  = ingest_events_i.dropped_no_header;
+    event_pulse[2]  = ingest_events_i.dropped_bad_stream;
+    event_pulse[3]  = ingest_events_i.dropped_no_buffer;
+    event_pulse[4]  = ingest_events_i.dropped_no_bank;
+    event_pulse[5]  = ingest_events_i.dropped_engine_busy;
+    event_pulse[6]  = ingest_events_i.stale_header;
+    event_pulse[7]  = ingest_events_i.over_length;
+    event_pulse[8]  = dma_events_i.dropped_queue_full;
+    event_pulse[9]  = dma_events_i.discarded_ring_full;
+    event_pulse[10] = dma_events_i.write_error;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else begin
+      for (int index = 0; index < COUNTER_COUNT; index++) begin
+        if (event_pulse[index] && counter_q[index] != '1) begin
+          counter_q[index] <= counter_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pass ring and statistics writes on, one cycle after the access phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      consumer_write_q <= '0;
+      consumer_data_q  <= '0;
+      switch_clear_q   <= '0;
+      crossed_clear_q  <= '0;
+    end else begin
+      consumer_write_q <= write_enable ? target_consumer : '0;
+      switch_clear_q   <= '0;
+      crossed_clear_q  <= '0;
+      if (write_enable) begin
+        consumer_data_q <= apb_req_i.pwdata[CONSUMER_INDEX_LSB+:CONSUMER_INDEX_WIDTH];
+        for (int s = 0; s < STREAMS; s++) begin
+          switch_clear_q[s] <= target_ring_status[s] && apb_req_i.pwdata[RING_STATUS_SWITCH_LSB];
+          crossed_clear_q[s] <= target_crossed[s]
+              ? apb_req_i.pwdata[STAT_CROSSED_COUNTS_LSB+:STAT_CROSSED_COUNTS_WIDTH] : '0;
+        end
+      end
+    end
+  end
+
+  assign consumer_write_o      = consumer_write_q;
+  assign consumer_data_o       = consumer_data_q;
+  assign switch_clear_o        = switch_clear_q;
+  assign stats_crossed_clear_o = crossed_clear_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  apb_enable_needs_select :
+  assert property (disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel);
+
+  apb_setup_then_access :
+  assert property (disable iff (!rst_ni) setup |=> apb_req_i.psel && apb_req_i.penable);
+
+  apb_address_stable :
+  assert property (disable iff (!rst_ni) setup |=> $stable({apb_req_i.paddr, apb_req_i.pwrite}));
+
+  apb_write_data_stable :
+  assert property (disable iff (!rst_ni) setup && apb_req_i.pwrite |=> $stable(apb_req_i.pwdata));
+
+  apb_wait_held :
+  assert property (disable iff (!rst_ni) apb_req_i.penable && !pready_q |=> $stable(address));
+
+  error_in_access_only :
+  assert property (disable iff (!rst_ni) apb_rsp_o.pslverr |-> access);
+
+  cfg_changes_between_blocks :
+  assert property (disable iff (!rst_ni) $changed(cfg_o) |-> $past(!block_open_i && commit_done));
+
+  one_consumer_write :
+  assert property (disable iff (!rst_ni) $onehot0(consumer_write_o));
+
+  irq_matches_status :
+  assert property (disable iff (!rst_ni) irq_o == |(int_status_q & int_enable_q));
+
+  threshold_irq_has_bit :
+  assert property (disable iff (!rst_ni) threshold_irq_i |-> |stats_crossed_i);
+`endif
+
+endmodule
