@@ -1,0 +1,11 @@
++incdir+rtl
+rtl/dnd_pkg.sv
+rtl/dnd_fifo.sv
+rtl/dnd_dma_skid.sv
+rtl/dnd_dma_queue.sv
+rtl/dnd_dma_ring.sv
+rtl/dnd_dma_fetch.sv
+rtl/dnd_dma_packer.sv
+rtl/dnd_dma_writer.sv
+rtl/dnd_dma.sv
+dv/dma/tb_dma.sv

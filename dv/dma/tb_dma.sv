@@ -1,0 +1,1107 @@
+// Output DMA testbench
+
+`include "dnd_typedef.svh"
+
+// The models update their own state at once inside the clock edge, and wide random words and
+// integer indices are only partly used.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_dma #(
+    parameter int unsigned AXI_DATA_WIDTH = 128,
+    parameter int unsigned GEOMETRY = 0,
+    parameter int unsigned SEED = 1
+);
+
+  import dnd_pkg::*;
+
+  // An odd geometry gives partial last beats and streams that are not a power of two
+  localparam build_t BUILD_ODD = '{
+      rows: 24,
+      cols: 21,
+      row_parity: 4,
+      col_parity: 6,
+      chien_lanes: 4,
+      streams: 3
+  };
+  localparam build_t BUILD = GEOMETRY == 0 ? BUILD_DEFAULT : BUILD_ODD;
+
+  localparam int BEAT_BYTES = AXI_DATA_WIDTH / 8;
+  localparam int ROWS = BUILD.rows;
+  localparam int COLS = BUILD.cols;
+  localparam int DATA_ROWS = BUILD.rows - BUILD.col_parity;
+  localparam int DATA_COLS = BUILD.cols - BUILD.row_parity;
+  localparam int STREAMS = BUILD.streams;
+  localparam int WORDS = (ROWS * COLS + WORD_BYTES - 1) / WORD_BYTES;
+  localparam int RECORD_AT = ((ROWS * COLS + 255) / 256) * 256;
+  localparam int STRIDE = RECORD_AT + 256;
+  localparam int MAX_CYCLES = 4_000_000;
+  localparam int NEVER = 32'h7fff_ffff;
+
+  `DND_AXI_TYPEDEF(tb_axi, AXI_DATA_WIDTH)
+
+  typedef enum int {
+    BUFFER_FREE,
+    BUFFER_FILLED,
+    BUFFER_DONE,
+    BUFFER_CLEARING
+  } buffer_state_e;
+
+  typedef enum int {
+    END_COMPLETION,
+    END_FILL_DROP,
+    END_COMPLETION_DROP
+  } block_end_e;
+
+  typedef struct {
+    block_ctx_t   ctx;
+    completion_t  completion;
+    block_end_e   ending;
+    bit           dropped;
+    drop_reason_e reason;
+    bit           refused;
+    bit           arrived;
+    bit           finished;
+  } block_t;
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int                    beats;
+    int                    received;
+    bit                    record;
+  } burst_t;
+
+  typedef struct {
+    int         due;
+    logic [1:0] resp;
+    bit         record;
+  } response_t;
+
+  typedef struct {
+    int          due;
+    int          stream;
+    logic [15:0] value;
+    bit          clear;
+  } software_t;
+
+  // Clock, time and reset
+  logic  clk;
+  logic  rst_n;
+  int    cycle;
+  time_t now;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now   <= now + 1;
+  end
+
+  // Device under test
+  logic                                arrival_valid;
+  block_ctx_t                          arrival;
+  logic                                completion_valid;
+  completion_t                         completion;
+  logic                                fill_drop;
+  logic        [   BUF_ID_W-1:0]       fill_buffer;
+  logic                                buf_valid;
+  buf_access_t                         buf_access;
+  logic        [ BUF_WORD_W-1:0]       buf_rdata;
+  logic                                drain_done;
+  logic        [   BUF_ID_W-1:0]       drain_buffer;
+  tb_axi_req_t                         axi_req;
+  tb_axi_rsp_t                         axi_rsp;
+  logic        [MAX_STREAMS-1:0]       consumer_write;
+  logic        [           15:0]       consumer_data;
+  logic        [MAX_STREAMS-1:0]       switch_clear;
+  logic        [MAX_STREAMS-1:0][15:0] producer;
+  logic        [MAX_STREAMS-1:0][15:0] consumer;
+  logic        [MAX_STREAMS-1:0]       ring_switch;
+  logic        [MAX_STREAMS-1:0][15:0] old_producer;
+  logic                                record_valid;
+  record_t                             record;
+  dma_events_t                         events;
+
+  dnd_dma #(
+      .BUILD         (BUILD),
+      .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
+      .axi_req_t     (tb_axi_req_t),
+      .axi_rsp_t     (tb_axi_rsp_t)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .now_i             (now),
+      .arrival_valid_i   (arrival_valid),
+      .arrival_i         (arrival),
+      .completion_valid_i(completion_valid),
+      .completion_i      (completion),
+      .fill_drop_i       (fill_drop),
+      .fill_buffer_i     (fill_buffer),
+      .buf_valid_o       (buf_valid),
+      .buf_o             (buf_access),
+      .buf_rdata_i       (buf_rdata),
+      .drain_done_o      (drain_done),
+      .drain_buffer_o    (drain_buffer),
+      .axi_req_o         (axi_req),
+      .axi_rsp_i         (axi_rsp),
+      .consumer_write_i  (consumer_write),
+      .consumer_data_i   (consumer_data),
+      .switch_clear_i    (switch_clear),
+      .producer_o        (producer),
+      .consumer_o        (consumer),
+      .ring_switch_o     (ring_switch),
+      .old_producer_o    (old_producer),
+      .record_valid_o    (record_valid),
+      .record_o          (record),
+      .events_o          (events)
+  );
+
+  // Run-time loop bounds keep the checkers from being unrolled
+  int beat_lanes;
+  int stream_slots;
+
+  initial begin
+    beat_lanes   = BEAT_BYTES;
+    stream_slots = MAX_STREAMS;
+  end
+
+  // Results
+  int passed;
+  int failed;
+
+  function automatic void fail(string message);
+    failed++;
+    $display("[%0d] ERROR: %s", cycle, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    if (condition) passed++;
+    else fail(message);
+  endfunction
+
+  // Test knobs, set per phase
+  int                                    aw_stall_pct;
+  int                                    w_stall_pct;
+  int                                    response_delay_max;
+  int                                    error_pct;
+  int                                    completion_delay_max;
+  bit                                    follow                [ MAX_STREAMS];
+
+  // Software's ring configuration per stream
+  ring_cfg_t                             configured            [ MAX_STREAMS];
+
+  // Blocks in arrival order
+  block_t                                blocks                [           $];
+
+  // Buffer pool stand-in
+  logic          [       BUF_WORD_W-1:0] memory                [   BUF_COUNT] [WORDS];
+  buffer_state_e                         buffer_state          [   BUF_COUNT];
+  int                                    buffer_block          [   BUF_COUNT];
+  int                                    buffer_due            [   BUF_COUNT];
+  logic          [       BUF_WORD_W-1:0] read_stage;
+  bit                                    read_stage_valid;
+
+  // Reference ring state
+  ring_cfg_t                             model_ring            [ MAX_STREAMS];
+  logic          [                 15:0] model_producer        [ MAX_STREAMS];
+  logic          [                 15:0] model_consumer        [ MAX_STREAMS];
+  bit                                    model_switch          [ MAX_STREAMS];
+  logic          [                 15:0] model_old_producer    [ MAX_STREAMS];
+
+  // Block being written, as the reference sees it
+  int                                    current;
+  int                                    model_next;
+  int                                    arrived_count;
+  logic          [       AXI_ADDR_W-1:0] current_slot;
+  int                                    current_data_bytes;
+  bit                                    current_switched;
+  logic          [                 15:0] current_next_producer;
+  bit                                    data_seen             [          ];
+  int                                    data_count;
+  bit                                    record_seen           [RECORD_BYTES];
+  int                                    record_count;
+  int                                    data_responses_due;
+  bit                                    data_error;
+  time_t                                 drain_time;
+  bit                                    record_announced;
+  logic          [   RECORD_BYTES*8-1:0] record_bits;
+  int                                    service_start;
+  int                                    service_max;
+
+  // AXI memory stand-in
+  burst_t                                bursts                [           $];
+  response_t                             responses             [           $];
+  int                                    outstanding;
+  int                                    last_due;
+  bit                                    aw_hold;
+  logic          [  $bits(axi_aw_t)-1:0] aw_last;
+  bit                                    w_hold;
+  logic          [$bits(tb_axi_w_t)-1:0] w_last;
+
+  // Software writes and event counts
+  software_t                             software              [           $];
+  int                                    expected_discards;
+  int                                    expected_refusals;
+  int                                    expected_errors;
+  int                                    seen_discards;
+  int                                    seen_refusals;
+  int                                    seen_errors;
+  int                                    records_written;
+  int                                    records_seen;
+
+  // Pattern held in the buffers
+  function automatic logic [7:0] pattern(int id, int address);
+    logic [31:0] mixed;
+    mixed = 32'(address) * 32'h9e37_79b1 + 32'(id) * 32'h85eb_ca6b;
+    return mixed[23:16] ^ mixed[31:24] ^ 8'(id);
+  endfunction
+
+  function automatic logic [7:0] expected_data(int id, bit raw, int offset);
+    if (raw) return pattern(id, offset);
+    return pattern(id, (offset / DATA_COLS) * COLS + offset % DATA_COLS);
+  endfunction
+
+  function automatic bitmap_t low_mask(int width);
+    bitmap_t mask;
+    for (int index = 0; index < MAX_DIM; index++) mask[index] = index < width;
+    return mask;
+  endfunction
+
+  function automatic logic [63:0] random64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [1023:0] random_wide();
+    /* verilator no_inline_task */
+    logic [1023:0] bits;
+    for (int index = 0; index < 32; index++) bits[index*32+:32] = $urandom();
+    return bits;
+  endfunction
+
+  function automatic completion_t random_completion();
+    logic [1023:0] bits;
+    bits = random_wide();
+    return completion_t'(bits[$bits(completion_t)-1:0]);
+  endfunction
+
+  function automatic block_ctx_t random_ctx();
+    logic [1023:0] bits;
+    bits = random_wide();
+    return block_ctx_t'(bits[$bits(block_ctx_t)-1:0]);
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    if (high <= low) return low;
+    return low + int'($urandom_range(high - low, 0));
+  endfunction
+
+  // Record that the block in service must produce
+  function automatic record_t expected_record(int index);
+    record_t expected;
+    block_t  block;
+    block                       = blocks[index];
+    expected                    = '0;
+    expected.header             = block.ctx.header;
+    expected.arrival_time       = block.ctx.arrival_time;
+    expected.stream             = 8'(block.ctx.stream);
+    expected.mode               = 8'(block.ctx.raw_mode);
+    expected.passes             = 8'(block.ctx.passes);
+    expected.flags.multi_header = block.ctx.multi_header;
+    expected.flags.ring_switch  = current_switched;
+    if (block.dropped) begin
+      expected.flags.dropped     = 1'b1;
+      expected.flags.drop_reason = block.reason;
+    end else begin
+      expected.decode_time       = block.completion.decode_time;
+      expected.drain_time        = drain_time;
+      expected.row_failed        = block.completion.row_failed & low_mask(ROWS);
+      expected.col_failed        = block.completion.col_failed & low_mask(COLS);
+      expected.stats             = block.completion.stats;
+      expected.rows_received     = 8'(block.completion.rows_received);
+      expected.flags.over_length = block.completion.over_length;
+      expected.flags.lost_rows   = block.completion.lost_rows;
+      expected.flags.write_error = data_error;
+    end
+    return expected;
+  endfunction
+
+  // Advance the reference to the next block that will be written
+  function automatic void model_step();
+    while (current < 0 && model_next < blocks.size() && blocks[model_next].arrived) begin
+      int index;
+      int stream;
+      logic [15:0] next;
+      bit switched;
+      index = model_next;
+      model_next++;
+      if (blocks[index].refused) continue;
+      stream   = int'(blocks[index].ctx.stream);
+      switched = 1'b0;
+      if (blocks[index].ctx.ring != model_ring[stream]) begin
+        if (model_ring[stream].slots != 0) begin
+          model_switch[stream] = 1'b1;
+          model_old_producer[stream] = model_producer[stream];
+          switched = 1'b1;
+        end
+        model_ring[stream] = blocks[index].ctx.ring;
+        model_producer[stream] = '0;
+        model_consumer[stream] = '0;
+      end
+      next = 16'((32'(model_producer[stream]) + 1) % 32'(model_ring[stream].slots));
+      if (next == model_consumer[stream]) begin
+        blocks[index].finished = 1'b1;
+        expected_discards++;
+        continue;
+      end
+      current = index;
+      current_slot = model_ring[stream].base
+          + AXI_ADDR_W'(model_producer[stream]) * AXI_ADDR_W'(model_ring[stream].stride);
+      current_switched = switched;
+      current_next_producer = next;
+      current_data_bytes = blocks[index].dropped ? 0
+          : blocks[index].ctx.raw_mode ? ROWS * COLS : DATA_ROWS * DATA_COLS;
+      data_seen = new[current_data_bytes > 0 ? current_data_bytes : 1];
+      data_count = 0;
+      foreach (record_seen[byte_index]) record_seen[byte_index] = 1'b0;
+      record_count = 0;
+      data_responses_due = 0;
+      data_error = 1'b0;
+      drain_time = '0;
+      record_announced = 1'b0;
+      service_start = -1;
+    end
+  endfunction
+
+  // The block's record has landed
+  function automatic void block_written();
+    int stream;
+    stream = int'(blocks[current].ctx.stream);
+    check(data_count == current_data_bytes, $sformatf(
+          "block %0d: %0d of %0d data bytes written", current, data_count, current_data_bytes));
+    check(record_count == RECORD_BYTES, $sformatf(
+          "block %0d: %0d record bytes written", current, record_count));
+    check(record_announced, $sformatf("block %0d: record_valid_o never pulsed", current));
+    if (!blocks[current].dropped && service_start >= 0 && cycle - service_start > service_max) begin
+      service_max = cycle - service_start;
+    end
+    model_producer[stream] = current_next_producer;
+    if (follow[stream]) begin
+      software.push_back('{cycle + 1, stream, current_next_producer, 1'b0});
+    end
+    blocks[current].finished = 1'b1;
+    records_written++;
+    current = -1;
+    model_step();
+  endfunction
+
+  // Check one written byte against the block in service
+  function automatic void write_byte(logic [AXI_ADDR_W-1:0] address, logic [7:0] value,
+                                     bit enabled);
+    logic [AXI_ADDR_W-1:0] offset;
+    logic [RECORD_BYTES*8-1:0] expected_bits;
+    offset = address - current_slot;
+    if (offset < AXI_ADDR_W'(current_data_bytes)) begin
+      if (!enabled) begin
+        fail($sformatf("block %0d: strobe off for data byte %0d", current, offset));
+        return;
+      end
+      if (data_seen[offset])
+        fail($sformatf("block %0d: data byte %0d written twice", current, offset));
+      data_seen[offset] = 1'b1;
+      data_count++;
+      if (value != expected_data(current, blocks[current].ctx.raw_mode, int'(offset))) begin
+        fail($sformatf(
+             "block %0d: data byte %0d is %02h, expected %02h",
+             current,
+             offset,
+             value,
+             expected_data(
+                 current, blocks[current].ctx.raw_mode, int'(offset)
+             )
+             ));
+      end
+    end else if (offset >= AXI_ADDR_W'(RECORD_AT) && offset < AXI_ADDR_W'(RECORD_AT + RECORD_BYTES)) begin
+      int byte_index;
+      byte_index = int'(offset) - RECORD_AT;
+      if (!enabled) begin
+        fail($sformatf("block %0d: strobe off for record byte %0d", current, byte_index));
+        return;
+      end
+      expected_bits = record_bits;
+      if (record_seen[byte_index])
+        fail($sformatf("block %0d: record byte %0d written twice", current, byte_index));
+      record_seen[byte_index] = 1'b1;
+      record_count++;
+      if (value != expected_bits[byte_index*8+:8]) begin
+        fail($sformatf(
+             "block %0d: record byte %0d is %02h, expected %02h",
+             current,
+             byte_index,
+             value,
+             expected_bits[byte_index*8+:8]
+             ));
+      end
+    end else if (enabled) begin
+      fail($sformatf("block %0d: write at slot offset %0h is outside the slot", current, offset));
+    end
+  endfunction
+
+  // Reference state back to reset
+  function automatic void reset_model();
+    for (int stream = 0; stream < MAX_STREAMS; stream++) begin
+      model_ring[stream] = '0;
+      model_producer[stream] = '0;
+      model_consumer[stream] = '0;
+      model_switch[stream] = 1'b0;
+      model_old_producer[stream] = '0;
+    end
+    for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+      buffer_state[buffer] = BUFFER_FREE;
+      buffer_due[buffer]   = NEVER;
+    end
+    foreach (blocks[index]) begin
+      blocks[index].arrived  = 1'b1;
+      blocks[index].finished = 1'b1;
+    end
+    model_next = blocks.size();
+    arrived_count = blocks.size();
+    current = -1;
+    bursts.delete();
+    responses.delete();
+    software.delete();
+    outstanding = 0;
+    last_due = 0;
+    aw_hold = 1'b0;
+    w_hold = 1'b0;
+    read_stage_valid = 1'b0;
+    expected_discards = seen_discards;
+    expected_refusals = seen_refusals;
+    expected_errors = seen_errors;
+    records_written = records_seen;
+  endfunction
+
+  // Memory, buffers, completions and monitors, in one clocked process
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_rsp <= '0;
+      completion_valid <= 1'b0;
+      fill_drop <= 1'b0;
+      consumer_write <= '0;
+      switch_clear <= '0;
+      if (axi_req.aw_valid || axi_req.w_valid || axi_req.b_ready || buf_valid || drain_done
+          || record_valid || events != '0) begin
+        fail("DMA is active in reset");
+      end
+    end else begin
+      // Check that stalled AW and W hold their payloads
+      if (aw_hold && (!axi_req.aw_valid || axi_req.aw != aw_last)) fail("AW changed while stalled");
+      if (w_hold && (!axi_req.w_valid || axi_req.w != w_last)) fail("W changed while stalled");
+      aw_hold = axi_req.aw_valid && !axi_rsp.aw_ready;
+      aw_last = axi_req.aw;
+      w_hold  = axi_req.w_valid && !axi_rsp.w_ready;
+      w_last  = axi_req.w;
+
+      // Take W beats, which must follow their own address
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        int head;
+        head = -1;
+        foreach (bursts[index])
+        if (head < 0 && bursts[index].received < bursts[index].beats) head = index;
+        if (head < 0) begin
+          fail("W beat before its address");
+        end else if (current < 0) begin
+          fail("W beat with no block due");
+        end else begin
+          logic [AXI_ADDR_W-1:0] address;
+          address = bursts[head].addr + AXI_ADDR_W'(bursts[head].received * BEAT_BYTES);
+          if (bursts[head].record && data_responses_due != 0)
+            fail("record written before the data responses");
+          for (int lane = 0; lane < beat_lanes; lane++) begin
+            write_byte(address + AXI_ADDR_W'(lane), axi_req.w.data[lane*8+:8],
+                       axi_req.w.strb[lane]);
+          end
+          bursts[head].received++;
+          if (axi_req.w.last != (bursts[head].received == bursts[head].beats))
+            fail("WLAST misplaced");
+          if (bursts[head].received == bursts[head].beats) begin
+            int delay;
+            response_t response;
+            delay = random_range(0, response_delay_max);
+            response.due = cycle + delay > last_due ? cycle + delay : last_due;
+            last_due = response.due;
+            response.resp = random_range(0, 99) < error_pct ?
+                (random_range(0, 1) != 0 ? 2'b10 : 2'b11) : 2'b00;
+            response.record = bursts[head].record;
+            responses.push_back(response);
+          end
+        end
+      end
+
+      // Take AW and classify the burst
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        axi_aw_t aw;
+        burst_t burst;
+        logic [AXI_ADDR_W-1:0] offset;
+        aw = axi_req.aw;
+        burst.addr = aw.addr;
+        burst.beats = int'(aw.len) + 1;
+        burst.received = 0;
+        burst.record = 1'b0;
+        outstanding++;
+        if (outstanding > AXI_MAX_OUTSTANDING) fail("more than eight bursts outstanding");
+        if (aw.id != '0 || aw.burst != AXI_BURST_INCR || int'(aw.size) != $clog2(
+                BEAT_BYTES
+            ) || aw.lock != 1'b0 || aw.cache != 4'b0011 || aw.prot != '0 || aw.qos != '0) begin
+          fail($sformatf(
+               "AW attributes id %0d burst %0d size %0d cache %0d",
+               aw.id,
+               aw.burst,
+               aw.size,
+               aw.cache
+               ));
+        end
+        if (burst.beats > AXI_BURST_BEATS) fail("burst longer than 16 beats");
+        if (aw.addr[$clog2(BEAT_BYTES)-1:0] != '0) fail("unaligned burst");
+        if (int'(aw.addr[11:0]) + burst.beats * BEAT_BYTES > 4096) fail("burst crosses 4 KB");
+        if (current < 0) begin
+          fail("burst with no block due");
+        end else begin
+          offset = aw.addr - current_slot;
+          if (offset >= AXI_ADDR_W'(RECORD_AT)) begin
+            burst.record = 1'b1;
+            if (offset != AXI_ADDR_W'(RECORD_AT) || burst.beats != RECORD_BYTES / BEAT_BYTES) begin
+              fail($sformatf("record burst at %0h with %0d beats", offset, burst.beats));
+            end
+            if (data_responses_due != 0 || data_count != current_data_bytes) begin
+              fail("record address before the data has landed");
+            end
+            record_bits = expected_record(current);
+          end else begin
+            data_responses_due++;
+          end
+        end
+        bursts.push_back(burst);
+      end
+
+      // Retire finished bursts
+      while (bursts.size() > 0 && bursts[0].received == bursts[0].beats) void'(bursts.pop_front());
+
+      // Return responses in order
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        response_t response;
+        response = responses.pop_front();
+        outstanding--;
+        if (response.resp != 2'b00) expected_errors++;
+        if (current < 0) begin
+          fail("response with no block due");
+        end else if (response.record) begin
+          block_written();
+        end else begin
+          data_responses_due--;
+          if (response.resp != 2'b00) data_error = 1'b1;
+          if (data_responses_due == 0) drain_time = now;
+        end
+      end
+      if (responses.size() > 0 && responses[0].due <= cycle) begin
+        axi_rsp.b_valid <= 1'b1;
+        axi_rsp.b.resp <= responses[0].resp;
+        axi_rsp.b.id <= '0;
+      end else begin
+        axi_rsp.b_valid <= 1'b0;
+        axi_rsp.b.resp <= 2'(random_range(0, 3));
+        axi_rsp.b.id <= AXI_ID_W'(random_range(0, 15));
+      end
+      axi_rsp.aw_ready <= random_range(0, 99) >= aw_stall_pct;
+      axi_rsp.w_ready <= random_range(0, 99) >= w_stall_pct;
+
+      // Serve buffer reads with two cycles of latency
+      buf_rdata <= read_stage_valid ? read_stage : {$urandom(), $urandom(), $urandom(), $urandom()};
+      read_stage_valid = 1'b0;
+      if (buf_valid) begin
+        int buffer;
+        buffer = int'(buf_access.buffer);
+        if (buf_access.write) fail("DMA wrote a buffer");
+        if (buffer_state[buffer] != BUFFER_DONE)
+          fail($sformatf("read of buffer %0d, which it does not own", buffer));
+        if (current < 0 || buffer_block[buffer] != current || blocks[current].dropped) begin
+          fail($sformatf("read of buffer %0d out of turn", buffer));
+        end
+        if (int'(buf_access.addr) >= WORDS) begin
+          fail($sformatf("read past the block at word %0d", buf_access.addr));
+        end else begin
+          read_stage = memory[buffer][int'(buf_access.addr)];
+          read_stage_valid = 1'b1;
+        end
+        if (current >= 0 && service_start < 0) service_start = cycle;
+      end
+
+      // Record pulse for the statistics
+      if (record_valid) begin
+        records_seen++;
+        if (current < 0) begin
+          fail("record_valid_o with no block due");
+        end else begin
+          if (data_responses_due != 0 || data_count != current_data_bytes) begin
+            fail("record_valid_o before the data has landed");
+          end
+          if (record != expected_record(current)) begin
+            fail($sformatf("block %0d: record_o differs from the expected record", current));
+          end
+          record_announced = 1'b1;
+        end
+      end
+
+      // Buffer release
+      if (drain_done) begin
+        int buffer;
+        buffer = int'(drain_buffer);
+        if (buffer_state[buffer] != BUFFER_DONE) begin
+          fail($sformatf("drain_done for buffer %0d, which is not draining", buffer));
+        end else if (!blocks[buffer_block[buffer]].finished) begin
+          fail($sformatf("drain_done for block %0d before its record landed", buffer_block[buffer]
+               ));
+        end
+        buffer_state[buffer] = BUFFER_CLEARING;
+        buffer_due[buffer]   = cycle + random_range(1, 300);
+      end
+      for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+        if (buffer_state[buffer] == BUFFER_CLEARING && cycle >= buffer_due[buffer]) begin
+          buffer_state[buffer] = BUFFER_FREE;
+        end
+      end
+
+      // Counted events
+      if (events.discarded_ring_full) seen_discards++;
+      if (events.dropped_queue_full) seen_refusals++;
+      if (events.write_error) seen_errors++;
+
+      // New arrivals enter the reference
+      if (arrival_valid) begin
+        blocks[arrived_count].arrived = 1'b1;
+        arrived_count++;
+        model_step();
+      end
+
+      // End blocks by completion or drop, one of each per cycle at most
+      completion_valid <= 1'b0;
+      fill_drop <= 1'b0;
+      completion <= random_completion();
+      fill_buffer <= BUF_ID_W'($urandom());
+      begin
+        bit completed;
+        bit dropped;
+        completed = 1'b0;
+        dropped   = 1'b0;
+        for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+          if (buffer_state[buffer] == BUFFER_FILLED && cycle >= buffer_due[buffer]) begin
+            block_t block;
+            block = blocks[buffer_block[buffer]];
+            if (block.ending == END_FILL_DROP && !dropped) begin
+              dropped = 1'b1;
+              fill_drop   <= 1'b1;
+              fill_buffer <= BUF_ID_W'(buffer);
+              buffer_state[buffer] = BUFFER_DONE;
+            end else if (block.ending != END_FILL_DROP && !completed) begin
+              completed = 1'b1;
+              completion_valid <= 1'b1;
+              completion <= block.completion;
+              buffer_state[buffer] = BUFFER_DONE;
+            end
+          end
+        end
+      end
+
+      // Software writes to the ring registers
+      consumer_write <= '0;
+      switch_clear   <= '0;
+      consumer_data  <= 16'($urandom());
+      if (software.size() > 0 && software[0].due <= cycle) begin
+        software_t write;
+        write = software.pop_front();
+        if (write.clear) begin
+          switch_clear[write.stream] <= 1'b1;
+          model_switch[write.stream] = 1'b0;
+        end else begin
+          consumer_write[write.stream] <= 1'b1;
+          consumer_data <= write.value;
+          if (!model_switch[write.stream] && write.value < model_ring[write.stream].slots) begin
+            model_consumer[write.stream] = write.value;
+          end
+        end
+      end
+
+      if (cycle > MAX_CYCLES) begin
+        fail("watchdog expired");
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "tb_dma: watchdog");
+      end
+    end
+  end
+
+  // Stimulus, one request per block, presented by a single driver
+  typedef struct {
+    int           gap;
+    int           stream;
+    bit           has_buffer;
+    drop_reason_e reason;
+    block_end_e   ending;
+    bit           raw;
+    bit           held;
+    bit           refused;
+  } request_t;
+
+  request_t requests      [$];
+  bit       driving;
+  bit       release_reset;
+
+  task automatic next_cycle();
+    @(negedge clk);
+  endtask
+
+  function automatic void request(int gap, int stream, bit has_buffer, drop_reason_e reason,
+                                  block_end_e ending, bit raw, bit held, bit refused);
+    requests.push_back('{gap, stream, has_buffer, reason, ending, raw, held, refused});
+  endfunction
+
+  // Describe a block
+  function automatic block_t describe(request_t planned);
+    block_t block;
+    block.ctx = '0;
+    block.ctx.header = random64();
+    block.ctx.header[63:56] = 8'(planned.stream);
+    block.ctx.stream = STREAM_W'(planned.stream);
+    block.ctx.raw_mode = planned.raw;
+    block.ctx.passes = PASS_W'(random_range(1, 6));
+    block.ctx.policy = {MAX_PASSES{ERASE_FAILED}};
+    block.ctx.bank = 1'($urandom());
+    block.ctx.ring = configured[planned.stream];
+    block.ctx.multi_header = random_range(0, 3) == 0;
+    block.ctx.drop_reason = planned.has_buffer ? DROP_NONE : planned.reason;
+    block.completion = random_completion();
+    block.completion.dropped = planned.ending == END_COMPLETION_DROP;
+    block.ending = planned.ending;
+    block.dropped = !planned.has_buffer || planned.ending != END_COMPLETION;
+    block.reason = planned.has_buffer ? DROP_ENGINE_BUSY : planned.reason;
+    block.refused = planned.refused;
+    block.arrived = 1'b0;
+    block.finished = planned.refused;
+    return block;
+  endfunction
+
+  function automatic void load_pattern(int buffer, int id);
+    for (int address = 0; address < WORDS * WORD_BYTES; address++) begin
+      memory[buffer][address/WORD_BYTES][(address%WORD_BYTES)*8+:8] = pattern(id, address);
+    end
+  endfunction
+
+  function automatic int free_buffer();
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      if (buffer_state[index] == BUFFER_FREE) return index;
+    end
+    return -1;
+  endfunction
+
+  initial begin
+    arrival_valid = 1'b0;
+    arrival = '0;
+    driving = 1'b0;
+    release_reset = 1'b0;
+    forever begin
+      next_cycle();
+      if (requests.size() > 0) begin
+        request_t planned;
+        block_t block;
+        int buffer;
+        driving = 1'b1;
+        planned = requests.pop_front();
+        repeat (planned.gap) next_cycle();
+        block = describe(planned);
+        if (planned.has_buffer) begin
+          buffer = free_buffer();
+          while (buffer < 0) begin
+            next_cycle();
+            buffer = free_buffer();
+          end
+          block.ctx.buffer = BUF_ID_W'(buffer);
+          block.completion.buffer = BUF_ID_W'(buffer);
+          load_pattern(buffer, blocks.size());
+          buffer_state[buffer] = BUFFER_FILLED;
+          buffer_block[buffer] = blocks.size();
+          buffer_due[buffer] = planned.held ? NEVER : cycle + random_range(1, completion_delay_max);
+        end
+        if (planned.refused) expected_refusals++;
+        block.ctx.arrival_time = now;
+        blocks.push_back(block);
+        arrival_valid = 1'b1;
+        arrival = block.ctx;
+        if (release_reset) begin
+          rst_n = 1'b1;
+          release_reset = 1'b0;
+        end
+        next_cycle();
+        arrival_valid = 1'b0;
+        arrival = random_ctx();
+        driving = requests.size() > 0;
+      end
+    end
+  end
+
+  // Random traffic on every stream
+  function automatic void traffic(int count, int drop_pct, int raw_pct, int gap_max);
+    for (int index = 0; index < count; index++) begin
+      int stream;
+      int kind;
+      int gap;
+      stream = random_range(0, STREAMS - 1);
+      kind = random_range(0, 99);
+      gap = random_range(0, gap_max);
+      if (kind < drop_pct / 2) begin
+        request(gap, stream, 1'b0, random_range(0, 1) != 0 ? DROP_NO_BUFFER : DROP_NO_BANK,
+                END_COMPLETION, 1'b0, 1'b0, 1'b0);
+      end else if (kind < drop_pct) begin
+        request(gap, stream, 1'b1, DROP_NONE, random_range(0, 1
+                ) != 0 ? END_FILL_DROP : END_COMPLETION_DROP, random_range(0, 99) < raw_pct, 1'b0,
+                1'b0);
+      end else begin
+        request(gap, stream, 1'b1, DROP_NONE, END_COMPLETION, random_range(0, 99) < raw_pct, 1'b0,
+                1'b0);
+      end
+    end
+  endfunction
+
+  task automatic drive_all();
+    while (requests.size() > 0 || driving) next_cycle();
+  endtask
+
+  // Wait until every block is out, then compare the ring registers and event counts. One process
+  // does this for every phase, which keeps the build small.
+  string settle_name;
+  bit    settle_pending;
+
+  task automatic settle(string name);
+    settle_name = name;
+    settle_pending = 1'b1;
+    while (settle_pending) next_cycle();
+  endtask
+
+  initial begin
+    settle_pending = 1'b0;
+    forever begin
+      next_cycle();
+      if (settle_pending) begin
+        int start;
+        bit busy;
+        drive_all();
+        start = cycle;
+        busy  = 1'b1;
+        while (busy) begin
+          next_cycle();
+          busy = current >= 0 || model_next < blocks.size() || software.size() > 0
+                || bursts.size() > 0 || responses.size() > 0;
+          for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+            if (buffer_state[buffer] == BUFFER_FILLED || buffer_state[buffer] == BUFFER_DONE)
+              busy = 1'b1;
+          end
+          if (cycle - start > MAX_CYCLES / 4) begin
+            fail($sformatf("%s: traffic did not drain", settle_name));
+            $display("%0d passed, %0d failed", passed, failed);
+            $fatal(1, "tb_dma: phase stuck");
+          end
+        end
+        repeat (8) next_cycle();
+        for (int stream = 0; stream < stream_slots; stream++) begin
+          check(
+              producer[stream] == model_producer[stream] && consumer[stream] == model_consumer[stream]
+                  && ring_switch[stream] == model_switch[stream]
+                  && old_producer[stream] == model_old_producer[stream],
+              $sformatf(
+              "%s: stream %0d ring registers p %0d c %0d s %0d o %0d, expected %0d %0d %0d %0d",
+              settle_name,
+              stream,
+              producer[stream],
+              consumer[stream],
+              ring_switch[stream],
+              old_producer[stream],
+              model_producer[stream],
+              model_consumer[stream],
+              model_switch[stream],
+              model_old_producer[stream]
+              ));
+        end
+        check(seen_discards == expected_discards, $sformatf(
+              "%s: %0d ring-full discards counted, expected %0d",
+              settle_name,
+              seen_discards,
+              expected_discards
+              ));
+        check(seen_refusals == expected_refusals, $sformatf(
+              "%s: %0d queue-full drops counted, expected %0d",
+              settle_name,
+              seen_refusals,
+              expected_refusals
+              ));
+        check(
+            seen_errors == expected_errors, $sformatf(
+            "%s: %0d write errors counted, expected %0d", settle_name, seen_errors, expected_errors
+            ));
+        check(records_seen == records_written, $sformatf(
+              "%s: %0d record pulses for %0d records", settle_name, records_seen, records_written));
+        $display(
+            "[%0d] %s done: %0d records, %0d discards, %0d refusals, %0d errors, %0d passed, %0d failed",
+            cycle, settle_name, records_written, seen_discards, seen_refusals, seen_errors, passed,
+            failed);
+        settle_pending = 1'b0;
+      end
+    end
+  end
+
+  task automatic software_write(int stream, logic [15:0] value, bit clear);
+    software.push_back('{cycle, stream, value, clear});
+    while (software.size() > 0) next_cycle();
+    repeat (2) next_cycle();
+  endtask
+
+  task automatic configure(int stream, int slots, logic [AXI_ADDR_W-1:0] base);
+    configured[stream].base   = base;
+    configured[stream].slots  = 16'(slots);
+    configured[stream].stride = 32'(STRIDE + 256 * (stream % 2));
+  endtask
+
+  task automatic knobs(int aw_stall, int w_stall, int delay, int errors, int completion_delay);
+    aw_stall_pct = aw_stall;
+    w_stall_pct = w_stall;
+    response_delay_max = delay;
+    error_pct = errors;
+    completion_delay_max = completion_delay;
+  endtask
+
+  // Test sequence
+  initial begin
+    int block_count;
+    int stream;
+    int seed;
+    logic [AXI_ADDR_W-1:0] base;
+    seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_dma: AXI_DATA_WIDTH %0d, geometry %0d x %0d, %0d streams, seed %0d",
+             AXI_DATA_WIDTH, ROWS, COLS, STREAMS, seed);
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    now = 64'h0123_4567_0000_0000;
+    service_max = 0;
+    seen_discards = 0;
+    seen_refusals = 0;
+    seen_errors = 0;
+    records_seen = 0;
+    rst_n = 1'b0;
+    for (int index = 0; index < MAX_STREAMS; index++) begin
+      configured[index] = '0;
+      follow[index] = 1'b1;
+    end
+    reset_model();
+    knobs(0, 0, 0, 0, 50);
+    block_count = GEOMETRY == 0 ? 6 : 40;
+
+    // Rings of several sizes, with bases off the 4 KB grid
+    for (int index = 0; index < STREAMS; index++) begin
+      base = 64'h0000_0040_0000_0000 + AXI_ADDR_W'(index) * 64'h0100_0000
+          + AXI_ADDR_W'(index + 1) * 64'd256;
+      configure(index, 3 + index, base);
+    end
+    repeat (5) next_cycle();
+    rst_n = 1'b1;
+
+    $display("[%0d] phase basic", cycle);
+    knobs(10, 10, 16, 0, 50);
+    traffic(block_count, 0, 0, 20);
+    settle("basic");
+
+    $display("[%0d] phase stall", cycle);
+    knobs(50, 50, 256, 0, 400);
+    service_max = 0;
+    traffic(block_count, 30, 0, 2000);
+    settle("stall");
+    $display("[%0d] longest decoded block took %0d cycles", cycle, service_max);
+    if (GEOMETRY == 0 && AXI_DATA_WIDTH == 128) begin
+      check(service_max <= 5200, $sformatf("decoded block took %0d cycles", service_max));
+    end
+
+    $display("[%0d] phase errors", cycle);
+    knobs(30, 30, 64, 25, 100);
+    traffic(block_count, 20, 20, 50);
+    settle("errors");
+
+    $display("[%0d] phase raw", cycle);
+    knobs(20, 40, 32, 0, 100);
+    traffic(block_count, 10, 100, 50);
+    settle("raw");
+
+    // Two blocks on the old ring, then six on a four-slot ring that nobody consumes
+    $display("[%0d] phase ring switch and ring full", cycle);
+    knobs(20, 20, 32, 0, 60);
+    stream = 1 % STREAMS;
+    follow[stream] = 1'b0;
+    request(0, stream, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    request(0, stream, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    drive_all();
+    configure(stream, 4, 64'h0000_0050_0000_0300);
+    request(0, stream, 1'b0, DROP_NO_BUFFER, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    for (int index = 0; index < 5; index++) begin
+      request(0, stream, 1'b1, DROP_NONE, index == 4 ? END_FILL_DROP : END_COMPLETION, index == 2,
+              1'b0, 1'b0);
+    end
+    settle("switch");
+    software_write(stream, 16'd2, 1'b0);
+    settle("consumer ignored while switched");
+    software_write(stream, 16'd0, 1'b1);
+    software_write(stream, 16'd4, 1'b0);
+    settle("consumer past the ring ignored");
+    software_write(stream, 16'd3, 1'b0);
+    settle("consumer accepted");
+    follow[stream] = 1'b1;
+    traffic(block_count, 10, 10, 20);
+    settle("after switch");
+
+    // Hold every buffer's completion so that the drops pile up behind them
+    $display("[%0d] phase queue full", cycle);
+    knobs(0, 0, 8, 0, 20);
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      request(0, index % STREAMS, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b1, 1'b0);
+    end
+    for (int index = 0; index < 13; index++) begin
+      request(0, index % STREAMS, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, index == 12);
+    end
+    drive_all();
+    repeat (20) next_cycle();
+    for (int buffer = 0; buffer < BUF_COUNT; buffer++) buffer_due[buffer] = cycle + 10 * buffer;
+    settle("queue full");
+
+    // Reset with blocks in flight, and a block in the first cycle after it
+    $display("[%0d] phase reset", cycle);
+    knobs(30, 30, 64, 10, 50);
+    traffic(block_count, 20, 20, 10);
+    repeat (GEOMETRY == 0 ? 3000 : 600) next_cycle();
+    requests.delete();
+    drive_all();
+    rst_n = 1'b0;
+    reset_model();
+    repeat (3) next_cycle();
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    release_reset = 1'b1;
+    traffic(block_count, 20, 20, 10);
+    settle("reset");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_dma: FAILED");
+    $finish;
+  end
+
+endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on BLKSEQ */

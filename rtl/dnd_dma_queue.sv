@@ -1,0 +1,229 @@
+// Output DMA arrival queue
+
+module dnd_dma_queue #(
+    parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT,
+    parameter type block_ctx_t = dnd_pkg::block_ctx_t,
+    parameter type completion_t = dnd_pkg::completion_t
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // Blocks and their completions
+    input  logic                                arrival_valid_i,
+    // The bank and pass policies are not kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  block_ctx_t                          arrival_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                completion_valid_i,
+    input  completion_t                         completion_i,
+    input  logic                                fill_drop_i,
+    input  logic        [dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
+    // Oldest block, valid once it can be served
+    output logic                                head_valid_o,
+    output block_ctx_t                          head_o,
+    output completion_t                         head_completion_o,
+    output logic                                head_fill_dropped_o,
+    input  logic                                pop_i,
+    input  logic                                release_i,
+    input  logic        [dnd_pkg::BUF_ID_W-1:0] release_buffer_i,
+    output logic                                overflow_o
+);
+
+  import dnd_pkg::*;
+
+  localparam int unsigned DROP_SLOTS = 12;
+  localparam int unsigned DEPTH = BUF_COUNT + DROP_SLOTS;
+  localparam int unsigned POINTER_W = $clog2(DEPTH);
+  localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
+  localparam logic [POINTER_W-1:0] LAST = POINTER_W'(DEPTH - 1);
+
+  // Only the fields that the record and the ring need are kept
+  typedef struct packed {
+    logic [HEADER_W-1:0] header;
+    logic [STREAM_W-1:0] stream;
+    time_t               arrival_time;
+    logic [BUF_ID_W-1:0] buffer;
+    logic                raw_mode;
+    logic [PASS_W-1:0]   passes;
+    ring_cfg_t           ring;
+    logic                multi_header;
+    drop_reason_e        drop_reason;
+  } entry_t;
+
+  // Coverage skips this function, which runs only at elaboration
+  // verilator coverage_off
+  function automatic bitmap_t low_mask(int unsigned width);
+    bitmap_t mask;
+    for (int index = 0; index < MAX_DIM; index++) begin
+      mask[index] = index < int'(width);
+    end
+    return mask;
+  endfunction
+  // verilator coverage_on
+
+  localparam bitmap_t ROW_MASK = low_mask(BUILD.rows);
+  localparam bitmap_t COL_MASK = low_mask(BUILD.cols);
+
+  entry_t                      entries_q       [    DEPTH];
+  logic        [POINTER_W-1:0] write_q;
+  logic        [POINTER_W-1:0] read_q;
+  logic        [  LEVEL_W-1:0] level_q;
+  logic        [  LEVEL_W-1:0] drop_level_q;
+  entry_t                      arrival_entry;
+  entry_t                      head;
+  logic                        arrival_is_drop;
+  logic                        head_is_drop;
+  logic                        push;
+  logic                        drop_room;
+  completion_t                 completions_q   [BUF_COUNT];
+  completion_t                 completion_kept;
+  logic        [BUF_COUNT-1:0] done_q;
+  logic        [BUF_COUNT-1:0] fill_dropped_q;
+
+  // Admit every buffered block and drops while they have room
+  assign arrival_is_drop = arrival_i.drop_reason != DROP_NONE;
+  assign drop_room = drop_level_q < LEVEL_W'(DROP_SLOTS);
+  assign push = arrival_valid_i && (!arrival_is_drop || drop_room);
+  assign overflow_o = arrival_valid_i && arrival_is_drop && !drop_room;
+
+  always_comb begin
+    arrival_entry.header       = arrival_i.header;
+    arrival_entry.stream       = arrival_i.stream;
+    arrival_entry.arrival_time = arrival_i.arrival_time;
+    arrival_entry.buffer       = arrival_i.buffer;
+    arrival_entry.raw_mode     = arrival_i.raw_mode;
+    arrival_entry.passes       = arrival_i.passes;
+    arrival_entry.ring         = arrival_i.ring;
+    arrival_entry.multi_header = arrival_i.multi_header;
+    arrival_entry.drop_reason  = arrival_i.drop_reason;
+  end
+
+  // Store the entry
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      entries_q[write_q] <= arrival_entry;
+    end
+  end
+
+  // Advance pointers and levels
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q      <= '0;
+      read_q       <= '0;
+      level_q      <= '0;
+      drop_level_q <= '0;
+    end else begin
+      if (push) begin
+        write_q <= write_q == LAST ? '0 : write_q + 1'b1;
+      end
+      if (pop_i) begin
+        read_q <= read_q == LAST ? '0 : read_q + 1'b1;
+      end
+      level_q <= level_q + LEVEL_W'(push) - LEVEL_W'(pop_i);
+      drop_level_q <= drop_level_q + LEVEL_W'(push && arrival_is_drop)
+          - LEVEL_W'(pop_i && head_is_drop);
+    end
+  end
+
+  // Keep the completion of each buffer
+  always_comb begin
+    completion_kept            = completion_i;
+    completion_kept.row_failed = completion_i.row_failed & ROW_MASK;
+    completion_kept.col_failed = completion_i.col_failed & COL_MASK;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (completion_valid_i) begin
+      completions_q[completion_i.buffer] <= completion_kept;
+    end
+  end
+
+  for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_buffer
+    logic completes;
+    logic drops;
+    logic releases;
+
+    assign completes = completion_valid_i && completion_i.buffer == BUF_ID_W'(buffer);
+    assign drops = fill_drop_i && fill_buffer_i == BUF_ID_W'(buffer);
+    assign releases = release_i && release_buffer_i == BUF_ID_W'(buffer);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        done_q[buffer]         <= 1'b0;
+        fill_dropped_q[buffer] <= 1'b0;
+      end else if (completes || drops) begin
+        done_q[buffer]         <= 1'b1;
+        fill_dropped_q[buffer] <= drops || completion_i.dropped;
+      end else if (releases) begin
+        done_q[buffer] <= 1'b0;
+      end
+    end
+  end
+
+  // Present the head
+  assign head = entries_q[read_q];
+  assign head_is_drop = head.drop_reason != DROP_NONE;
+  assign head_valid_o = level_q != '0 && (head_is_drop || done_q[head.buffer]);
+  assign head_completion_o = completions_q[head.buffer];
+  assign head_fill_dropped_o = fill_dropped_q[head.buffer];
+
+  always_comb begin
+    head_o              = '0;
+    head_o.header       = head.header;
+    head_o.stream       = head.stream;
+    head_o.arrival_time = head.arrival_time;
+    head_o.buffer       = head.buffer;
+    head_o.raw_mode     = head.raw_mode;
+    head_o.passes       = head.passes;
+    head_o.ring         = head.ring;
+    head_o.multi_header = head.multi_header;
+    head_o.drop_reason  = head.drop_reason;
+  end
+
+`ifndef SYNTHESIS
+  logic [BUF_COUNT-1:0] owned_q;
+
+  // Track which buffers have an entry in service
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+    end else begin
+      for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+        if (push && !arrival_is_drop && arrival_i.buffer == BUF_ID_W'(buffer)) begin
+          owned_q[buffer] <= 1'b1;
+        end else if (release_i && release_buffer_i == BUF_ID_W'(buffer)) begin
+          owned_q[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> int'(level_q) < DEPTH);
+  a_drops_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(drop_level_q) <= DROP_SLOTS);
+  a_buffers_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(level_q) - int'(drop_level_q) <= BUF_COUNT);
+  a_pop_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
+  a_one_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrival_valid_i && !arrival_is_drop |-> !owned_q[arrival_i.buffer]);
+  a_completion_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      completion_valid_i |-> owned_q[completion_i.buffer] && !done_q[completion_i.buffer]);
+  a_fill_drop_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_drop_i |-> owned_q[fill_buffer_i] && !done_q[fill_buffer_i]);
+  a_one_end_per_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(completion_valid_i && fill_drop_i && completion_i.buffer == fill_buffer_i));
+  a_release_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_i |-> done_q[release_buffer_i] && owned_q[release_buffer_i]);
+  a_arrival_has_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrival_valid_i |-> arrival_i.ring.slots != '0 && int'(arrival_i.stream) < BUILD.streams);
+`endif
+
+endmodule
