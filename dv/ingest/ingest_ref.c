@@ -1,0 +1,464 @@
+/* Ingest reference: test blocks, framing rules and expected store contents */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "../model/dnd_codec.h"
+
+#ifdef __cplusplus
+#define DPI_EXPORT extern "C"
+#else
+#define DPI_EXPORT
+#endif
+
+#define ROWS 208
+#define COLS 182
+#define ROW_PARITY 10
+#define COL_PARITY 16
+#define SLOTS 4
+#define MAX_BEATS (ROWS * COLS * 2)
+#define LIST 16
+
+/* Block kinds, kept in step with tb_ingest.sv */
+enum {
+  KIND_CLEAN = 0,
+  KIND_ERRORS = 1,
+  KIND_INSERTED = 2,
+  KIND_DROPPED = 3,
+  KIND_MISSING_MARK = 4,
+  KIND_FALSE_MARK = 5,
+  KIND_CUT_50 = 6,
+  KIND_CUT_100 = 7,
+  KIND_ONE_BYTE_ROWS = 8,
+  KIND_TRUNCATED = 9,
+  KIND_OVER_LENGTH = 10,
+  KIND_FLAGS = 11,
+  KIND_PAUSE = 12,
+  KIND_SHORT = 13,
+  KIND_MIXED = 14,
+  KIND_TINY = 15
+};
+
+/* Row states after framing */
+enum { ROW_UNSEEN = 0, ROW_INTACT = 1, ROW_LOST = 2, ROW_SKIPPED = 3, ROW_MISSING = 4 };
+
+/* Hand-off fields, kept in step with tb_ingest.sv */
+enum {
+  HANDOFF_ROWS_RECEIVED = 0,
+  HANDOFF_OVER_LENGTH = 1,
+  HANDOFF_LOST_ROWS = 2,
+  HANDOFF_FIRST_ERRORS = 3,
+  HANDOFF_SYMBOLS = 4,
+  HANDOFF_ERASURES = 5,
+  HANDOFF_FAIL_COUNT = 6,
+  HANDOFF_FAIL_ROW = 7
+};
+
+typedef struct {
+  uint8_t data;
+  uint8_t erasure;
+  uint8_t mark;
+  uint8_t last;
+  int pause;
+} beat_t;
+
+typedef struct {
+  int beats;
+  beat_t beat[MAX_BEATS];
+  uint8_t stored[ROWS][COLS];
+  uint8_t corrected[ROWS][COLS];
+  int state[ROWS];
+  int flag_count[ROWS];
+  int overflow[ROWS];
+  uint8_t flag_pos[ROWS][ROW_PARITY];
+  uint8_t row_syndrome[ROWS][ROW_PARITY];
+  uint8_t store_syndrome[ROWS][ROW_PARITY];
+  uint8_t col_syndrome[COLS][COL_PARITY];
+  int job_erasures[ROWS];
+  dnd_codec_result_t result[ROWS];
+  int rows_received;
+  int over_length;
+  int raw_mode;
+  int handoff[HANDOFF_FAIL_ROW];
+  int fail_row[LIST];
+} slot_t;
+
+static slot_t slot_table[SLOTS];
+static uint8_t clean[ROWS][COLS];
+static uint64_t random_state = 1;
+
+/* Decoder stand-in state */
+static uint8_t decode_syndrome[DND_CODEC_MAX_PARITY];
+static uint8_t decode_erasure[DND_CODEC_MAX_PARITY];
+static dnd_codec_result_t decode_result;
+
+static uint32_t next_random(void) {
+  random_state ^= random_state >> 12;
+  random_state ^= random_state << 25;
+  random_state ^= random_state >> 27;
+  return (uint32_t)((random_state * 0x2545f4914f6cdd1dULL) >> 32);
+}
+
+static int pick(int bound) { return bound <= 1 ? 0 : (int)(next_random() % (uint32_t)bound); }
+
+DPI_EXPORT void ingest_ref_seed(int seed) {
+  random_state = 0x9e3779b97f4a7c15ULL ^ (uint64_t)(uint32_t)seed;
+  if (random_state == 0) random_state = 1;
+}
+
+DPI_EXPORT int ingest_ref_random(int bound) { return pick(bound); }
+
+/* Encode a full product-code block */
+static void make_clean_block(void) {
+  uint8_t data[ROWS];
+  uint8_t word[ROWS];
+  int row, col;
+
+  for (row = 0; row < ROWS - COL_PARITY; row++) {
+    for (col = 0; col < COLS - ROW_PARITY; col++) data[col] = (uint8_t)pick(256);
+    dnd_codec_encode(COLS, COLS - ROW_PARITY, data, clean[row]);
+  }
+  for (col = 0; col < COLS; col++) {
+    for (row = 0; row < ROWS - COL_PARITY; row++) data[row] = clean[row][col];
+    dnd_codec_encode(ROWS, ROWS - COL_PARITY, data, word);
+    for (row = 0; row < ROWS; row++) clean[row][col] = word[row];
+  }
+}
+
+/* Stream building */
+static beat_t build_beat[MAX_BEATS];
+static int build_count;
+
+static void emit(uint8_t data, int erasure, int mark) {
+  beat_t *beat = &build_beat[build_count++];
+  beat->data = data;
+  beat->erasure = (uint8_t)erasure;
+  beat->mark = (uint8_t)mark;
+  beat->last = 0;
+  beat->pause = 0;
+}
+
+static void emit_row(const uint8_t *row, int count, const uint8_t *flags) {
+  int col;
+  for (col = 0; col < count; col++) emit(row[col], flags ? flags[col] : 0, col == 0);
+}
+
+/* Corrupt a row in place: errors at distinct positions, flags on some */
+static void corrupt_row(uint8_t *row, uint8_t *flags, int errors, int flagged, int extra_flags) {
+  int used[COLS];
+  int count = 0;
+  memset(used, 0, sizeof(used));
+  while (count < errors + extra_flags) {
+    int col = pick(COLS);
+    if (used[col]) continue;
+    used[col] = 1;
+    if (count < errors) {
+      row[col] ^= (uint8_t)(1 + pick(255));
+      if (count < flagged) flags[col] = 1;
+    } else {
+      flags[col] = 1;
+    }
+    count++;
+  }
+}
+
+static void build_stream(int kind) {
+  uint8_t row_bytes[COLS];
+  uint8_t flags[COLS];
+  int row, col, k;
+
+  build_count = 0;
+  for (row = 0; row < ROWS; row++) {
+    memcpy(row_bytes, clean[row], COLS);
+    memset(flags, 0, COLS);
+
+    /* Errors and flags */
+    if (kind == KIND_ERRORS || kind == KIND_MIXED) {
+      int roll = pick(100);
+      if (roll < 25) corrupt_row(row_bytes, flags, 1 + pick(5), 0, 0);
+      else if (roll < 40) corrupt_row(row_bytes, flags, 2 + pick(4), 2, pick(3));
+      else if (roll < 44) corrupt_row(row_bytes, flags, 6 + pick(3), 0, 0);
+    }
+    if (kind == KIND_FLAGS && row == 5) corrupt_row(row_bytes, flags, 4, 4, 6);
+    if (kind == KIND_FLAGS && row == 6) corrupt_row(row_bytes, flags, 3, 3, 8);
+    if (kind == KIND_FLAGS && row == 7) corrupt_row(row_bytes, flags, 2, 2, 8);
+    if (kind == KIND_PAUSE && (row == 3 || row == 4)) row_bytes[0] ^= 0x5a;
+
+    /* Framing faults */
+    if ((kind == KIND_INSERTED || kind == KIND_MIXED) && row == 50) {
+      emit_row(row_bytes, 120, flags);
+      emit(0xa5, 0, 0);
+      for (col = 120; col < COLS; col++) emit(row_bytes[col], flags[col], 0);
+      continue;
+    }
+    if ((kind == KIND_DROPPED || kind == KIND_MIXED) && row == 55) {
+      emit_row(row_bytes, 77, flags);
+      for (col = 78; col < COLS; col++) emit(row_bytes[col], flags[col], 0);
+      continue;
+    }
+    if (kind == KIND_MISSING_MARK && row == 60) {
+      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], 0);
+      continue;
+    }
+    if ((kind == KIND_FALSE_MARK || kind == KIND_MIXED) && row == 70) {
+      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == 100);
+      continue;
+    }
+    if ((kind == KIND_CUT_50 || kind == KIND_MIXED) && row == 80) {
+      emit_row(row_bytes, 50, flags);
+      continue;
+    }
+    if ((kind == KIND_CUT_100 || kind == KIND_MIXED) && row == 81) {
+      emit_row(row_bytes, 100, flags);
+      continue;
+    }
+    if (kind == KIND_ONE_BYTE_ROWS && row == 31) {
+      emit_row(row_bytes, 60, flags);
+      for (k = 0; k < 12; k++) emit((uint8_t)pick(256), 0, 1);
+      for (col = 60; col < COLS; col++) emit(row_bytes[col], flags[col], 0);
+      continue;
+    }
+    if (kind == KIND_PAUSE && (row == 3 || row == 4)) {
+      emit_row(row_bytes, COLS, flags);
+      build_beat[build_count - COLS + 90].pause = 200;
+      continue;
+    }
+    emit_row(row_bytes, COLS, flags);
+  }
+
+  if (kind == KIND_OVER_LENGTH) {
+    for (k = 0; k < 3; k++) emit_row(clean[k], COLS, NULL);
+  }
+  if (kind == KIND_TRUNCATED) build_count = 150 * COLS + 40;
+  if (kind == KIND_SHORT) build_count = 2 * COLS + 10;
+  if (kind == KIND_TINY) build_count = 1;
+  build_beat[build_count - 1].last = 1;
+}
+
+/* Framing by the distance rules: marks from three quarters of a row, rounding half up */
+static int rows_for(int distance) {
+  int rounded = (2 * distance + COLS) / (2 * COLS);
+  return rounded < 1 ? 1 : rounded;
+}
+
+static void frame(slot_t *slot) {
+  const int accept_distance = (3 * COLS + 3) / 4;
+  int row = 0, count = 0, intact, open = 1, accepted_at = 0, held_at = -1;
+  int index;
+
+  memset(slot->stored, 0, sizeof(slot->stored));
+  memset(slot->state, 0, sizeof(slot->state));
+  memset(slot->flag_count, 0, sizeof(slot->flag_count));
+  memset(slot->overflow, 0, sizeof(slot->overflow));
+  memset(slot->flag_pos, 0, sizeof(slot->flag_pos));
+  slot->over_length = 0;
+
+  intact = slot->beat[0].mark;
+  for (index = 0; index < slot->beats; index++) {
+    const beat_t *beat = &slot->beat[index];
+    if (!open) continue;
+    if (index > 0 && beat->mark) {
+      int next = -1;
+      if (held_at >= 0 && index - held_at >= accept_distance) {
+        next = row + 1 + rows_for(index - held_at);
+      } else if (index - accepted_at >= accept_distance) {
+        next = row + rows_for(index - accepted_at);
+      }
+      if (next >= 0) {
+        int skipped;
+        slot->state[row] = intact && count == COLS ? ROW_INTACT : ROW_LOST;
+        for (skipped = row + 1; skipped < next && skipped < ROWS; skipped++) {
+          slot->state[skipped] = ROW_SKIPPED;
+        }
+        accepted_at = index;
+        held_at = -1;
+        if (next >= ROWS) {
+          slot->over_length = 1;
+          open = 0;
+          continue;
+        }
+        row = next;
+        count = 0;
+        intact = 1;
+      } else {
+        intact = 0;
+        held_at = index;
+      }
+    }
+    if (count < COLS) {
+      slot->stored[row][count] = beat->data;
+      if (beat->erasure) {
+        if (slot->flag_count[row] < ROW_PARITY) {
+          slot->flag_pos[row][slot->flag_count[row]++] = (uint8_t)count;
+        } else {
+          slot->overflow[row] = 1;
+        }
+      }
+    }
+    if (count <= COLS) count++;
+  }
+  if (open) slot->state[row] = intact && count == COLS ? ROW_INTACT : ROW_LOST;
+
+  /* Rows never reached are missing */
+  slot->rows_received = 0;
+  for (index = 0; index < ROWS; index++) {
+    if (slot->state[index] == ROW_INTACT || slot->state[index] == ROW_LOST) {
+      slot->rows_received = index + 1;
+    }
+  }
+  for (index = slot->rows_received; index < ROWS; index++) {
+    if (slot->state[index] == ROW_UNSEEN) slot->state[index] = ROW_MISSING;
+  }
+}
+
+/* Pass 1, the corrected block and the store contents */
+static void expect(slot_t *slot, int use_flags) {
+  uint8_t column[ROWS];
+  int row, col, fix;
+  int fail_count = 0;
+
+  memset(slot->handoff, 0, sizeof(slot->handoff));
+  memset(slot->fail_row, 0, sizeof(slot->fail_row));
+  memset(slot->store_syndrome, 0, sizeof(slot->store_syndrome));
+  memcpy(slot->corrected, slot->stored, sizeof(slot->stored));
+
+  for (row = 0; row < ROWS; row++) {
+    int state = slot->state[row];
+    int failed = state != ROW_INTACT;
+    dnd_codec_syndromes(COLS, ROW_PARITY, slot->stored[row], slot->row_syndrome[row]);
+    memset(&slot->result[row], 0, sizeof(slot->result[row]));
+    slot->job_erasures[row] = 0;
+    if (state == ROW_INTACT) {
+      int nonzero = 0;
+      for (fix = 0; fix < ROW_PARITY; fix++) nonzero |= slot->row_syndrome[row][fix];
+      slot->job_erasures[row] = use_flags && !slot->overflow[row] ? slot->flag_count[row] : 0;
+      dnd_codec_decode(COLS, ROW_PARITY, slot->row_syndrome[row], slot->job_erasures[row],
+                       slot->flag_pos[row], &slot->result[row]);
+      failed = !slot->result[row].accept;
+      if (failed) memcpy(slot->store_syndrome[row], slot->row_syndrome[row], ROW_PARITY);
+      if (nonzero) slot->handoff[HANDOFF_FIRST_ERRORS]++;
+      slot->handoff[HANDOFF_ERASURES] += slot->job_erasures[row];
+      if (slot->result[row].accept) {
+        for (fix = 0; fix < slot->result[row].fix_count; fix++) {
+          slot->corrected[row][slot->result[row].fix_pos[fix]] ^= slot->result[row].fix_value[fix];
+          if (slot->result[row].fix_value[fix]) slot->handoff[HANDOFF_SYMBOLS]++;
+        }
+      }
+    } else {
+      slot->handoff[HANDOFF_FIRST_ERRORS]++;
+      slot->handoff[HANDOFF_LOST_ROWS] = 1;
+      if (state == ROW_LOST) memcpy(slot->store_syndrome[row], slot->row_syndrome[row], ROW_PARITY);
+    }
+    if (failed) {
+      if (fail_count < LIST) slot->fail_row[fail_count] = row;
+      fail_count++;
+    }
+  }
+
+  for (col = 0; col < COLS; col++) {
+    for (row = 0; row < ROWS; row++) column[row] = slot->corrected[row][col];
+    dnd_codec_syndromes(ROWS, COL_PARITY, column, slot->col_syndrome[col]);
+  }
+
+  slot->handoff[HANDOFF_ROWS_RECEIVED] = slot->rows_received;
+  slot->handoff[HANDOFF_OVER_LENGTH] = slot->over_length;
+  slot->handoff[HANDOFF_FAIL_COUNT] = fail_count;
+}
+
+/* Build a block into a slot and return its beat count */
+DPI_EXPORT int ingest_ref_block(int slot_index, int kind, int use_flags, int raw_mode) {
+  slot_t *slot = &slot_table[slot_index % SLOTS];
+
+  make_clean_block();
+  build_stream(kind);
+  slot->beats = build_count;
+  memcpy(slot->beat, build_beat, sizeof(beat_t) * (size_t)build_count);
+  slot->raw_mode = raw_mode;
+  frame(slot);
+  expect(slot, use_flags);
+  return slot->beats;
+}
+
+/* Beat: data, erasure flag at bit 8, row mark at bit 9, tlast at bit 10 */
+DPI_EXPORT int ingest_ref_beat(int slot_index, int index) {
+  const beat_t *beat = &slot_table[slot_index % SLOTS].beat[index];
+  return beat->data | beat->erasure << 8 | beat->mark << 9 | beat->last << 10;
+}
+
+DPI_EXPORT int ingest_ref_pause(int slot_index, int index) {
+  return slot_table[slot_index % SLOTS].beat[index].pause;
+}
+
+/* Expected contents */
+DPI_EXPORT int ingest_ref_buffer_byte(int slot_index, int address) {
+  const slot_t *slot = &slot_table[slot_index % SLOTS];
+  int row = address / COLS;
+  int col = address % COLS;
+  if (row >= ROWS) return 0;
+  return slot->raw_mode ? slot->stored[row][col] : slot->corrected[row][col];
+}
+
+DPI_EXPORT int ingest_ref_col_syndrome(int slot_index, int col, int lane) {
+  return lane < COL_PARITY ? slot_table[slot_index % SLOTS].col_syndrome[col][lane] : 0;
+}
+
+DPI_EXPORT int ingest_ref_row_state(int slot_index, int row) {
+  return slot_table[slot_index % SLOTS].state[row];
+}
+
+DPI_EXPORT int ingest_ref_row_syndrome(int slot_index, int row, int lane) {
+  return lane < ROW_PARITY ? slot_table[slot_index % SLOTS].store_syndrome[row][lane] : 0;
+}
+
+DPI_EXPORT int ingest_ref_raw_syndrome(int slot_index, int row, int lane) {
+  return lane < ROW_PARITY ? slot_table[slot_index % SLOTS].row_syndrome[row][lane] : 0;
+}
+
+/* Row info: flag count, overflow, then the positions from field 2 */
+DPI_EXPORT int ingest_ref_row_info(int slot_index, int row, int field) {
+  const slot_t *slot = &slot_table[slot_index % SLOTS];
+  if (slot->state[row] != ROW_INTACT && slot->state[row] != ROW_LOST) return 0;
+  if (field == 0) return slot->flag_count[row];
+  if (field == 1) return slot->overflow[row];
+  return field - 2 < slot->flag_count[row] ? slot->flag_pos[row][field - 2] : 0;
+}
+
+DPI_EXPORT int ingest_ref_job_erasures(int slot_index, int row) {
+  return slot_table[slot_index % SLOTS].job_erasures[row];
+}
+
+DPI_EXPORT int ingest_ref_handoff(int slot_index, int field) {
+  const slot_t *slot = &slot_table[slot_index % SLOTS];
+  if (field >= HANDOFF_FAIL_ROW) return slot->fail_row[(field - HANDOFF_FAIL_ROW) % LIST];
+  return slot->handoff[field];
+}
+
+/* Decoder stand-in for the engine: load syndromes and erasures, then decode */
+DPI_EXPORT void ingest_ref_decode_load(int lane, int syndrome, int erasure) {
+  decode_syndrome[lane] = (uint8_t)syndrome;
+  decode_erasure[lane] = (uint8_t)erasure;
+}
+
+DPI_EXPORT int ingest_ref_decode(int erasure_count) {
+  memset(&decode_result, 0, sizeof(decode_result));
+  dnd_codec_decode(COLS, ROW_PARITY, decode_syndrome, erasure_count, decode_erasure,
+                   &decode_result);
+  return decode_result.accept;
+}
+
+/* Result fields: error count, erasure count, fix count, then 16 positions and 16 values */
+DPI_EXPORT int ingest_ref_decode_field(int field) {
+  if (field == 0) return decode_result.accept ? decode_result.error_count : 0;
+  if (field == 1) return decode_result.erasure_count;
+  if (field == 2) return decode_result.accept ? decode_result.fix_count : 0;
+  if (field < 3 + LIST) {
+    int lane = field - 3;
+    return decode_result.accept && lane < decode_result.fix_count ? decode_result.fix_pos[lane] : 0;
+  }
+  {
+    int lane = field - 3 - LIST;
+    return decode_result.accept && lane < decode_result.fix_count ? decode_result.fix_value[lane]
+                                                                  : 0;
+  }
+}

@@ -1,0 +1,831 @@
+// Ingest unit testbench
+
+module tb_ingest;
+
+  import dnd_pkg::*;
+
+  localparam build_t BUILD = BUILD_DEFAULT;
+  localparam int ROWS = BUILD.rows;
+  localparam int COLS = BUILD.cols;
+  localparam int WORDS = buffer_words(BUILD);
+  localparam int HANDOFF_DELAY = handoff_delay(BUILD);
+  localparam int LIST = MAX_PARITY;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+
+  // Block kinds and reference fields, kept in step with ingest_ref.c
+  localparam int KIND_CLEAN = 0;
+  localparam int KIND_ERRORS = 1;
+  localparam int KIND_INSERTED = 2;
+  localparam int KIND_DROPPED = 3;
+  localparam int KIND_MISSING_MARK = 4;
+  localparam int KIND_FALSE_MARK = 5;
+  localparam int KIND_CUT_50 = 6;
+  localparam int KIND_CUT_100 = 7;
+  localparam int KIND_ONE_BYTE_ROWS = 8;
+  localparam int KIND_TRUNCATED = 9;
+  localparam int KIND_OVER_LENGTH = 10;
+  localparam int KIND_FLAGS = 11;
+  localparam int KIND_PAUSE = 12;
+  localparam int KIND_SHORT = 13;
+  localparam int KIND_MIXED = 14;
+  localparam int KIND_TINY = 15;
+
+  localparam int ROW_INTACT = 1;
+  localparam int ROW_LOST = 2;
+  localparam int ROW_SKIPPED = 3;
+  localparam int ROW_MISSING = 4;
+
+  localparam int HANDOFF_ROWS_RECEIVED = 0;
+  localparam int HANDOFF_OVER_LENGTH = 1;
+  localparam int HANDOFF_LOST_ROWS = 2;
+  localparam int HANDOFF_FIRST_ERRORS = 3;
+  localparam int HANDOFF_SYMBOLS = 4;
+  localparam int HANDOFF_ERASURES = 5;
+  localparam int HANDOFF_FAIL_COUNT = 6;
+  localparam int HANDOFF_FAIL_ROW = 7;
+
+  import "DPI-C" function void ingest_ref_seed(input int seed);
+  import "DPI-C" function int ingest_ref_random(input int bound);
+  import "DPI-C" function int ingest_ref_block(
+    input int slot,
+    input int kind,
+    input int use_flags,
+    input int raw_mode
+  );
+  import "DPI-C" function int ingest_ref_beat(
+    input int slot,
+    input int index
+  );
+  import "DPI-C" function int ingest_ref_pause(
+    input int slot,
+    input int index
+  );
+  import "DPI-C" function int ingest_ref_buffer_byte(
+    input int slot,
+    input int address
+  );
+  import "DPI-C" function int ingest_ref_col_syndrome(
+    input int slot,
+    input int col,
+    input int lane
+  );
+  import "DPI-C" function int ingest_ref_row_state(
+    input int slot,
+    input int row
+  );
+  import "DPI-C" function int ingest_ref_row_syndrome(
+    input int slot,
+    input int row,
+    input int lane
+  );
+  import "DPI-C" function int ingest_ref_raw_syndrome(
+    input int slot,
+    input int row,
+    input int lane
+  );
+  import "DPI-C" function int ingest_ref_row_info(
+    input int slot,
+    input int row,
+    input int field
+  );
+  import "DPI-C" function int ingest_ref_job_erasures(
+    input int slot,
+    input int row
+  );
+  import "DPI-C" function int ingest_ref_handoff(
+    input int slot,
+    input int field
+  );
+  import "DPI-C" function void ingest_ref_decode_load(
+    input int lane,
+    input int syndrome,
+    input int erasure
+  );
+  import "DPI-C" function int ingest_ref_decode(input int erasure_count);
+  import "DPI-C" function int ingest_ref_decode_field(input int field);
+
+  // Clock, reset and time
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  time_t now = '0;
+  longint cycle = 0;
+  int passed = 0;
+  int failed = 0;
+  int seed = 1;
+  int engine_latency = 60;
+  int decode_cycles = 3000;
+
+  always #1 clk = !clk;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    now   <= now + 1'b1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("[ingest] watchdog expired at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Design under test
+  data_req_t                     data_req;
+  stream_rsp_t                   data_rsp;
+  header_req_t                   header_req;
+  stream_rsp_t                   header_rsp;
+  cfg_t                          cfg;
+  logic                          block_open;
+  logic                          free_valid;
+  logic           [BUF_ID_W-1:0] free_buffer;
+  logic                          alloc;
+  logic                          buf_write_valid;
+  buf_write_t                    buf_write;
+  logic                          fill_done;
+  logic                          fill_drop;
+  logic           [BUF_ID_W-1:0] fill_buffer;
+  logic                          bind_valid;
+  logic                          bind_bank;
+  logic                          col_rd_valid;
+  logic                          col_rd_bank;
+  logic           [ INDEX_W-1:0] col_rd_index;
+  syndromes_t                    col_rd_data;
+  logic                          col_wr_valid;
+  logic                          col_wr_bank;
+  logic           [ INDEX_W-1:0] col_wr_index;
+  syndromes_t                    col_wr_data;
+  logic                          row_wr_valid;
+  logic                          row_wr_bank;
+  logic           [ INDEX_W-1:0] row_wr_index;
+  syndromes_t                    row_wr_syndrome;
+  row_info_t                     row_wr_info;
+  logic                          lost_valid;
+  logic                          lost_bank;
+  logic           [ INDEX_W-1:0] lost_index;
+  logic                          missing_valid;
+  logic                          missing_bank;
+  logic           [   INDEX_W:0] missing_from;
+  logic                          first_job_valid;
+  logic                          first_job_ready;
+  job_t                          first_job;
+  logic                          first_result_valid;
+  result_t                       first_result;
+  logic                          engine_release;
+  logic                          bank_release_valid;
+  logic                          bank_release;
+  logic                          handoff_valid;
+  handoff_t                      handoff;
+  logic                          arrival_valid;
+  block_ctx_t                    arrival;
+  ingest_events_t                events;
+
+  dnd_ingest #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .data_req_i          (data_req),
+      .data_rsp_o          (data_rsp),
+      .header_req_i        (header_req),
+      .header_rsp_o        (header_rsp),
+      .cfg_i               (cfg),
+      .block_open_o        (block_open),
+      .now_i               (now),
+      .free_valid_i        (free_valid),
+      .free_buffer_i       (free_buffer),
+      .alloc_o             (alloc),
+      .buf_write_valid_o   (buf_write_valid),
+      .buf_write_o         (buf_write),
+      .fill_done_o         (fill_done),
+      .fill_drop_o         (fill_drop),
+      .fill_buffer_o       (fill_buffer),
+      .bind_valid_o        (bind_valid),
+      .bind_bank_o         (bind_bank),
+      .col_rd_valid_o      (col_rd_valid),
+      .col_rd_bank_o       (col_rd_bank),
+      .col_rd_index_o      (col_rd_index),
+      .col_rd_data_i       (col_rd_data),
+      .col_wr_valid_o      (col_wr_valid),
+      .col_wr_bank_o       (col_wr_bank),
+      .col_wr_index_o      (col_wr_index),
+      .col_wr_data_o       (col_wr_data),
+      .row_wr_valid_o      (row_wr_valid),
+      .row_wr_bank_o       (row_wr_bank),
+      .row_wr_index_o      (row_wr_index),
+      .row_wr_syndrome_o   (row_wr_syndrome),
+      .row_wr_info_o       (row_wr_info),
+      .lost_valid_o        (lost_valid),
+      .lost_bank_o         (lost_bank),
+      .lost_index_o        (lost_index),
+      .missing_valid_o     (missing_valid),
+      .missing_bank_o      (missing_bank),
+      .missing_from_o      (missing_from),
+      .first_job_valid_o   (first_job_valid),
+      .first_job_ready_i   (first_job_ready),
+      .first_job_o         (first_job),
+      .first_result_valid_i(first_result_valid),
+      .first_result_i      (first_result),
+      .engine_release_i    (engine_release),
+      .bank_release_valid_i(bank_release_valid),
+      .bank_release_i      (bank_release),
+      .handoff_valid_o     (handoff_valid),
+      .handoff_o           (handoff),
+      .arrival_valid_o     (arrival_valid),
+      .arrival_o           (arrival),
+      .events_o            (events)
+  );
+
+  // Pass and fail bookkeeping
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[ingest] FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Blocks in flight
+  typedef struct {
+    int                  slot;
+    int                  kind;
+    int                  number;
+    logic [HEADER_W-1:0] header;
+    longint              tlast_cycle;
+    bit                  ended;
+    bit                  expect_keep;
+    bit                  arrived;
+    int                  buffer;
+    int                  bank;
+    int                  next_job_row;
+    bit                  done;
+  } block_t;
+
+  block_t blocks          [$];
+  int     block_count = 0;
+
+  // Buffer pool model: four buffers cleared after use
+  localparam int POOL_FREE = 0;
+  localparam int POOL_FILLING = 1;
+  localparam int POOL_HELD = 2;
+
+  logic [BUF_WORD_W-1:0] memory[BUF_COUNT][WORDS];
+  bit written[BUF_COUNT][WORDS];
+  int pool_state[BUF_COUNT];
+  longint pool_free_at[BUF_COUNT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid  <= 1'b0;
+      free_buffer <= '0;
+    end else begin
+      free_valid <= 1'b0;
+      for (int buffer = BUF_COUNT - 1; buffer >= 0; buffer--) begin
+        if (pool_state[buffer] == POOL_FREE && !(alloc && free_buffer == BUF_ID_W'(buffer))) begin
+          free_valid  <= 1'b1;
+          free_buffer <= BUF_ID_W'(buffer);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (alloc) begin
+        if (!free_valid || pool_state[free_buffer] != POOL_FREE) begin
+          check(1'b0, "alloc of a buffer that is not free");
+        end
+        pool_state[free_buffer] = POOL_FILLING;
+      end
+      if (buf_write_valid) begin
+        if (pool_state[buf_write.buffer] != POOL_FILLING || int'(buf_write.addr) >= WORDS
+            || written[buf_write.buffer][buf_write.addr]) begin
+          check(1'b0, $sformatf(
+                "buffer write to %0d word %0d not allowed", buf_write.buffer, buf_write.addr));
+        end else begin
+          memory[buf_write.buffer][buf_write.addr]  = buf_write.data;
+          written[buf_write.buffer][buf_write.addr] = 1'b1;
+        end
+      end
+      for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+        if (pool_state[buffer] == POOL_HELD && cycle >= pool_free_at[buffer]) begin
+          for (int word = 0; word < WORDS; word++) begin
+            memory[buffer][word]  = '0;
+            written[buffer][word] = 1'b0;
+          end
+          pool_state[buffer] = POOL_FREE;
+        end
+      end
+    end
+  end
+
+  // Syndrome store model: two banks, invalid entries read as zero
+  syndromes_t col_syndrome[2] [ROWS];
+  bit         col_valid   [2] [ROWS];
+  syndromes_t row_syndrome[2] [ROWS];
+  row_info_t  row_info    [2] [ROWS];
+  bit         row_valid   [2] [ROWS];
+  bit         row_lost    [2] [ROWS];
+  bit         bank_bound  [2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      col_rd_data <= col_rd_valid && col_valid[col_rd_bank][col_rd_index]
+                   ? col_syndrome[col_rd_bank][col_rd_index] : '0;
+      if (col_wr_valid) begin
+        if (!bank_bound[col_wr_bank] || int'(col_wr_index) >= COLS) begin
+          check(1'b0, "column write outside its bank");
+        end
+        col_syndrome[col_wr_bank][col_wr_index] = col_wr_data;
+        col_valid[col_wr_bank][col_wr_index] = 1'b1;
+      end
+      if (row_wr_valid) begin
+        if (!bank_bound[row_wr_bank] || int'(row_wr_index) >= ROWS) begin
+          check(1'b0, "row write outside its bank");
+        end
+        row_syndrome[row_wr_bank][row_wr_index] = row_wr_syndrome;
+        row_info[row_wr_bank][row_wr_index] = row_wr_info;
+        row_valid[row_wr_bank][row_wr_index] = 1'b1;
+      end
+      if (lost_valid) begin
+        row_lost[lost_bank][lost_index] = 1'b1;
+      end
+      if (missing_valid) begin
+        for (int row = 0; row < ROWS; row++) begin
+          if (row >= int'(missing_from)) row_lost[missing_bank][row] = 1'b1;
+        end
+      end
+      if (bind_valid) begin
+        if (bank_bound[bind_bank]) check(1'b0, "bind of a bank in use");
+        bank_bound[bind_bank] = 1'b1;
+        for (int index = 0; index < ROWS; index++) begin
+          col_valid[bind_bank][index] = 1'b0;
+          row_valid[bind_bank][index] = 1'b0;
+          row_lost[bind_bank][index]  = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Scheduler model: a kept block decodes for a while, then frees its bank
+  bit     decoding = 1'b0;
+  int     decoding_bank = 0;
+  longint decode_end = 0;
+
+  assign engine_release = !decoding;
+
+  always @(posedge clk) begin
+    bank_release_valid <= 1'b0;
+    if (rst_n && decoding && cycle >= decode_end) begin
+      decoding = 1'b0;
+      bank_release_valid <= 1'b1;
+      bank_release <= decoding_bank[0];
+      bank_bound[decoding_bank] = 1'b0;
+    end
+  end
+
+  // Engine model: decode in the C codec, answer in order after a fixed latency
+  typedef struct {
+    longint  due;
+    result_t result;
+  } answer_t;
+
+  answer_t answers[$];
+
+  always @(posedge clk) begin
+    first_job_ready <= rst_n && ingest_ref_random(100) < 85;
+  end
+
+  always @(posedge clk) begin
+    first_result_valid <= 1'b0;
+    if (rst_n && answers.size() > 0 && answers[0].due <= cycle) begin
+      first_result_valid <= 1'b1;
+      first_result <= answers.pop_front().result;
+    end
+    if (rst_n && first_job_valid && first_job_ready) begin
+      accept_job(first_job);
+    end
+  end
+
+  task automatic accept_job(input job_t job);
+    answer_t answer;
+    int count;
+    answer.due = cycle + longint'(engine_latency);
+    answer.result = '0;
+    answer.result.kind = job.kind;
+    answer.result.first_pass = job.first_pass;
+    answer.result.index = job.index;
+    for (int lane = 0; lane < MAX_PARITY; lane++) begin
+      ingest_ref_decode_load(lane, int'(job.syndrome[lane]), int'(job.erasure_pos[lane]));
+    end
+    answer.result.accept = ingest_ref_decode(int'(job.erasure_count)) != 0;
+    answer.result.error_count = COUNT_W'(ingest_ref_decode_field(0));
+    answer.result.erasure_count = COUNT_W'(ingest_ref_decode_field(1));
+    count = ingest_ref_decode_field(2);
+    answer.result.fix_count = COUNT_W'(count);
+    for (int lane = 0; lane < MAX_PARITY; lane++) begin
+      answer.result.fix_pos[lane]   = INDEX_W'(ingest_ref_decode_field(3 + lane));
+      answer.result.fix_value[lane] = SYM_W'(ingest_ref_decode_field(3 + MAX_PARITY + lane));
+    end
+    answers.push_back(answer);
+    check_job(job);
+  endtask
+
+  // Jobs come in row order, block after block; a dropped block may lose its last jobs
+  task automatic check_job(input job_t job);
+    bit ok = 1'b0;
+    int slot;
+    int row;
+    foreach (blocks[index]) begin
+      slot = blocks[index].slot;
+      if (blocks[index].done || !blocks[index].arrived || blocks[index].bank < 0) continue;
+      row = blocks[index].next_job_row;
+      while (row < ROWS && ingest_ref_row_state(slot, row) != ROW_INTACT) row++;
+      if (row == ROWS) continue;
+      if (row == int'(job.index)) begin
+        ok = job.kind == CW_ROW && job.first_pass && !job.force_fail
+          && int'(job.erasure_count) == ingest_ref_job_erasures(slot, row);
+        for (int lane = 0; lane < MAX_PARITY; lane++) begin
+          ok &= int'(job.syndrome[lane]) == ingest_ref_raw_syndrome(slot, row, lane);
+          if (lane < int'(job.erasure_count)) begin
+            ok &= int'(job.erasure_pos[lane]) == ingest_ref_row_info(slot, row, 2 + lane);
+          end
+        end
+        blocks[index].next_job_row = row + 1;
+        if (!ok) begin
+          $display(
+              "[ingest]   job row %0d: erasures %0d expected %0d, syndrome %h expected lane 0 %02x",
+              row, job.erasure_count, ingest_ref_job_erasures(slot, row), job.syndrome,
+              ingest_ref_raw_syndrome(slot, row, 0));
+        end
+        break;
+      end
+      if (blocks[index].ended && !blocks[index].expect_keep) continue;
+      break;
+    end
+    if (!ok) begin
+      foreach (blocks[index]) begin
+        $display("[ingest]   block %0d: arrived %0d bank %0d done %0d next row %0d",
+                 blocks[index].number, blocks[index].arrived, blocks[index].bank,
+                 blocks[index].done, blocks[index].next_job_row);
+      end
+      check(1'b0, $sformatf("unexpected or wrong pass-1 job for row %0d", job.index));
+    end
+  endtask
+
+  // Arrival records
+  always @(posedge clk) begin
+    bit found;
+    bit in_use[2];
+    drop_reason_e reason;
+    if (rst_n && arrival_valid) begin
+      found = 1'b0;
+      in_use[0] = decoding && decoding_bank == 0;
+      in_use[1] = decoding && decoding_bank == 1;
+      foreach (blocks[index]) begin
+        if (blocks[index].arrived && blocks[index].bank >= 0 && !blocks[index].done) begin
+          in_use[blocks[index].bank] = 1'b1;
+        end
+      end
+      reason = in_use[0] && in_use[1] ? DROP_NO_BANK : DROP_NONE;
+      foreach (blocks[index]) begin
+        if (!blocks[index].arrived && !found) begin
+          found = 1'b1;
+          blocks[index].arrived = 1'b1;
+          blocks[index].buffer = int'(arrival.buffer);
+          blocks[index].bank = reason == DROP_NONE ? int'(arrival.bank) : -1;
+          blocks[index].done = reason != DROP_NONE;
+          check(
+              arrival.header == blocks[index].header && arrival.drop_reason == reason
+                && int'(arrival.stream) == int'(blocks[index].header[63:56])
+                && arrival.arrival_time == now - 1'b1,
+              $sformatf(
+              "arrival of block %0d, drop reason %0d expected %0d",
+              blocks[index].number,
+              arrival.drop_reason,
+              reason
+              ));
+          if (reason != DROP_NONE) begin
+            $display("[ingest] block %0d recorded as dropped for want of a bank",
+                     blocks[index].number);
+          end
+        end
+      end
+      if (!found) check(1'b0, "arrival without a block");
+    end
+  end
+
+  // Hand-off checks
+  always @(posedge clk) begin
+    int index;
+    if (rst_n && handoff_valid) begin
+      index = -1;
+      foreach (blocks[candidate]) begin
+        if (index < 0 && !blocks[candidate].done && blocks[candidate].ended
+            && blocks[candidate].bank == int'(handoff.bank)) begin
+          index = candidate;
+        end
+      end
+      if (index < 0) begin
+        check(1'b0, "hand-off without a block");
+      end else begin
+        check_handoff(index);
+      end
+    end
+  end
+
+  task automatic check_handoff(input int index);
+    block_t block = blocks[index];
+    int slot = block.slot;
+    int buffer = int'(handoff.buffer);
+    int errors = 0;
+    string name = $sformatf("block %0d", block.number);
+
+    check(cycle == block.tlast_cycle + longint'(HANDOFF_DELAY), $sformatf(
+          "%s hand-off at T + %0d, expected T + %0d", name, cycle - block.tlast_cycle, HANDOFF_DELAY
+          ));
+    check(
+        handoff.dropped == !block.expect_keep && fill_done == block.expect_keep
+          && fill_drop == !block.expect_keep && int'(fill_buffer) == block.buffer,
+        $sformatf("%s kept %0d, expected %0d", name, !handoff.dropped, block.expect_keep));
+    blocks[index].done   = 1'b1;
+
+    // Free the pool buffer and the bank
+    pool_state[buffer]   = POOL_HELD;
+    pool_free_at[buffer] = cycle + (block.expect_keep ? longint'(decode_cycles) + 100 : 300);
+    if (handoff.dropped) begin
+      bank_bound[handoff.bank] = 1'b0;
+      $display("[ingest] %s dropped at its tlast as expected", name);
+      return;
+    end
+    decoding = 1'b1;
+    decoding_bank = int'(handoff.bank);
+    decode_end = cycle + longint'(decode_cycles);
+
+    // Hand-off fields
+    errors = 0;
+    if (int'(handoff.rows_received) != ingest_ref_handoff(slot, HANDOFF_ROWS_RECEIVED)) errors++;
+    if (int'(handoff.over_length) != ingest_ref_handoff(slot, HANDOFF_OVER_LENGTH)) errors++;
+    if (int'(handoff.lost_rows) != ingest_ref_handoff(slot, HANDOFF_LOST_ROWS)) errors++;
+    if (int'(handoff.rows_first_pass_errors) != ingest_ref_handoff(
+            slot, HANDOFF_FIRST_ERRORS
+        )) begin
+      errors++;
+    end
+    if (int'(handoff.symbols_corrected) != ingest_ref_handoff(slot, HANDOFF_SYMBOLS)) errors++;
+    if (int'(handoff.erasures_used) != ingest_ref_handoff(slot, HANDOFF_ERASURES)) errors++;
+    if (int'(handoff.fail_count) != ingest_ref_handoff(slot, HANDOFF_FAIL_COUNT)) errors++;
+    for (int entry = 0; entry < LIST; entry++) begin
+      if (entry < ingest_ref_handoff(
+              slot, HANDOFF_FAIL_COUNT
+          ) && int'(handoff.fail_rows[entry]) != ingest_ref_handoff(
+              slot, HANDOFF_FAIL_ROW + entry
+          )) begin
+        errors++;
+      end
+    end
+    check(errors == 0, $sformatf(
+          "%s hand-off fields: %0d wrong (rows %0d/%0d, fail %0d/%0d, first %0d/%0d, symbols %0d/%0d, erasures %0d/%0d)",
+          name,
+          errors,
+          handoff.rows_received,
+          ingest_ref_handoff(
+              slot, HANDOFF_ROWS_RECEIVED
+          ),
+          handoff.fail_count,
+          ingest_ref_handoff(
+              slot, HANDOFF_FAIL_COUNT
+          ),
+          handoff.rows_first_pass_errors,
+          ingest_ref_handoff(
+              slot, HANDOFF_FIRST_ERRORS
+          ),
+          handoff.symbols_corrected,
+          ingest_ref_handoff(
+              slot, HANDOFF_SYMBOLS
+          ),
+          handoff.erasures_used,
+          ingest_ref_handoff(
+              slot, HANDOFF_ERASURES
+          )
+          ));
+
+    // Buffer words
+    errors = 0;
+    for (int word = 0; word < WORDS; word++) begin
+      for (int lane = 0; lane < WORD_BYTES; lane++) begin
+        int address = word * WORD_BYTES + lane;
+        int expected = address < ROWS * COLS ? ingest_ref_buffer_byte(slot, address) : 0;
+        if (int'(memory[buffer][word][lane*8+:8]) != expected) begin
+          if (errors < 4) begin
+            $display("[ingest]   byte %0d (row %0d col %0d): got %02x expected %02x", address,
+                     address / COLS, address % COLS, memory[buffer][word][lane*8+:8], expected);
+          end
+          errors++;
+        end
+      end
+    end
+    check(errors == 0, $sformatf("%s buffer: %0d bytes wrong", name, errors));
+
+    // Column syndromes
+    errors = 0;
+    for (int col = 0; col < COLS; col++) begin
+      for (int lane = 0; lane < MAX_PARITY; lane++) begin
+        int got = col_valid[handoff.bank][col] ? int'(col_syndrome[handoff.bank][col][lane]) : 0;
+        if (got != ingest_ref_col_syndrome(slot, col, lane)) errors++;
+      end
+    end
+    check(errors == 0, $sformatf("%s column syndromes: %0d lanes wrong", name, errors));
+
+    // Row syndromes, row info and lost bits
+    errors = 0;
+    for (int row = 0; row < ROWS; row++) begin
+      int state = ingest_ref_row_state(slot, row);
+      bit ended = state == ROW_INTACT || state == ROW_LOST;
+      bit lost = state == ROW_LOST || state == ROW_SKIPPED || state == ROW_MISSING;
+      row_info_t info = row_valid[handoff.bank][row] ? row_info[handoff.bank][row] : '0;
+      if (row_valid[handoff.bank][row] != ended) errors++;
+      if (row_lost[handoff.bank][row] != lost) errors++;
+      for (int lane = 0; lane < MAX_PARITY; lane++) begin
+        int got = row_valid[handoff.bank][row] ? int'(row_syndrome[handoff.bank][row][lane]) : 0;
+        if (got != ingest_ref_row_syndrome(slot, row, lane)) errors++;
+      end
+      if (int'(info.flag_count) != ingest_ref_row_info(slot, row, 0)) errors++;
+      if (int'(info.overflow) != ingest_ref_row_info(slot, row, 1)) errors++;
+      for (int lane = 0; lane < MAX_PARITY; lane++) begin
+        if (int'(info.flag_pos[lane]) != ingest_ref_row_info(slot, row, 2 + lane)) errors++;
+      end
+      if (errors != 0 && errors < 3) begin
+        $display("[ingest]   row %0d state %0d: valid %0d lost %0d", row, state,
+                 row_valid[handoff.bank][row], row_lost[handoff.bank][row]);
+      end
+    end
+    check(errors == 0, $sformatf("%s row store: %0d fields wrong", name, errors));
+
+    // Every pass-1 job of a kept block was issued
+    begin
+      int row = block.next_job_row;
+      while (row < ROWS && ingest_ref_row_state(slot, row) != ROW_INTACT) row++;
+      check(row == ROWS, $sformatf("%s pass-1 jobs stop before row %0d", name, row));
+    end
+    $display("[ingest] %s checked at its hand-off (%0d passed, %0d failed so far)", name, passed,
+             failed);
+  endtask
+
+  // Drive one block: header first, beats with pauses and short random gaps
+  task automatic send_block(input int kind, input int gap, input bit use_flags, input bit raw_mode,
+                            input bit header_with_first_beat, input bit random_gaps);
+    block_t block;
+    int slot = block_count % 4;
+    int beats;
+    beats = ingest_ref_block(slot, kind, int'(use_flags), int'(raw_mode));
+    block.slot = slot;
+    block.kind = kind;
+    block.number = block_count;
+    block.header = {8'(block_count % int'(BUILD.streams)), 24'h0, 32'(block_count)};
+    block.ended = 1'b0;
+    block.arrived = 1'b0;
+    block.bank = -1;
+    block.buffer = -1;
+    block.next_job_row = 0;
+    block.done = 1'b0;
+    block.expect_keep = 1'b0;
+    block.tlast_cycle = 0;
+    block_count++;
+
+    cfg.raw_mode  <= raw_mode;
+    cfg.policy[0] <= use_flags ? ERASE_FLAGS : ERASE_NONE;
+
+    for (int pause = 0; pause < gap; pause++) begin
+      if (!header_with_first_beat && pause == gap / 2) begin
+        header_req.tvalid <= 1'b1;
+        header_req.tdata  <= block.header;
+      end else begin
+        header_req.tvalid <= 1'b0;
+      end
+      @(posedge clk);
+    end
+    blocks.push_back(block);
+    $display("[ingest] block %0d: kind %0d, %0d beats, gap %0d", block.number, kind, beats, gap);
+
+    for (int index = 0; index < beats; index++) begin
+      int value = ingest_ref_beat(slot, index);
+      int pause = ingest_ref_pause(slot, index);
+      if (random_gaps && ingest_ref_random(40) == 0) pause += 1 + ingest_ref_random(3);
+      for (int idle = 0; idle < pause; idle++) begin
+        data_req.tvalid   <= 1'b0;
+        header_req.tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      data_req.tvalid <= 1'b1;
+      data_req.tdata <= 8'(value);
+      data_req.tuser[TUSER_ERASURE] <= value[8];
+      data_req.tuser[TUSER_ROW_START] <= value[9];
+      data_req.tlast <= value[10];
+      header_req.tvalid <= index == 0 && header_with_first_beat;
+      header_req.tdata <= block.header;
+      @(posedge clk);
+      if (value[10]) begin
+        int last = blocks.size() - 1;
+        int other_waiting = 0;
+        blocks[last].tlast_cycle = cycle;
+        blocks[last].ended = 1'b1;
+        foreach (blocks[other]) begin
+          if (other != last && blocks[other].ended && !blocks[other].done
+              && blocks[other].expect_keep && blocks[other].bank >= 0) begin
+            other_waiting = 1;
+          end
+        end
+        blocks[last].expect_keep = engine_release && other_waiting == 0;
+      end
+    end
+    data_req.tvalid   <= 1'b0;
+    header_req.tvalid <= 1'b0;
+  endtask
+
+  // Wait until every block has been handed off
+  task automatic drain();
+    bit busy = 1'b1;
+    while (busy) begin
+      busy = 1'b0;
+      foreach (blocks[index]) if (!blocks[index].done) busy = 1'b1;
+      @(posedge clk);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("engine_latency=%d", engine_latency));
+    ingest_ref_seed(seed);
+    $display("[ingest] seed %0d, hand-off delay %0d, engine latency %0d", seed, HANDOFF_DELAY,
+             engine_latency);
+
+    data_req = '0;
+    header_req = '0;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.passes = PASS_W'(4);
+    for (int stream = 0; stream < MAX_STREAMS; stream++) cfg.ring[stream].slots = 16'd8;
+    first_result = '0;
+    bank_release = 1'b0;
+    for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+      pool_state[buffer] = POOL_FREE;
+      for (int word = 0; word < WORDS; word++) begin
+        memory[buffer][word]  = '0;
+        written[buffer][word] = 1'b0;
+      end
+    end
+    bank_bound[0] = 1'b0;
+    bank_bound[1] = 1'b0;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Clean and corrupted blocks, then every framing fault
+    send_block(KIND_CLEAN, 20, 1, 0, 0, 0);
+    send_block(KIND_ERRORS, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_INSERTED, 64, 1, 0, 0, 1);
+    send_block(KIND_DROPPED, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_MISSING_MARK, 64, 1, 0, 1, 1);
+    send_block(KIND_FALSE_MARK, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_CUT_50, 64, 1, 0, 0, 1);
+    send_block(KIND_CUT_100, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_ONE_BYTE_ROWS, 64, 1, 0, 0, 1);
+    send_block(KIND_FLAGS, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_FLAGS, 64, 0, 0, 0, 1);
+    send_block(KIND_PAUSE, 64, 1, 0, 0, 0);
+    drain();
+    send_block(KIND_OVER_LENGTH, 64, 1, 0, 0, 1);
+    send_block(KIND_MIXED, 64, 1, 1, 0, 1);
+    drain();
+
+    // Truncated block followed by a full one, and back-to-back blocks
+    send_block(KIND_TRUNCATED, 64, 1, 0, 0, 1);
+    repeat (decode_cycles + 200) @(posedge clk);
+    send_block(KIND_ERRORS, 1, 1, 0, 1, 0);
+    drain();
+    repeat (decode_cycles + 200) @(posedge clk);
+    send_block(KIND_ERRORS, 64, 1, 0, 0, 0);
+    send_block(KIND_ERRORS, 1, 1, 0, 1, 0);
+    drain();
+
+    // A short block behind a kept one is dropped by the engine rule
+    repeat (decode_cycles + 200) @(posedge clk);
+    send_block(KIND_SHORT, 64, 1, 0, 0, 0);
+    send_block(KIND_SHORT, 1, 1, 0, 1, 0);
+    send_block(KIND_TINY, 1, 1, 0, 1, 0);
+    repeat (decode_cycles + 200) @(posedge clk);
+    send_block(KIND_ERRORS, 64, 1, 0, 0, 1);
+    drain();
+
+    repeat (50) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "ingest test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,310 @@
+// Ingest row framing
+
+module dnd_ingest_framer #(
+    parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT,
+    parameter type placed_byte_t = dnd_ingest_pkg::placed_byte_t,
+    parameter type row_end_t = dnd_ingest_pkg::row_end_t
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // Beat as it arrives
+    input  logic                              beat_valid_i,
+    input  logic         [dnd_pkg::SYM_W-1:0] beat_data_i,
+    input  logic                              beat_erasure_i,
+    input  logic                              beat_mark_i,
+    input  logic                              beat_last_i,
+    input  logic                              beat_first_i,
+    input  logic                              beat_store_i,
+    input  logic                              beat_bank_i,
+    // Placed bytes and row ends, two cycles later
+    output logic                              placed_valid_o,
+    output placed_byte_t                      placed_o,
+    output logic                              before_valid_o,
+    output row_end_t                          before_o,
+    output logic                              after_valid_o,
+    output row_end_t                          after_o,
+    output logic                              over_length_o
+);
+
+  localparam int unsigned ROWS = BUILD.rows;
+  localparam int unsigned COLS = BUILD.cols;
+  localparam int unsigned HALF = COLS / 2;
+  localparam int unsigned ACCEPT = dnd_pkg::mark_accept_distance(BUILD);
+  localparam int unsigned INDEX_W = dnd_pkg::INDEX_W;
+  localparam int unsigned COUNT_W = dnd_ingest_pkg::COUNT_ROW_W;
+  localparam int unsigned CALC_W = INDEX_W + 2;
+  localparam int unsigned SPAN_W = $clog2(ACCEPT + 1);
+  localparam int unsigned PHASE_W = $clog2(COLS);
+  localparam int unsigned ROUNDS_W = INDEX_W;
+  localparam logic [ROUNDS_W-1:0] ROUNDS_MAX = '1;
+
+  typedef struct packed {
+    logic [SPAN_W-1:0]   span;
+    logic [PHASE_W-1:0]  phase;
+    logic [ROUNDS_W-1:0] rounds;
+  } distance_t;
+
+  // One byte past a mark: distance 1, rounding phase (1 + HALF) mod COLS
+  localparam distance_t DISTANCE_ONE = '{
+      span: SPAN_W'(1),
+      phase: PHASE_W'(HALF + 1),
+      rounds: '0
+  };
+
+  // Step a distance by one byte; rounds counts round-half-up of span / COLS
+  function automatic distance_t step(distance_t value);
+    distance_t result;
+    result.span = value.span == SPAN_W'(ACCEPT) ? value.span : value.span + 1'b1;
+    if (value.phase == PHASE_W'(COLS - 1)) begin
+      result.phase  = '0;
+      result.rounds = value.rounds == ROUNDS_MAX ? value.rounds : value.rounds + 1'b1;
+    end else begin
+      result.phase  = value.phase + 1'b1;
+      result.rounds = value.rounds;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [CALC_W-1:0] at_least_one(logic [ROUNDS_W-1:0] rounds);
+    return rounds == '0 ? CALC_W'(1) : CALC_W'(rounds);
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] clip(logic [COUNT_W-1:0] count);
+    return count > COUNT_W'(COLS) ? COUNT_W'(COLS) : count;
+  endfunction
+
+  // Registered beat
+  logic                           valid_q;
+  logic      [dnd_pkg::SYM_W-1:0] data_q;
+  logic                           erasure_q;
+  logic                           mark_q;
+  logic                           last_q;
+  logic                           first_q;
+  logic                           store_q;
+  logic                           bank_q;
+
+  // Framing state of the current block
+  logic                           block_bank_q;
+  logic                           open_q;
+  logic      [       INDEX_W-1:0] row_q;
+  logic      [       COUNT_W-1:0] count_q;
+  logic                           intact_q;
+  distance_t                      from_accepted_q;
+  logic                           held_q;
+  distance_t                      from_held_q;
+
+  logic                           open_d;
+  logic      [       INDEX_W-1:0] row_d;
+  logic      [       COUNT_W-1:0] count_d;
+  logic                           intact_d;
+  distance_t                      from_accepted_d;
+  logic                           held_d;
+  distance_t                      from_held_d;
+  logic                           bank;
+
+  // Outcome of this beat
+  logic                           place;
+  logic      [       INDEX_W-1:0] place_col;
+  logic                           mark_end;
+  row_end_t                       mark_row;
+  logic                           last_end;
+  row_end_t                       last_row;
+  logic                           over_length;
+
+  logic                           accept_held;
+  logic                           accept_direct;
+  logic      [        CALC_W-1:0] new_row;
+  logic                           past_end;
+
+  // Capture the beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= 1'b0;
+      data_q    <= '0;
+      erasure_q <= 1'b0;
+      mark_q    <= 1'b0;
+      last_q    <= 1'b0;
+      first_q   <= 1'b0;
+      store_q   <= 1'b0;
+      bank_q    <= 1'b0;
+    end else begin
+      valid_q <= beat_valid_i;
+      if (beat_valid_i) begin
+        data_q    <= beat_data_i;
+        erasure_q <= beat_erasure_i;
+        mark_q    <= beat_mark_i;
+        last_q    <= beat_last_i;
+        first_q   <= beat_first_i;
+        store_q   <= beat_store_i;
+        bank_q    <= beat_bank_i;
+      end
+    end
+  end
+
+  assign bank = first_q ? bank_q : block_bank_q;
+
+  // Test a mark against the held mark first, then the accepted one
+  assign accept_held = mark_q && held_q && from_held_q.span == SPAN_W'(ACCEPT);
+  assign accept_direct = mark_q && !accept_held && from_accepted_q.span == SPAN_W'(ACCEPT);
+  assign new_row = accept_held ? CALC_W'(row_q) + 1'b1 + at_least_one(
+      from_held_q.rounds
+  ) : CALC_W'(row_q) + at_least_one(
+      from_accepted_q.rounds
+  );
+  assign past_end = new_row >= CALC_W'(ROWS);
+
+  always_comb begin
+    open_d          = open_q;
+    row_d           = row_q;
+    count_d         = count_q;
+    intact_d        = intact_q;
+    from_accepted_d = step(from_accepted_q);
+    held_d          = held_q;
+    from_held_d     = step(from_held_q);
+    place           = 1'b0;
+    place_col       = INDEX_W'(count_q);
+    mark_end        = 1'b0;
+    mark_row        = '0;
+    last_end        = 1'b0;
+    last_row        = '0;
+    over_length     = 1'b0;
+
+    if (valid_q && store_q && first_q) begin
+      // Open row 0 with the first beat
+      open_d          = 1'b1;
+      row_d           = '0;
+      count_d         = COUNT_W'(1);
+      intact_d        = mark_q;
+      from_accepted_d = DISTANCE_ONE;
+      held_d          = 1'b0;
+      place           = 1'b1;
+      place_col       = '0;
+    end else if (valid_q && store_q && open_q) begin
+      if (accept_held || accept_direct) begin
+        // End the current row at an accepted mark
+        mark_end = 1'b1;
+        mark_row.row = row_q;
+        mark_row.stored = clip(count_q);
+        mark_row.lost = !(intact_q && count_q == COUNT_W'(COLS));
+        mark_row.skip       = past_end ? COUNT_W'(ROWS - 1) - COUNT_W'(row_q)
+                                         : COUNT_W'(new_row) - COUNT_W'(row_q) - 1'b1;
+        mark_row.block_last = past_end;
+        from_accepted_d = DISTANCE_ONE;
+        held_d = 1'b0;
+        if (past_end) begin
+          open_d      = 1'b0;
+          over_length = 1'b1;
+        end else begin
+          row_d     = INDEX_W'(new_row);
+          count_d   = COUNT_W'(1);
+          intact_d  = 1'b1;
+          place     = 1'b1;
+          place_col = '0;
+        end
+      end else begin
+        // Store up to the last column, hold an early mark
+        if (mark_q) begin
+          intact_d    = 1'b0;
+          held_d      = 1'b1;
+          from_held_d = DISTANCE_ONE;
+        end
+        place   = count_q < COUNT_W'(COLS);
+        count_d = count_q > COUNT_W'(COLS) ? count_q : count_q + 1'b1;
+      end
+    end
+
+    // End the open row at tlast
+    if (valid_q && store_q && last_q) begin
+      if (open_d) begin
+        last_end            = 1'b1;
+        last_row.row        = row_d;
+        last_row.stored     = clip(count_d);
+        last_row.lost       = !(intact_d && count_d == COUNT_W'(COLS));
+        last_row.skip       = COUNT_W'(ROWS - 1) - COUNT_W'(row_d);
+        last_row.block_last = 1'b1;
+      end
+      open_d = 1'b0;
+    end
+
+    mark_row.bank = bank;
+    last_row.bank = bank;
+  end
+
+  // Framing state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_bank_q    <= 1'b0;
+      open_q          <= 1'b0;
+      row_q           <= '0;
+      count_q         <= '0;
+      intact_q        <= 1'b0;
+      from_accepted_q <= DISTANCE_ONE;
+      held_q          <= 1'b0;
+      from_held_q     <= DISTANCE_ONE;
+    end else if (valid_q) begin
+      if (first_q) begin
+        block_bank_q <= bank_q;
+      end
+      open_q          <= open_d;
+      row_q           <= row_d;
+      count_q         <= count_d;
+      intact_q        <= intact_d;
+      from_accepted_q <= from_accepted_d;
+      held_q          <= held_d;
+      from_held_q     <= from_held_d;
+    end
+  end
+
+  // Outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_valid_o <= 1'b0;
+      placed_o       <= '0;
+      before_valid_o <= 1'b0;
+      before_o       <= '0;
+      after_valid_o  <= 1'b0;
+      after_o        <= '0;
+      over_length_o  <= 1'b0;
+    end else begin
+      placed_valid_o <= place;
+      before_valid_o <= mark_end;
+      after_valid_o  <= last_end;
+      over_length_o  <= over_length;
+      if (place) begin
+        placed_o.bank    <= bank;
+        placed_o.row     <= row_d;
+        placed_o.col     <= place_col;
+        placed_o.data    <= data_q;
+        placed_o.erasure <= erasure_q;
+      end
+      if (mark_end) begin
+        before_o <= mark_row;
+      end
+      if (last_end) begin
+        after_o <= last_row;
+      end
+    end
+  end
+
+  // Elaboration checks
+  initial begin
+    assert (COLS >= 4 && HALF + 1 < COLS)
+    else $error("dnd_ingest_framer needs at least four columns");
+    assert (ROWS <= dnd_pkg::MAX_DIM && COLS <= dnd_pkg::MAX_DIM)
+    else $error("dnd_ingest_framer geometry exceeds MAX_DIM");
+  end
+
+  // Assertions
+  a_row_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> int'(row_q) < ROWS);
+  a_place_in_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      place |-> int'(place_col) < COLS && int'(row_d) < ROWS);
+  a_row_grows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_end |-> past_end || new_row > CALC_W'(row_q));
+  a_rows_end_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_end |-> int'(mark_row.row) + int'(mark_row.skip) < ROWS);
+
+endmodule

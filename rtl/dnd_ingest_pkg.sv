@@ -1,0 +1,91 @@
+// Ingest internal types
+
+package dnd_ingest_pkg;
+
+  // Widths
+  localparam int unsigned COUNT_ROW_W = dnd_pkg::INDEX_W + 1;
+  localparam int unsigned LANE_W = $clog2(dnd_pkg::WORD_BYTES);
+  localparam int unsigned BYTE_ADDR_W = dnd_pkg::BUF_ADDR_W + LANE_W;
+
+  // Byte placed by the framer
+  typedef struct packed {
+    logic                        bank;
+    logic [dnd_pkg::INDEX_W-1:0] row;
+    logic [dnd_pkg::INDEX_W-1:0] col;
+    logic [dnd_pkg::SYM_W-1:0]   data;
+    logic                        erasure;
+  } placed_byte_t;
+
+  // End of a row as framed
+  typedef struct packed {
+    logic                        bank;
+    logic [dnd_pkg::INDEX_W-1:0] row;
+    logic [COUNT_ROW_W-1:0]      stored;
+    logic                        lost;
+    logic [COUNT_ROW_W-1:0]      skip;
+    logic                        block_last;
+  } row_end_t;
+
+  // Ended row with its syndromes and flags
+  typedef struct packed {
+    row_end_t            frame;
+    dnd_pkg::syndromes_t syndrome;
+    dnd_pkg::row_info_t  info;
+  } row_event_t;
+
+  // Row waiting in the row FIFO
+  typedef struct packed {
+    logic                        bank;
+    logic [dnd_pkg::INDEX_W-1:0] row;
+    logic [BYTE_ADDR_W-1:0]      base;
+    logic [COUNT_ROW_W-1:0]      stored;
+    logic                        lost;
+    logic [COUNT_ROW_W-1:0]      skip;
+    logic                        block_last;
+  } row_desc_t;
+
+  // Pass-1 outcome of an intact row
+  typedef struct packed {
+    logic                        bank;
+    logic [dnd_pkg::INDEX_W-1:0] row;
+    logic                        accept;
+    logic [dnd_pkg::COUNT_W-1:0] fix_count;
+    dnd_pkg::positions_t         fix_pos;
+    dnd_pkg::syndromes_t         fix_value;
+  } row_fix_t;
+
+  // Row still in the engine
+  typedef struct packed {
+    logic                        bank;
+    logic [dnd_pkg::INDEX_W-1:0] row;
+    dnd_pkg::syndromes_t         syndrome;
+    dnd_pkg::row_info_t          info;
+  } pending_row_t;
+
+  // Byte leaving the row FIFO, or a block end with no byte
+  typedef struct packed {
+    logic                        has_byte;
+    logic                        block_end;
+    logic                        bank;
+    logic [dnd_pkg::INDEX_W-1:0] row;
+    logic [dnd_pkg::INDEX_W-1:0] col;
+    logic [BYTE_ADDR_W-1:0]      addr;
+    logic [dnd_pkg::SYM_W-1:0]   fix;
+  } release_t;
+
+  // Row outcome for the failure list, in row order
+  typedef struct packed {
+    logic                        bank;
+    logic [dnd_pkg::INDEX_W-1:0] row;
+    logic                        failed;
+    logic [COUNT_ROW_W-1:0]      skip;
+  } row_outcome_t;
+
+  // Lost rows to mark, first to last - 1
+  typedef struct packed {
+    logic                   bank;
+    logic [COUNT_ROW_W-1:0] first;
+    logic [COUNT_ROW_W-1:0] last;
+  } lost_range_t;
+
+endpackage
