@@ -1,0 +1,12 @@
+rtl/dnd_pkg.sv
+rtl/dnd_fakeram_256x128.sv
+rtl/dnd_fakeregfile_128x64.sv
+rtl/dnd_fakeregfile_64x64.sv
+rtl/dnd_fakeregfile_32x46.sv
+rtl/dnd_ram_1rw.sv
+rtl/dnd_ram_1r1w.sv
+rtl/dnd_sync.sv
+rtl/dnd_reset_sync.sv
+rtl/dnd_fifo.sv
+rtl/dnd_buffer_pool.sv
+rtl/dnd_syndrome_store.sv

@@ -1,0 +1,538 @@
+// Buffer pool testbench
+
+module tb_buffer_pool;
+
+  import dnd_pkg::*;
+
+  localparam build_t BUILD = BUILD_DEFAULT;
+  localparam int unsigned WORDS = buffer_words(BUILD);
+  localparam int unsigned RANDOM_CYCLES = 200_000;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+
+  typedef logic [BUF_WORD_W-1:0] word_t;
+  typedef logic [BUF_ID_W-1:0] buffer_id_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic free_valid;
+  buffer_id_t free_buffer;
+  logic alloc;
+  logic fill_done;
+  logic fill_drop;
+  buffer_id_t fill_buffer;
+  logic decode_done;
+  buffer_id_t decode_buffer;
+  logic drain_done;
+  buffer_id_t drain_buffer;
+  buf_state_e [BUF_COUNT-1:0] state;
+  logic ingest_valid;
+  buf_write_t ingest;
+  logic corr_valid;
+  buf_access_t corr;
+  word_t corr_rdata;
+  logic dma_valid;
+  buf_access_t dma;
+  word_t dma_rdata;
+
+  dnd_buffer_pool #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .free_valid_o   (free_valid),
+      .free_buffer_o  (free_buffer),
+      .alloc_i        (alloc),
+      .fill_done_i    (fill_done),
+      .fill_drop_i    (fill_drop),
+      .fill_buffer_i  (fill_buffer),
+      .decode_done_i  (decode_done),
+      .decode_buffer_i(decode_buffer),
+      .drain_done_i   (drain_done),
+      .drain_buffer_i (drain_buffer),
+      .state_o        (state),
+      .ingest_valid_i (ingest_valid),
+      .ingest_i       (ingest),
+      .corr_valid_i   (corr_valid),
+      .corr_i         (corr),
+      .corr_rdata_o   (corr_rdata),
+      .dma_valid_i    (dma_valid),
+      .dma_i          (dma),
+      .dma_rdata_o    (dma_rdata)
+  );
+
+  always #1 clk = ~clk;
+
+  // Reference model of the port contract
+  buf_state_e  model_state       [BUF_COUNT];
+  int unsigned model_clear       [BUF_COUNT];
+  word_t       model_memory      [BUF_COUNT]    [int unsigned];
+
+  // Expected read data by due cycle
+  word_t       corr_expect       [int unsigned];
+  word_t       dma_expect        [int unsigned];
+
+  int unsigned cycle = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned triple_cycles = 0;
+  int unsigned lifecycles = 0;
+  int unsigned drops = 0;
+  int unsigned zero_reads = 0;
+  string       illegal = "";
+
+  function automatic word_t random_word();
+    word_t word;
+    for (int part = 0; part < BUF_WORD_W / 32; part++) begin
+      word[part*32+:32] = $urandom();
+    end
+    return word;
+  endfunction
+
+  function automatic word_t model_read(int buffer, int unsigned addr);
+    if (model_memory[buffer].exists(addr)) begin
+      return model_memory[buffer][addr];
+    end
+    return '0;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("[tb_buffer_pool] cycle %0d: FAIL %s", cycle, what);
+      end
+    end
+  endfunction
+
+  function automatic bit model_free(output int buffer);
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      if (model_state[index] == BUF_FREE) begin
+        buffer = index;
+        return 1'b1;
+      end
+    end
+    buffer = 0;
+    return 1'b0;
+  endfunction
+
+  // Pick a random buffer in a state, -1 if none
+  function automatic int pick(buf_state_e wanted, bit idle_only);
+    int candidates[$];
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      if (model_state[index] == wanted && !(idle_only && model_clear[index] != 0)) begin
+        candidates.push_back(index);
+      end
+    end
+    if (candidates.size() == 0) begin
+      return -1;
+    end
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  // Drive idle ports with noise
+  task automatic idle_inputs();
+    alloc = 1'b0;
+    fill_done = 1'b0;
+    fill_drop = 1'b0;
+    decode_done = 1'b0;
+    drain_done = 1'b0;
+    fill_buffer = buffer_id_t'($urandom());
+    decode_buffer = buffer_id_t'($urandom());
+    drain_buffer = buffer_id_t'($urandom());
+    ingest_valid = 1'b0;
+    corr_valid = 1'b0;
+    dma_valid = 1'b0;
+    ingest = '{
+        buffer: buffer_id_t'($urandom()),
+        addr: BUF_ADDR_W'($urandom()),
+        data: random_word()
+    };
+    corr = '{
+        buffer: buffer_id_t'($urandom()),
+        write: 1'($urandom()),
+        addr: BUF_ADDR_W'($urandom()),
+        data: random_word()
+    };
+    dma = '{
+        buffer: buffer_id_t'($urandom()),
+        write: 1'b0,
+        addr: BUF_ADDR_W'($urandom()),
+        data: random_word()
+    };
+  endtask
+
+  // Compare the outputs of this cycle
+  task automatic check_outputs();
+    int buffer;
+    bit any_free;
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      check(
+          state[index] == model_state[index], $sformatf(
+          "buffer %0d state %s, expected %s", index, state[index].name(), model_state[index].name()
+          ));
+    end
+    any_free = model_free(buffer);
+    check(free_valid == any_free, $sformatf("free_valid %0b, expected %0b", free_valid, any_free));
+    if (any_free) begin
+      check(free_buffer == buffer_id_t'(buffer), $sformatf(
+            "free_buffer %0d, expected %0d", free_buffer, buffer));
+    end
+    if (corr_expect.exists(cycle)) begin
+      check(corr_rdata == corr_expect[cycle], $sformatf(
+            "corrector read %h, expected %h", corr_rdata, corr_expect[cycle]));
+      corr_expect.delete(cycle);
+    end
+    if (dma_expect.exists(cycle)) begin
+      check(dma_rdata == dma_expect[cycle], $sformatf(
+            "drain read %h, expected %h", dma_rdata, dma_expect[cycle]));
+      dma_expect.delete(cycle);
+    end
+  endtask
+
+  // Apply the inputs of this cycle to the model
+  task automatic update_model();
+    int buffer;
+    if (corr_valid && !corr.write) begin
+      corr_expect[cycle+BUF_READ_LATENCY] = model_read(corr.buffer, corr.addr);
+      if (corr_expect[cycle+BUF_READ_LATENCY] == '0) zero_reads++;
+    end
+    if (dma_valid) begin
+      dma_expect[cycle+BUF_READ_LATENCY] = model_read(dma.buffer, dma.addr);
+    end
+    if (ingest_valid) begin
+      model_memory[ingest.buffer][ingest.addr] = ingest.data;
+    end
+    if (corr_valid && corr.write) begin
+      model_memory[corr.buffer][corr.addr] = corr.data;
+    end
+    if (ingest_valid && corr_valid && dma_valid) begin
+      triple_cycles++;
+    end
+
+    // The offered buffer is the one before this cycle's clears finish
+    if (alloc) begin
+      void'(model_free(buffer));
+      model_state[buffer] = BUF_FILLING;
+    end
+
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      if (model_clear[index] != 0) begin
+        model_clear[index]--;
+        if (model_clear[index] == 0) begin
+          model_state[index] = BUF_FREE;
+          model_memory[index].delete();
+        end
+      end
+    end
+
+    if (fill_done) begin
+      model_state[fill_buffer] = BUF_DECODING;
+    end
+    if (fill_drop) begin
+      model_state[fill_buffer] = BUF_DRAINING;
+      drops++;
+    end
+    if (decode_done) begin
+      model_state[decode_buffer] = BUF_DRAINING;
+    end
+    if (drain_done) begin
+      model_clear[drain_buffer] = CLEAR_CYCLES;
+      lifecycles++;
+    end
+  endtask
+
+  // Advance one cycle: check, drive, predict
+  task automatic step(bit checked = 1'b1);
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("[tb_buffer_pool] watchdog expired at cycle %0d", cycle);
+      $fatal(1);
+    end
+    if (checked) check_outputs();
+  endtask
+
+  task automatic finish_cycle();
+    update_model();
+  endtask
+
+  // Random traffic on every port
+  task automatic random_cycle();
+    int buffer;
+    idle_inputs();
+
+    if (free_valid && $urandom_range(15) == 0) begin
+      alloc = 1'b1;
+    end
+
+    buffer = pick(BUF_FILLING, 1'b0);
+    if (buffer >= 0) begin
+      ingest_valid  = $urandom_range(3) != 0;
+      ingest.buffer = buffer_id_t'(buffer);
+      ingest.addr   = BUF_ADDR_W'($urandom_range(WORDS - 1));
+      if ($urandom_range(399) == 0) begin
+        fill_buffer = buffer_id_t'(buffer);
+        if ($urandom_range(4) == 0) fill_drop = 1'b1;
+        else fill_done = 1'b1;
+      end
+    end
+
+    buffer = pick(BUF_DECODING, 1'b0);
+    if (buffer >= 0) begin
+      corr_valid  = $urandom_range(3) != 0;
+      corr.buffer = buffer_id_t'(buffer);
+      corr.addr   = BUF_ADDR_W'($urandom_range(WORDS - 1));
+      if ($urandom_range(399) == 0) begin
+        decode_done   = 1'b1;
+        decode_buffer = buffer_id_t'(buffer);
+      end
+    end
+
+    buffer = pick(BUF_DRAINING, 1'b1);
+    if (buffer >= 0) begin
+      dma_valid  = $urandom_range(3) != 0;
+      dma.buffer = buffer_id_t'(buffer);
+      dma.addr   = BUF_ADDR_W'($urandom_range(WORDS - 1));
+      if ($urandom_range(299) == 0) begin
+        drain_done   = 1'b1;
+        drain_buffer = buffer_id_t'(buffer);
+      end
+    end
+  endtask
+
+  // Wait until the model sees a free buffer
+  task automatic wait_free(int unsigned limit);
+    int buffer;
+    for (int unsigned count = 0; count < limit && !model_free(buffer); count++) begin
+      step();
+      idle_inputs();
+      finish_cycle();
+    end
+  endtask
+
+  // Take one buffer to decoding and read every word through the corrector
+  task automatic read_back_all(string label);
+    int buffer;
+    int unsigned mismatches_before;
+    wait_free(2 * CLEAR_CYCLES);
+    check(model_free(buffer), {label, ": a buffer is free"});
+    step();
+    idle_inputs();
+    alloc = 1'b1;
+    finish_cycle();
+    step();
+    idle_inputs();
+    fill_done   = 1'b1;
+    fill_buffer = buffer_id_t'(buffer);
+    finish_cycle();
+    mismatches_before = failed;
+    for (int unsigned addr = 0; addr < WORDS; addr++) begin
+      step();
+      idle_inputs();
+      corr_valid  = 1'b1;
+      corr.buffer = buffer_id_t'(buffer);
+      corr.write  = 1'b0;
+      corr.addr   = BUF_ADDR_W'(addr);
+      finish_cycle();
+    end
+    for (int count = 0; count < BUF_READ_LATENCY; count++) begin
+      step();
+      idle_inputs();
+      finish_cycle();
+    end
+    $display("[tb_buffer_pool] %s: buffer %0d read back, %0d mismatches", label, buffer,
+             failed - mismatches_before);
+  endtask
+
+  // Release a decoding buffer straight to its clear
+  task automatic release_buffer(int buffer);
+    step();
+    idle_inputs();
+    decode_done   = 1'b1;
+    decode_buffer = buffer_id_t'(buffer);
+    finish_cycle();
+    step();
+    idle_inputs();
+    drain_done   = 1'b1;
+    drain_buffer = buffer_id_t'(buffer);
+    finish_cycle();
+  endtask
+
+  // Fill a decoding buffer with nonzero words, then release it
+  task automatic dirty_and_release(int buffer);
+    for (int unsigned addr = 0; addr < WORDS; addr++) begin
+      step();
+      idle_inputs();
+      corr_valid  = 1'b1;
+      corr.buffer = buffer_id_t'(buffer);
+      corr.write  = 1'b1;
+      corr.addr   = BUF_ADDR_W'(addr);
+      corr.data   = random_word() | word_t'(1);
+      finish_cycle();
+    end
+    release_buffer(buffer);
+  endtask
+
+  // Take the offered buffer in the last cycle of another buffer's clear
+  task automatic alloc_at_clear_end();
+    release_buffer(1);
+    wait_free(2 * CLEAR_CYCLES);
+    release_buffer(0);
+    while (model_clear[0] != 1) begin
+      step();
+      idle_inputs();
+      finish_cycle();
+    end
+    step();
+    idle_inputs();
+    check(free_valid && free_buffer == 1, "buffer 1 offered while buffer 0 clears");
+    alloc = 1'b1;
+    finish_cycle();
+    step();
+    idle_inputs();
+    finish_cycle();
+    check(state[0] == BUF_FREE && state[1] == BUF_FILLING, "alloc beside a finishing clear");
+  endtask
+
+  // One deliberate protocol error for the expected-failure runs
+  task automatic illegal_action();
+    int buffer;
+    if (illegal != "alloc_clearing") begin
+      wait_free(2 * CLEAR_CYCLES);
+    end
+    step();
+    idle_inputs();
+    buffer = int'(free_buffer);
+    case (illegal)
+      "alloc_clearing": begin
+        alloc = 1'b1;
+      end
+      "fill_done_free": begin
+        fill_done   = 1'b1;
+        fill_buffer = buffer_id_t'(buffer);
+      end
+      "ingest_free": begin
+        ingest_valid  = 1'b1;
+        ingest.buffer = buffer_id_t'(buffer);
+        ingest.addr   = '0;
+      end
+      "drain_done_free": begin
+        drain_done   = 1'b1;
+        drain_buffer = buffer_id_t'(buffer);
+      end
+      "dma_clearing": begin
+        alloc = 1'b1;
+        finish_cycle();
+        step();
+        idle_inputs();
+        fill_drop   = 1'b1;
+        fill_buffer = buffer_id_t'(buffer);
+        finish_cycle();
+        step();
+        idle_inputs();
+        drain_done   = 1'b1;
+        drain_buffer = buffer_id_t'(buffer);
+        finish_cycle();
+        step();
+        idle_inputs();
+        dma_valid  = 1'b1;
+        dma.buffer = buffer_id_t'(buffer);
+        dma.addr   = '0;
+      end
+      default: begin
+        $display("[tb_buffer_pool] unknown illegal action %s", illegal);
+        $fatal(1);
+      end
+    endcase
+    finish_cycle();
+    repeat (4) begin
+      step(1'b0);
+      idle_inputs();
+    end
+    $display("[tb_buffer_pool] illegal action %s was not caught", illegal);
+    $fatal(1);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int buffer;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("illegal=%s", illegal));
+    void'($urandom(seed));
+    $display("[tb_buffer_pool] seed %0d, %0d words per buffer, %0d macros", seed, WORDS,
+             buffer_macros(BUILD));
+
+    // Hold reset with noise on the inputs
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      model_state[index] = BUF_DRAINING;
+      model_clear[index] = CLEAR_CYCLES;
+    end
+    idle_inputs();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    finish_cycle();
+
+    if (illegal != "") begin
+      illegal_action();
+    end
+
+    // Reset clear: every buffer draining, then free after one clear
+    $display("[tb_buffer_pool] reset clear");
+    for (int count = 0; count < CLEAR_CYCLES + 2; count++) begin
+      step();
+      idle_inputs();
+      finish_cycle();
+    end
+    check(free_valid && free_buffer == '0, "all buffers free after the reset clear");
+
+    // Every word of every buffer reads zero after the reset clear
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      read_back_all($sformatf("after reset, pass %0d", index));
+    end
+
+    // Dirty each buffer, release it and read it back as zero
+    $display("[tb_buffer_pool] clear after drain");
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      dirty_and_release(index);
+    end
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      read_back_all($sformatf("after drain, pass %0d", index));
+    end
+
+    $display("[tb_buffer_pool] alloc beside a finishing clear");
+    alloc_at_clear_end();
+
+    // Random ownership and traffic on all ports
+    $display("[tb_buffer_pool] random traffic, %0d cycles", RANDOM_CYCLES);
+    for (int unsigned count = 0; count < RANDOM_CYCLES; count++) begin
+      step();
+      random_cycle();
+      finish_cycle();
+      if (count % 50_000 == 49_999) begin
+        $display("[tb_buffer_pool] cycle %0d: %0d checks, %0d lifecycles, %0d drops", cycle,
+                 passed + failed, lifecycles, drops);
+      end
+    end
+    repeat (BUF_READ_LATENCY + 1) begin
+      step();
+      idle_inputs();
+      finish_cycle();
+    end
+
+    // Coverage of the random run
+    check(triple_cycles > 100, $sformatf("all three ports in one cycle %0d times", triple_cycles));
+    check(lifecycles > 50, $sformatf("%0d buffer lifecycles", lifecycles));
+    check(drops > 5, $sformatf("%0d drops at tlast", drops));
+    check(zero_reads > 100, $sformatf("%0d reads of cleared words", zero_reads));
+    check(corr_expect.size() == 0 && dma_expect.size() == 0, "every read returned");
+
+    $display("[tb_buffer_pool] %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
