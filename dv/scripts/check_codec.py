@@ -35,8 +35,20 @@ def load_codec(folder):
                     ("fix_pos", ctypes.c_uint8 * max_parity),
                     ("fix_value", ctypes.c_uint8 * max_parity)]
 
+    class Solver(ctypes.Structure):
+        _fields_ = [("reg_length", ctypes.c_int),
+                    ("degree", ctypes.c_int),
+                    ("root_count", ctypes.c_int),
+                    ("lambda_", ctypes.c_uint8 * (max_parity + 1)),
+                    ("omega", ctypes.c_uint8 * max_parity)]
+
     codec = ctypes.CDLL(str(library))
+    codec.dnd_codec_gf_mul.argtypes = [ctypes.c_uint8, ctypes.c_uint8]
+    codec.dnd_codec_gf_mul.restype = ctypes.c_uint8
+    codec.dnd_codec_gf_alpha.argtypes = [ctypes.c_int]
+    codec.dnd_codec_gf_alpha.restype = ctypes.c_uint8
     codec.Result = Result
+    codec.Solver = Solver
     return codec
 
 
@@ -67,6 +79,22 @@ class Codec:
             raise ValueError("correct refused its arguments")
         fixes = [(result.fix_pos[i], result.fix_value[i]) for i in range(result.fix_count)]
         return list(buffer), result, fixes
+
+
+    def solve(self, n, parity, word, erasures):
+        syndromes = (ctypes.c_uint8 * parity)(*self.syndromes(n, parity, word))
+        positions = (ctypes.c_uint8 * max(1, len(erasures)))(*erasures)
+        solver = self.library.Solver()
+        if self.library.dnd_codec_solve(n, parity, syndromes, len(erasures), positions,
+                                        ctypes.byref(solver)) != 0:
+            raise ValueError("solve refused its arguments")
+        return solver
+
+    def evaluate(self, poly, point):
+        value = 0
+        for coefficient in reversed(poly):
+            value = self.library.dnd_codec_gf_mul(value, point) ^ coefficient
+        return value
 
 
 class Tally:
@@ -192,6 +220,20 @@ def check_directed(codec, tally, rng, n, parity):
         tally.check(result.accept == 1 and ours == codeword and result.error_count == 0 and
                     [p for p, _ in fixes] == erased and all(v == 0 for _, v in fixes),
                     f"{code} clean word with {erasure_count} erasures")
+
+    # Check the solver's locator against the fixes of correctable words
+    for _ in range(40):
+        erasure_count = rng.randrange(parity + 1)
+        word, erased = damage(rng, n, codeword, rng.randrange((parity - erasure_count) // 2 + 1),
+                              erasure_count)
+        _, result, fixes = codec.correct(n, parity, word, erased)
+        solver = codec.solve(n, parity, word, erased)
+        poly = list(solver.lambda_)
+        tally.check(solver.reg_length == result.reg_length == solver.degree == len(fixes) and
+                    poly[0] == 1 and
+                    all(codec.evaluate(poly, codec.library.dnd_codec_gf_alpha(p - n + 1)) == 0
+                        for p, _ in fixes),
+                    f"{code} solver locator disagrees with the fixes")
 
     # Damage only the parity bytes
     parity_region = range(n - parity, n)
