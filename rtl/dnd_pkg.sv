@@ -434,11 +434,52 @@ package dnd_pkg;
 
   // Decode timing, in cycles
   function automatic int unsigned handoff_delay(build_t build);
-    return 340;
+    int unsigned lanes = build.chien_lanes;
+    int unsigned first_pass;
+    int unsigned release_end;
+    // Worst pass-1 decode: a column codeword ahead in each engine stage, then the row itself
+    first_pass = build.col_parity + (build.rows + lanes - 1) / lanes + 1
+        + build.row_parity + (build.cols + lanes - 1) / lanes + 1 + 10;
+    // Tlast to job, the decode, one row released, then the last column write and failure list
+    release_end = 8 + first_pass + build.cols + 24;
+    return release_end > build.rows + 8 ? release_end : build.rows + 8;
   endfunction
 
   function automatic int unsigned decode_latency(build_t build, int unsigned passes);
-    return 20000;
+    int unsigned lanes = build.chien_lanes;
+    int unsigned row_kes = build.row_parity;
+    int unsigned row_chien = (build.cols + lanes - 1) / lanes;
+    // Hand-off, and the bitmap capture and count after the last barrier
+    int unsigned total = handoff_delay(build) + 4;
+    for (int unsigned pass = 2; pass <= passes; pass++) begin
+      bit          row_pass = pass % 2 == 1;
+      int unsigned codewords = row_pass ? build.rows : build.cols;
+      int unsigned parity = row_pass ? build.row_parity : build.col_parity;
+      int unsigned length = row_pass ? build.cols : build.rows;
+      int unsigned kes = parity;
+      int unsigned chien = (length + lanes - 1) / lanes;
+      int unsigned corrector = 2 * parity;
+      // One codeword through every stage, 16 cycles of pipeline and the barrier cycle
+      int unsigned single = kes + chien + corrector + 17;
+      // Corrector bound, after two next-block rows in both engine stages at the pass start
+      int unsigned pass_cycles = single + (codewords - 1) * corrector + 2 * (row_kes + row_chien);
+      // Engine stage bound: the next block's rows at the worst phase, one more for the phase and
+      // one left from the barrier, as the fixed point of span = work + rows(span) x cost
+      for (int stage = 0; stage < 2; stage++) begin
+        int unsigned occupancy = stage == 0 ? kes : chien;
+        int unsigned cost = stage == 0 ? row_kes : row_chien;
+        int unsigned work = single + (codewords - 1) * occupancy;
+        int unsigned span = work;
+        int unsigned next = work;
+        do begin
+          span = next;
+          next = work + (span / build.cols + 2) * cost;
+        end while (next != span);
+        if (span > pass_cycles) pass_cycles = span;
+      end
+      total += pass_cycles;
+    end
+    return total;
   endfunction
 
 endpackage

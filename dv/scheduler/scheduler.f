@@ -1,0 +1,8 @@
+rtl/dnd_pkg.sv
+rtl/dnd_fifo.sv
+rtl/dnd_kes.sv
+rtl/dnd_chien_forney.sv
+rtl/dnd_engine.sv
+rtl/dnd_corrector.sv
+rtl/dnd_pass_scheduler.sv
+dv/scheduler/tb_scheduler.sv

@@ -1,0 +1,277 @@
+/* Scheduler testbench reference */
+
+#include "../model/dnd_model.h"
+
+#include <stdint.h>
+#include <string.h>
+
+enum {
+  SCENARIO_CLEAN = 0,
+  SCENARIO_SCATTERED = 1,
+  SCENARIO_HEAVY_ROWS = 2,
+  SCENARIO_LOST_ROWS = 3,
+  SCENARIO_MANY_FAILED_ROWS = 4,
+  SCENARIO_COLUMN_BURSTS = 5,
+  SCENARIO_TRUNCATED = 6,
+  SCENARIO_UNCORRECTABLE = 7,
+  SCENARIO_COUNT = 8
+};
+
+static dnd_geometry_t geometry;
+static dnd_config_t config;
+static dnd_framed_t framed;
+static dnd_decoded_t first;
+static dnd_decoded_t final_state;
+static uint8_t first_row_syndromes[DND_MAX_DIM][DND_MAX_PARITY];
+static uint8_t first_col_syndromes[DND_MAX_DIM][DND_MAX_PARITY];
+static uint8_t final_row_syndromes[DND_MAX_DIM][DND_MAX_PARITY];
+static uint8_t final_col_syndromes[DND_MAX_DIM][DND_MAX_PARITY];
+static uint8_t fail_rows[DND_MAX_DIM];
+static int fail_count;
+static uint64_t random_state;
+
+static int below(int limit) {
+  return (int)(dnd_random(&random_state) % (uint32_t)limit);
+}
+
+static int nonzero_byte(void) {
+  return 1 + below(255);
+}
+
+/* Flip one byte, and flag it as an erasure now and then */
+static void damage(int row, int col, int flag_percent) {
+  framed.stored.byte[row][col] ^= (uint8_t)nonzero_byte();
+  if (below(100) < flag_percent) {
+    if (framed.flag_count[row] < DND_MAX_PARITY && framed.flag_count[row] < geometry.row_parity) {
+      int count = framed.flag_count[row];
+      int slot = count;
+      for (int entry = 0; entry < count; entry++) {
+        if (framed.flag_pos[row][entry] == col) return;
+      }
+      /* Keep the flags in column order, as the ingest collects them */
+      while (slot > 0 && framed.flag_pos[row][slot - 1] > col) {
+        framed.flag_pos[row][slot] = framed.flag_pos[row][slot - 1];
+        slot--;
+      }
+      framed.flag_pos[row][slot] = (uint8_t)col;
+      framed.flag_count[row]++;
+    } else {
+      framed.flag_overflow[row] = 1;
+    }
+  }
+}
+
+static void lose_row(int row) {
+  memset(framed.stored.byte[row], 0, (size_t)geometry.cols);
+  framed.lost[row] = 1;
+  framed.any_lost = 1;
+}
+
+static void column_syndromes(const dnd_matrix_t *matrix, int col, uint8_t *syndromes) {
+  uint8_t word[DND_MAX_DIM];
+  for (int row = 0; row < geometry.rows; row++) word[row] = matrix->byte[row][col];
+  dnd_word_syndromes(geometry.rows, geometry.col_parity, word, syndromes);
+}
+
+static void damage_block(int scenario) {
+  const int rows = geometry.rows;
+  const int cols = geometry.cols;
+
+  switch (scenario) {
+    case SCENARIO_CLEAN:
+      break;
+    case SCENARIO_SCATTERED:
+      for (int count = 0; count < 300; count++) damage(below(rows), below(cols), 30);
+      break;
+    case SCENARIO_HEAVY_ROWS:
+      for (int count = 0; count < 12; count++) {
+        int row = below(rows);
+        for (int error = 0; error < 8; error++) damage(row, below(cols), 10);
+      }
+      for (int count = 0; count < 100; count++) damage(below(rows), below(cols), 0);
+      break;
+    case SCENARIO_LOST_ROWS:
+      for (int count = 0; count < 6; count++) lose_row(below(rows));
+      for (int count = 0; count < 150; count++) damage(below(rows), below(cols), 20);
+      break;
+    case SCENARIO_MANY_FAILED_ROWS:
+      /* Seventeen failed rows force an errors-only column pass */
+      for (int count = 0; count < 17; count++) {
+        int row = (count * 12 + below(12)) % rows;
+        for (int error = 0; error < 7; error++) damage(row, below(cols), 0);
+      }
+      break;
+    case SCENARIO_COLUMN_BURSTS:
+      for (int count = 0; count < 24; count++) {
+        int row = below(rows);
+        int start = below(cols - 12);
+        for (int col = start; col < start + 12; col++) damage(row, col, 0);
+      }
+      for (int count = 0; count < 3; count++) {
+        int col = below(cols);
+        for (int error = 0; error < 12; error++) damage(below(rows), col, 0);
+      }
+      break;
+    case SCENARIO_UNCORRECTABLE: {
+      /* A square of errors too wide for the rows and too tall for the columns */
+      int top = below(rows - 12);
+      int left = below(cols - 12);
+      for (int row = top; row < top + 12; row++) {
+        for (int col = left; col < left + 12; col++) damage(row, col, 0);
+      }
+      for (int count = 0; count < 100; count++) damage(below(rows), below(cols), 20);
+      break;
+    }
+    case SCENARIO_TRUNCATED:
+    default: {
+      int received = rows - 1 - below(12);
+      for (int row = received; row < rows; row++) lose_row(row);
+      framed.rows_received = received;
+      for (int count = 0; count < 100; count++) damage(below(rows), below(cols), 20);
+      break;
+    }
+  }
+}
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Build one block and decode it in the model, first pass alone and then in full */
+int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy_bits) {
+  dnd_matrix_t block;
+
+  geometry = dnd_geometry_default;
+  dnd_config_default(&config);
+  config.enable = 1;
+  config.passes = passes;
+  config.raw_mode = raw_mode;
+  for (int pass = 0; pass < DND_MAX_PASSES; pass++) config.policy[pass] = (policy_bits >> (2 * pass)) & 3;
+
+  random_state = 0x9e3779b97f4a7c15ull ^ (uint64_t)(uint32_t)seed;
+  dnd_block_random(&geometry, &random_state, &block);
+
+  memset(&framed, 0, sizeof(framed));
+  memcpy(&framed.stored, &block, sizeof(block));
+  framed.rows_received = geometry.rows;
+  for (int row = 0; row < geometry.rows; row++) framed.opened[row] = 1;
+  damage_block(scenario % SCENARIO_COUNT);
+
+  /* The first pass, as the ingest leaves it at the hand-off */
+  dnd_config_t first_config = config;
+  first_config.passes = 1;
+  dnd_decode_block(&geometry, &first_config, &framed, &first);
+  fail_count = 0;
+  for (int row = 0; row < geometry.rows; row++) {
+    dnd_word_syndromes(geometry.cols, geometry.row_parity, first.corrected.byte[row],
+                       first_row_syndromes[row]);
+    if (first.row_failed[row]) fail_rows[fail_count++] = (uint8_t)row;
+  }
+  for (int col = 0; col < geometry.cols; col++) {
+    column_syndromes(&first.corrected, col, first_col_syndromes[col]);
+  }
+
+  dnd_decode_block(&geometry, &config, &framed, &final_state);
+  for (int row = 0; row < geometry.rows; row++) {
+    dnd_word_syndromes(geometry.cols, geometry.row_parity, final_state.corrected.byte[row],
+                       final_row_syndromes[row]);
+  }
+  for (int col = 0; col < geometry.cols; col++) {
+    column_syndromes(&final_state.corrected, col, final_col_syndromes[col]);
+  }
+  return fail_count;
+}
+
+/* Buffer and store at the hand-off */
+int sched_ref_buffer_byte(int row, int col) {
+  return config.raw_mode ? framed.stored.byte[row][col] : first.corrected.byte[row][col];
+}
+
+int sched_ref_row_syndrome(int row, int lane) {
+  return first_row_syndromes[row][lane];
+}
+
+int sched_ref_col_syndrome(int col, int lane) {
+  return first_col_syndromes[col][lane];
+}
+
+int sched_ref_lost(int row) {
+  return framed.lost[row];
+}
+
+int sched_ref_flag_count(int row) {
+  return framed.flag_count[row];
+}
+
+int sched_ref_flag_overflow(int row) {
+  return framed.flag_overflow[row];
+}
+
+int sched_ref_flag_pos(int row, int entry) {
+  return framed.flag_pos[row][entry];
+}
+
+int sched_ref_fail_count(void) {
+  return fail_count;
+}
+
+int sched_ref_fail_row(int entry) {
+  return entry < fail_count ? fail_rows[entry] : 0;
+}
+
+int sched_ref_rows_received(void) {
+  return framed.rows_received;
+}
+
+int sched_ref_any_lost(void) {
+  return framed.any_lost;
+}
+
+/* Which: 0 rows with first-pass errors, 1 symbols corrected, 2 erasures used */
+int sched_ref_first_stat(int which) {
+  switch (which) {
+    case 0: return first.stats.rows_first_pass_errors;
+    case 1: return first.stats.symbols_corrected;
+    default: return first.stats.erasures_used;
+  }
+}
+
+/* Outcome after every pass */
+int sched_ref_final_byte(int row, int col) {
+  return config.raw_mode ? framed.stored.byte[row][col] : final_state.corrected.byte[row][col];
+}
+
+int sched_ref_final_row_syndrome(int row, int lane) {
+  return final_row_syndromes[row][lane];
+}
+
+int sched_ref_final_col_syndrome(int col, int lane) {
+  return final_col_syndromes[col][lane];
+}
+
+int sched_ref_row_failed(int row) {
+  return final_state.row_failed[row];
+}
+
+int sched_ref_col_failed(int col) {
+  return final_state.col_failed[col];
+}
+
+/* Which: 0 first-pass errors, 1 rows uncorrectable, 2 columns uncorrectable, 3 symbols, 4 erasures */
+int sched_ref_final_stat(int which) {
+  switch (which) {
+    case 0: return final_state.stats.rows_first_pass_errors;
+    case 1: return final_state.stats.rows_uncorrectable;
+    case 2: return final_state.stats.cols_uncorrectable;
+    case 3: return final_state.stats.symbols_corrected;
+    default: return final_state.stats.erasures_used;
+  }
+}
+
+int sched_ref_pass_failures(int pass) {
+  return final_state.pass_failures[pass];
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,586 @@
+// Scheduler, engine and corrector testbench
+
+module tb_scheduler;
+
+  import dnd_pkg::*;
+
+  parameter int CHIEN_LANES = 8;
+  parameter int BLOCKS = 32;
+
+  localparam build_t BUILD = '{
+      rows: BUILD_DEFAULT.rows,
+      cols: BUILD_DEFAULT.cols,
+      row_parity: BUILD_DEFAULT.row_parity,
+      col_parity: BUILD_DEFAULT.col_parity,
+      chien_lanes: CHIEN_LANES,
+      streams: BUILD_DEFAULT.streams
+  };
+  localparam int ROWS = BUILD.rows;
+  localparam int COLS = BUILD.cols;
+  localparam int ROW_PARITY = BUILD.row_parity;
+  localparam int COL_PARITY = BUILD.col_parity;
+  localparam int WORDS = buffer_words(BUILD);
+  localparam int D0 = handoff_delay(BUILD);
+  localparam int unsigned SEED = 32'h5c4e_d001;
+  localparam int WATCHDOG_CYCLES = 200_000;
+
+  import "DPI-C" function int sched_ref_block(int seed, int scenario, int passes, int raw_mode,
+                                              int policy_bits);
+  import "DPI-C" function int sched_ref_buffer_byte(int row, int col);
+  import "DPI-C" function int sched_ref_row_syndrome(int row, int lane);
+  import "DPI-C" function int sched_ref_col_syndrome(int col, int lane);
+  import "DPI-C" function int sched_ref_lost(int row);
+  import "DPI-C" function int sched_ref_flag_count(int row);
+  import "DPI-C" function int sched_ref_flag_overflow(int row);
+  import "DPI-C" function int sched_ref_flag_pos(int row, int entry);
+  import "DPI-C" function int sched_ref_fail_count();
+  import "DPI-C" function int sched_ref_fail_row(int entry);
+  import "DPI-C" function int sched_ref_rows_received();
+  import "DPI-C" function int sched_ref_any_lost();
+  import "DPI-C" function int sched_ref_first_stat(int which);
+  import "DPI-C" function int sched_ref_final_byte(int row, int col);
+  import "DPI-C" function int sched_ref_final_row_syndrome(int row, int lane);
+  import "DPI-C" function int sched_ref_final_col_syndrome(int col, int lane);
+  import "DPI-C" function int sched_ref_row_failed(int row);
+  import "DPI-C" function int sched_ref_col_failed(int col);
+  import "DPI-C" function int sched_ref_final_stat(int which);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // Give the asynchronous reset an edge before the first clock
+  initial #1 rst_n = 1'b0;
+
+  time_t cycle = '0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Scheduler
+  logic                  handoff_valid = 1'b0;
+  handoff_t              handoff = '0;
+  logic                  engine_release;
+  logic                  bank_release_valid;
+  logic                  bank_release;
+  logic                  decode_bank;
+  logic                  sched_col_rd_valid;
+  logic [INDEX_W-1:0]    sched_col_rd_index;
+  syndromes_t            sched_col_rd_data;
+  logic                  sched_row_rd_valid;
+  logic [INDEX_W-1:0]    sched_row_rd_index;
+  syndromes_t            sched_row_rd_syndrome;
+  row_info_t             sched_row_rd_info;
+  bitmap_t               row_nonzero;
+  bitmap_t               col_nonzero;
+  bitmap_t               row_lost;
+  logic                  lost_clear;
+  logic                  job_valid;
+  logic                  job_ready;
+  job_t                  job;
+  logic [BUF_ID_W-1:0]   decode_buffer;
+  logic                  raw_mode;
+  logic                  done_valid;
+  cw_done_t              done;
+  logic                  corrector_idle;
+  logic                  decode_done;
+  logic                  completion_valid;
+  completion_t           completion;
+
+  // Engine and corrector
+  logic                  first_job_valid = 1'b0;
+  logic                  first_job_ready;
+  job_t                  first_job = '0;
+  logic                  first_result_valid;
+  result_t               first_result;
+  logic                  result_valid;
+  logic                  result_ready;
+  result_t               result;
+  logic                  buf_valid;
+  buf_access_t           buf_access;
+  logic [BUF_WORD_W-1:0] buf_rdata;
+  logic                  corr_col_rd_valid;
+  logic [INDEX_W-1:0]    corr_col_rd_index;
+  syndromes_t            corr_col_rd_data;
+  logic                  corr_col_wr_valid;
+  logic [INDEX_W-1:0]    corr_col_wr_index;
+  syndromes_t            corr_col_wr_data;
+  logic                  corr_row_rd_valid;
+  logic [INDEX_W-1:0]    corr_row_rd_index;
+  syndromes_t            corr_row_rd_syndrome;
+  logic                  corr_row_wr_valid;
+  logic [INDEX_W-1:0]    corr_row_wr_index;
+  syndromes_t            corr_row_wr_syndrome;
+
+  dnd_pass_scheduler #(
+      .BUILD(BUILD)
+  ) u_scheduler (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .now_i               (cycle),
+      .handoff_valid_i     (handoff_valid),
+      .handoff_i           (handoff),
+      .engine_release_o    (engine_release),
+      .bank_release_valid_o(bank_release_valid),
+      .bank_release_o      (bank_release),
+      .decode_bank_o       (decode_bank),
+      .col_rd_valid_o      (sched_col_rd_valid),
+      .col_rd_index_o      (sched_col_rd_index),
+      .col_rd_data_i       (sched_col_rd_data),
+      .row_rd_valid_o      (sched_row_rd_valid),
+      .row_rd_index_o      (sched_row_rd_index),
+      .row_rd_syndrome_i   (sched_row_rd_syndrome),
+      .row_rd_info_i       (sched_row_rd_info),
+      .row_nonzero_i       (row_nonzero),
+      .col_nonzero_i       (col_nonzero),
+      .row_lost_i          (row_lost),
+      .lost_clear_o        (lost_clear),
+      .job_valid_o         (job_valid),
+      .job_ready_i         (job_ready),
+      .job_o               (job),
+      .decode_buffer_o     (decode_buffer),
+      .raw_mode_o          (raw_mode),
+      .done_valid_i        (done_valid),
+      .done_i              (done),
+      .corrector_idle_i    (corrector_idle),
+      .decode_done_o       (decode_done),
+      .completion_valid_o  (completion_valid),
+      .completion_o        (completion)
+  );
+
+  dnd_engine #(
+      .BUILD(BUILD)
+  ) u_engine (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .first_job_valid_i   (first_job_valid),
+      .first_job_ready_o   (first_job_ready),
+      .first_job_i         (first_job),
+      .first_result_valid_o(first_result_valid),
+      .first_result_o      (first_result),
+      .job_valid_i         (job_valid),
+      .job_ready_o         (job_ready),
+      .job_i               (job),
+      .result_valid_o      (result_valid),
+      .result_ready_i      (result_ready),
+      .result_o            (result)
+  );
+
+  dnd_corrector #(
+      .BUILD(BUILD)
+  ) u_corrector (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .buffer_i         (decode_buffer),
+      .raw_mode_i       (raw_mode),
+      .result_valid_i   (result_valid),
+      .result_ready_o   (result_ready),
+      .result_i         (result),
+      .buf_valid_o      (buf_valid),
+      .buf_o            (buf_access),
+      .buf_rdata_i      (buf_rdata),
+      .col_rd_valid_o   (corr_col_rd_valid),
+      .col_rd_index_o   (corr_col_rd_index),
+      .col_rd_data_i    (corr_col_rd_data),
+      .col_wr_valid_o   (corr_col_wr_valid),
+      .col_wr_index_o   (corr_col_wr_index),
+      .col_wr_data_o    (corr_col_wr_data),
+      .row_rd_valid_o   (corr_row_rd_valid),
+      .row_rd_index_o   (corr_row_rd_index),
+      .row_rd_syndrome_i(corr_row_rd_syndrome),
+      .row_wr_valid_o   (corr_row_wr_valid),
+      .row_wr_index_o   (corr_row_wr_index),
+      .row_wr_syndrome_o(corr_row_wr_syndrome),
+      .done_valid_o     (done_valid),
+      .done_o           (done),
+      .idle_o           (corrector_idle)
+  );
+
+  // Results and counters
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Buffer model, read data two cycles after the request
+  logic [BUF_WORD_W-1:0] memory[WORDS];
+  logic [BUF_WORD_W-1:0] read_stage;
+  logic [BUF_ID_W-1:0]   expect_buffer = '0;
+  int                    buffer_faults = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && buf_valid) begin
+      if (buf_access.buffer != expect_buffer) buffer_faults++;
+      if (buf_access.write) memory[buf_access.addr] <= buf_access.data;
+      else read_stage <= memory[buf_access.addr];
+    end
+    buf_rdata <= read_stage;
+  end
+
+  // Store model of the decoding bank, a read of the entry being written returns the old data
+  syndromes_t col_store[COLS];
+  syndromes_t row_store[ROWS];
+  row_info_t  info_store[ROWS];
+  logic       expect_bank = 1'b0;
+  int         store_faults = 0;
+
+  always @(posedge clk) begin
+    if (sched_col_rd_valid) sched_col_rd_data <= col_store[sched_col_rd_index];
+    if (sched_row_rd_valid) begin
+      sched_row_rd_syndrome <= row_store[sched_row_rd_index];
+      sched_row_rd_info <= info_store[sched_row_rd_index];
+    end
+    if (corr_col_rd_valid) corr_col_rd_data <= col_store[corr_col_rd_index];
+    if (corr_row_rd_valid) corr_row_rd_syndrome <= row_store[corr_row_rd_index];
+    if (rst_n && corr_col_wr_valid) begin
+      col_store[corr_col_wr_index] <= corr_col_wr_data;
+      col_nonzero[corr_col_wr_index] <= corr_col_wr_data != '0;
+    end
+    if (rst_n && corr_row_wr_valid) begin
+      row_store[corr_row_wr_index] <= corr_row_wr_syndrome;
+      row_nonzero[corr_row_wr_index] <= corr_row_wr_syndrome != '0;
+    end
+    if (rst_n && lost_clear) row_lost <= '0;
+    if (rst_n && (sched_col_rd_valid && corr_col_rd_valid || sched_row_rd_valid && corr_row_rd_valid)) begin
+      store_faults++;
+    end
+    if (rst_n && (sched_col_rd_valid || sched_row_rd_valid || corr_col_wr_valid
+                  || corr_row_wr_valid) && decode_bank != expect_bank) begin
+      store_faults++;
+    end
+  end
+
+  // Rows of the next block, one pass-1 job per row time at a chosen phase
+  int  first_phase = -1;
+  int  first_offered = 0;
+  int  first_returned = 0;
+
+  always @(posedge clk) begin
+    if (first_job_valid && first_job_ready) first_job_valid <= 1'b0;
+    if (rst_n && first_phase >= 0 && int'(cycle % COLS) == first_phase) begin
+      automatic job_t next = '0;
+      next.kind = CW_ROW;
+      next.first_pass = 1'b1;
+      next.index = INDEX_W'($urandom_range(0, ROWS - 1));
+      for (int lane = 0; lane < ROW_PARITY; lane++) next.syndrome[lane] = 8'($urandom);
+      next.erasure_count = COUNT_W'($urandom_range(0, ROW_PARITY));
+      for (int entry = 0; entry < int'(next.erasure_count); entry++) begin
+        next.erasure_pos[entry] = INDEX_W'(entry * 17 + 3);
+      end
+      if (first_job_valid && !first_job_ready) begin
+        check(1'b0, "a pass-1 row waited a whole row time");
+      end
+      first_job_valid <= 1'b1;
+      first_job <= next;
+      first_offered++;
+    end
+    if (rst_n && first_result_valid) first_returned++;
+  end
+
+  // Decode-complete timing
+  longint watchdog_mark = 0;
+  longint handoff_cycle = -1;
+  longint due_cycle = -1;
+  longint ready_cycle = -1;
+  int     worst_margin[MAX_PASSES+1] = '{default: 1 << 30};
+  int     block_passes = 1;
+  int     completions = 0;
+  int     timing_faults = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit busy = due_cycle >= 0;
+      automatic bit expect_release = !(handoff_valid && !handoff.dropped)
+          && (!busy || longint'(cycle) >= due_cycle - 1);
+      if (u_scheduler.counts_ready && ready_cycle < 0) ready_cycle = longint'(cycle);
+      if (engine_release != expect_release) timing_faults++;
+      if (decode_done != (busy && longint'(cycle) == due_cycle)) timing_faults++;
+      if (completion_valid != decode_done || bank_release_valid != decode_done) timing_faults++;
+      if (decode_done) begin
+        automatic int margin = int'(longint'(cycle) - ready_cycle);
+        if (margin < worst_margin[block_passes]) worst_margin[block_passes] = margin;
+        completions++;
+        due_cycle = -1;
+      end
+    end
+  end
+
+  // Pass durations, printed with +passes
+  longint pass_start = 0;
+  bit     show_passes = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && handoff_valid && !handoff.dropped) pass_start = longint'(cycle) + 1;
+    if (rst_n && u_scheduler.state_q == 3'd2) begin
+      if (show_passes) begin
+        $display("  pass %0d: %0d cycles", u_scheduler.pass_q, longint'(cycle) - pass_start);
+      end
+      pass_start = longint'(cycle) + 1;
+    end
+  end
+
+  // Load the hand-off state of one block and start it
+  task automatic start_block(int index, int scenario, int passes, bit raw, int policy_bits,
+                             int phase);
+    automatic handoff_t value = '0;
+    automatic int fail_total = sched_ref_block(int'(SEED) + index, scenario, passes, raw,
+                                               policy_bits);
+    first_phase = phase;
+
+    for (int word = 0; word < WORDS; word++) memory[word] = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      for (int col = 0; col < COLS; col++) begin
+        automatic int address = row * COLS + col;
+        memory[address/WORD_BYTES][(address%WORD_BYTES)*8+:8] = 8'(sched_ref_buffer_byte(row,
+                                                                                           col));
+      end
+    end
+    row_nonzero = '0;
+    col_nonzero = '0;
+    row_lost = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      automatic row_info_t info = '0;
+      row_store[row] = '0;
+      for (int lane = 0; lane < ROW_PARITY; lane++) begin
+        row_store[row][lane] = 8'(sched_ref_row_syndrome(row, lane));
+      end
+      row_nonzero[row] = row_store[row] != '0;
+      row_lost[row] = sched_ref_lost(row) != 0;
+      info.overflow = sched_ref_flag_overflow(row) != 0;
+      info.flag_count = COUNT_W'(sched_ref_flag_count(row));
+      for (int entry = 0; entry < int'(info.flag_count); entry++) begin
+        info.flag_pos[entry] = INDEX_W'(sched_ref_flag_pos(row, entry));
+      end
+      info_store[row] = info;
+    end
+    for (int col = 0; col < COLS; col++) begin
+      col_store[col] = '0;
+      for (int lane = 0; lane < COL_PARITY; lane++) begin
+        col_store[col][lane] = 8'(sched_ref_col_syndrome(col, lane));
+      end
+      col_nonzero[col] = col_store[col] != '0;
+    end
+
+    value.buffer = BUF_ID_W'($urandom_range(0, BUF_COUNT - 1));
+    value.bank = 1'($urandom_range(0, 1));
+    value.raw_mode = raw;
+    value.passes = PASS_W'(passes);
+    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+      value.policy[pass] = erasure_policy_e'((policy_bits >> (2 * pass)) & 3);
+    end
+    value.rows_received = (INDEX_W + 1)'(sched_ref_rows_received());
+    value.lost_rows = sched_ref_any_lost() != 0;
+    value.rows_first_pass_errors = STAT_W'(sched_ref_first_stat(0));
+    value.symbols_corrected = STAT_W'(sched_ref_first_stat(1));
+    value.erasures_used = STAT_W'(sched_ref_first_stat(2));
+    value.fail_count = (INDEX_W + 1)'(fail_total);
+    for (int entry = 0; entry < MAX_PARITY; entry++) begin
+      value.fail_rows[entry] = INDEX_W'(sched_ref_fail_row(entry));
+    end
+    expect_buffer = value.buffer;
+    expect_bank = value.bank;
+
+    @(negedge clk);
+    handoff_valid = 1'b1;
+    handoff = value;
+    handoff_cycle = longint'(cycle);
+    due_cycle = handoff_cycle + longint'(decode_latency(BUILD, passes)) - D0;
+    ready_cycle = -1;
+    block_passes = passes;
+    @(negedge clk);
+    handoff_valid = 1'b0;
+    handoff = '0;
+  endtask
+
+  // Wait for decode-complete and compare the block with the model
+  task automatic finish_block(string name);
+    automatic completion_t seen;
+    automatic int byte_errors = 0;
+    automatic int row_errors = 0;
+    automatic int col_errors = 0;
+    automatic int bitmap_errors = 0;
+
+    while (!completion_valid) @(negedge clk);
+    seen = completion;
+    check(longint'(cycle) == due_cycle || due_cycle < 0,
+          $sformatf("%s: decode-complete off T + L", name));
+    check(longint'(seen.decode_time) == longint'(cycle), $sformatf("%s: decode time", name));
+    check(seen.buffer == expect_buffer && !seen.dropped, $sformatf("%s: buffer", name));
+    check(bank_release == expect_bank, $sformatf("%s: released bank", name));
+
+    for (int row = 0; row < ROWS; row++) begin
+      if (seen.row_failed[row] != (sched_ref_row_failed(row) != 0)) bitmap_errors++;
+    end
+    for (int col = 0; col < COLS; col++) begin
+      if (seen.col_failed[col] != (sched_ref_col_failed(col) != 0)) bitmap_errors++;
+    end
+    for (int index = ROWS; index < MAX_DIM; index++) if (seen.row_failed[index]) bitmap_errors++;
+    for (int index = COLS; index < MAX_DIM; index++) if (seen.col_failed[index]) bitmap_errors++;
+    check(bitmap_errors == 0, $sformatf("%s: %0d bitmap bits differ", name, bitmap_errors));
+
+    check(int'(seen.stats.rows_first_pass_errors) == sched_ref_final_stat(0),
+          $sformatf("%s: rows with first-pass errors %0d, expected %0d", name,
+                    seen.stats.rows_first_pass_errors, sched_ref_final_stat(0)));
+    check(int'(seen.stats.rows_uncorrectable) == sched_ref_final_stat(1),
+          $sformatf("%s: rows uncorrectable %0d, expected %0d", name,
+                    seen.stats.rows_uncorrectable, sched_ref_final_stat(1)));
+    check(int'(seen.stats.cols_uncorrectable) == sched_ref_final_stat(2),
+          $sformatf("%s: columns uncorrectable %0d, expected %0d", name,
+                    seen.stats.cols_uncorrectable, sched_ref_final_stat(2)));
+    check(int'(seen.stats.symbols_corrected) == sched_ref_final_stat(3),
+          $sformatf("%s: symbols corrected %0d, expected %0d", name,
+                    seen.stats.symbols_corrected, sched_ref_final_stat(3)));
+    check(int'(seen.stats.erasures_used) == sched_ref_final_stat(4),
+          $sformatf("%s: erasures used %0d, expected %0d", name, seen.stats.erasures_used,
+                    sched_ref_final_stat(4)));
+    check(int'(seen.rows_received) == sched_ref_rows_received()
+          && seen.lost_rows == (sched_ref_any_lost() != 0) && !seen.over_length,
+          $sformatf("%s: hand-off fields", name));
+
+    for (int row = 0; row < ROWS; row++) begin
+      for (int col = 0; col < COLS; col++) begin
+        automatic int address = row * COLS + col;
+        if (memory[address/WORD_BYTES][(address%WORD_BYTES)*8+:8] != 8'(sched_ref_final_byte(row,
+                                                                                             col))) begin
+          byte_errors++;
+        end
+      end
+    end
+    check(byte_errors == 0, $sformatf("%s: %0d buffer bytes differ", name, byte_errors));
+
+    // Stored syndromes must equal those of the delivered block
+    for (int row = 0; row < ROWS; row++) begin
+      for (int lane = 0; lane < MAX_PARITY; lane++) begin
+        automatic int expect_value = lane < ROW_PARITY ? sched_ref_final_row_syndrome(row, lane) : 0;
+        if (row_store[row][lane] != 8'(expect_value)) begin
+          row_errors++;
+        end
+      end
+    end
+    for (int col = 0; col < COLS; col++) begin
+      for (int lane = 0; lane < MAX_PARITY; lane++) begin
+        automatic int expect_value = lane < COL_PARITY ? sched_ref_final_col_syndrome(col, lane) : 0;
+        if (col_store[col][lane] != 8'(expect_value)) col_errors++;
+      end
+    end
+    check(row_errors == 0 && col_errors == 0,
+          $sformatf("%s: %0d row and %0d column syndromes differ from the block", name, row_errors,
+                    col_errors));
+    $display("%s: decode-complete at T + %0d, margin %0d cycles, %0d rows and %0d columns failed",
+             name, longint'(cycle) - handoff_cycle + D0,
+             ready_cycle < 0 ? 0 : int'(longint'(cycle) - ready_cycle),
+             seen.stats.rows_uncorrectable, seen.stats.cols_uncorrectable);
+  endtask
+
+  // Watchdog, restarted by every completion
+  always @(posedge clk) begin
+    if (decode_done) watchdog_mark = longint'(cycle);
+    if (longint'(cycle) - watchdog_mark > WATCHDOG_CYCLES) begin
+      $display("FAIL: no decode-complete for %0d cycles", WATCHDOG_CYCLES);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1);
+    end
+  end
+
+  // Policies packed two bits per pass
+  localparam int POLICY_DEFAULT = 32'h0aa9;  // flags, then failed lists
+  localparam int POLICY_ROW_FLAGS = 32'h0999;  // later row passes use their own flags
+  localparam int POLICY_NONE = 32'h0000;
+
+  initial begin
+    automatic int policies[3] = '{POLICY_DEFAULT, POLICY_ROW_FLAGS, POLICY_NONE};
+    automatic int sweep_step = 0;
+    automatic int expected_blocks = 0;
+    void'($urandom(SEED));
+    show_passes = $test$plusargs("passes");
+    $display("decode latency for P = %0d: %0d %0d %0d %0d %0d %0d", CHIEN_LANES,
+             decode_latency(BUILD, 1), decode_latency(BUILD, 2), decode_latency(BUILD, 3),
+             decode_latency(BUILD, 4), decode_latency(BUILD, 5), decode_latency(BUILD, 6));
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // A sweep of the next block's row phase, or the regular block list
+    if ($value$plusargs("sweep=%d", sweep_step)) begin
+      automatic int sweep_passes = 4;
+      void'($value$plusargs("sweep_passes=%d", sweep_passes));
+      for (int phase = 0; phase < COLS; phase += sweep_step) begin
+        start_block(phase, 1, sweep_passes, 1'b0, POLICY_DEFAULT, phase);
+        finish_block($sformatf("sweep phase %0d (%0d passes)", phase, sweep_passes));
+        expected_blocks++;
+        repeat ($urandom_range(1, 40)) @(negedge clk);
+      end
+    end else begin
+      for (int index = 0; index < BLOCKS; index++) begin
+        automatic int scenario = index % 8;
+        automatic int passes = 1 + (index * 5 + index / 7) % MAX_PASSES;
+        automatic bit raw = (index % 5) == 3;
+        automatic int policy = policies[(index / 3) % 3];
+        automatic int phase = (index % 4 == 2) ? -1 : (index * 53) % COLS;
+        automatic string name;
+        if (index < 4) passes = 4;
+        name = $sformatf("block %0d (scenario %0d, %0d passes%s, phase %0d)", index, scenario, passes,
+                         raw ? ", raw" : "", phase);
+        start_block(index, scenario, passes, raw, policy, phase);
+
+        // A dropped hand-off must leave the decode alone
+        if (index % 6 == 5) begin
+          repeat ($urandom_range(50, 3000)) @(negedge clk);
+          handoff_valid = 1'b1;
+          handoff = '0;
+          handoff.dropped = 1'b1;
+          handoff.buffer = ~expect_buffer;
+          @(negedge clk);
+          handoff_valid = 1'b0;
+          handoff = '0;
+        end
+        finish_block(name);
+        repeat ($urandom_range(1, 40)) @(negedge clk);
+      end
+      expected_blocks = BLOCKS;
+
+      // Reset in the middle of a decode, then decode one more block from the first cycle after it
+      $display("reset during a decode");
+      start_block(BLOCKS, 2, 4, 1'b0, POLICY_DEFAULT, -1);
+      repeat ($urandom_range(400, 12000)) @(negedge clk);
+      #2 rst_n = 1'b0;
+      due_cycle = -1;
+      repeat ($urandom_range(1, 8)) @(negedge clk);
+      rst_n = 1'b1;
+      check(engine_release && !job_valid && corrector_idle && !completion_valid,
+            "scheduler not idle after reset");
+      start_block(BLOCKS + 1, 1, 4, 1'b0, POLICY_DEFAULT, 90);
+      finish_block("block after reset");
+      expected_blocks++;
+    end
+    first_phase = -1;
+    repeat (400) @(negedge clk);
+
+    check(completions == expected_blocks, $sformatf("%0d completions for %0d blocks", completions,
+                                                     expected_blocks));
+    check(timing_faults == 0, $sformatf("%0d cycles with a wrong release or completion",
+                                        timing_faults));
+    check(buffer_faults == 0, $sformatf("%0d buffer accesses to another buffer", buffer_faults));
+    check(store_faults == 0, $sformatf("%0d store accesses in conflict or to another bank",
+                                       store_faults));
+    check(first_returned == first_offered, $sformatf("%0d pass-1 rows offered, %0d returned",
+                                                     first_offered, first_returned));
+    for (int passes = 1; passes <= MAX_PASSES; passes++) begin
+      if (worst_margin[passes] < (1 << 30)) begin
+        $display("worst completion margin with %0d passes: %0d cycles", passes,
+                 worst_margin[passes]);
+      end
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

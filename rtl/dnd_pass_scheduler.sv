@@ -1,0 +1,480 @@
+// Pass scheduler and decode-complete timer
+
+module dnd_pass_scheduler #(
+    parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT,
+    parameter type job_t = dnd_pkg::job_t,
+    parameter type syndromes_t = dnd_pkg::syndromes_t,
+    parameter type row_info_t = dnd_pkg::row_info_t,
+    parameter type handoff_t = dnd_pkg::handoff_t,
+    parameter type cw_done_t = dnd_pkg::cw_done_t,
+    parameter type completion_t = dnd_pkg::completion_t
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  dnd_pkg::time_t               now_i,
+    // Hand-off from the ingest
+    input  logic                         handoff_valid_i,
+    input  handoff_t                     handoff_i,
+    output logic                         engine_release_o,
+    output logic                         bank_release_valid_o,
+    output logic                         bank_release_o,
+    // Store, decoding side
+    output logic                         decode_bank_o,
+    output logic                         col_rd_valid_o,
+    output logic [dnd_pkg::INDEX_W-1:0]  col_rd_index_o,
+    input  syndromes_t                   col_rd_data_i,
+    output logic                         row_rd_valid_o,
+    output logic [dnd_pkg::INDEX_W-1:0]  row_rd_index_o,
+    input  syndromes_t                   row_rd_syndrome_i,
+    input  row_info_t                    row_rd_info_i,
+    input  dnd_pkg::bitmap_t             row_nonzero_i,
+    input  dnd_pkg::bitmap_t             col_nonzero_i,
+    input  dnd_pkg::bitmap_t             row_lost_i,
+    output logic                         lost_clear_o,
+    // Engine, later passes
+    output logic                         job_valid_o,
+    input  logic                         job_ready_i,
+    output job_t                         job_o,
+    // Corrector
+    output logic [dnd_pkg::BUF_ID_W-1:0] decode_buffer_o,
+    output logic                         raw_mode_o,
+    input  logic                         done_valid_i,
+    input  cw_done_t                     done_i,
+    input  logic                         corrector_idle_i,
+    // Decode-complete at exactly T + L
+    output logic                         decode_done_o,        // to the buffer pool, buffer decode_buffer_o
+    output logic                         completion_valid_o,   // same cycle, to the output DMA
+    output completion_t                  completion_o
+);
+
+  import dnd_pkg::*;
+
+  localparam int unsigned COUNTER_W = INDEX_W + 1;
+  localparam int unsigned TIMER_W = 20;
+  localparam int unsigned GROUP_BITS = 16;
+  localparam int unsigned GROUPS = MAX_DIM / GROUP_BITS;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
+  localparam int unsigned BITMAP_COUNT_W = $clog2(MAX_DIM + 1);
+  localparam int unsigned D0 = handoff_delay(BUILD);
+
+  // Load the timer so that decode-complete falls on T + L
+  localparam int unsigned TIMER_LOAD[MAX_PASSES+1] = '{
+      0,
+      decode_latency(BUILD, 1) - D0 - 1,
+      decode_latency(BUILD, 2) - D0 - 1,
+      decode_latency(BUILD, 3) - D0 - 1,
+      decode_latency(BUILD, 4) - D0 - 1,
+      decode_latency(BUILD, 5) - D0 - 1,
+      decode_latency(BUILD, 6) - D0 - 1
+  };
+
+  typedef logic [COUNTER_W-1:0] counter_t;
+  typedef logic [TIMER_W-1:0] timer_t;
+
+  typedef enum logic [2:0] {
+    SCHED_IDLE     = 3'd0,
+    SCHED_PASS     = 3'd1,
+    SCHED_BARRIER  = 3'd2,
+    SCHED_SETTLE   = 3'd3,
+    SCHED_FINISHED = 3'd4
+  } sched_state_e;
+
+  // Mask the bitmaps to the geometry
+  function automatic bitmap_t low_ones(input int unsigned count);
+    bitmap_t mask;
+    for (int bit_index = 0; bit_index < MAX_DIM; bit_index++) begin
+      mask[bit_index] = bit_index < count;
+    end
+    return mask;
+  endfunction
+
+  localparam bitmap_t ROW_MASK = low_ones(BUILD.rows);
+  localparam bitmap_t COL_MASK = low_ones(BUILD.cols);
+
+  // Hold the block state
+  sched_state_e                     state_q;
+  logic                             start;
+  logic         [     PASS_W-1:0]   passes;
+  logic         [     PASS_W-1:0]   passes_q;
+  logic         [     PASS_W-1:0]   pass_q;
+  erasure_policy_e [MAX_PASSES-1:0] policy_q;
+  logic         [   BUF_ID_W-1:0]   buffer_q;
+  logic                             bank_q;
+  logic                             raw_q;
+  logic         [    INDEX_W:0]     rows_received_q;
+  logic                             over_length_q;
+  logic                             lost_rows_q;
+  logic         [     STAT_W-1:0]   first_errors_q;
+  logic         [     STAT_W-1:0]   symbols_q;
+  logic         [     STAT_W-1:0]   erasures_q;
+
+  assign start = handoff_valid_i && !handoff_i.dropped;
+
+  always_comb begin
+    passes = handoff_i.passes;
+    if (passes == '0) begin
+      passes = PASS_W'(1);
+    end else if (int'(passes) > MAX_PASSES) begin
+      passes = PASS_W'(MAX_PASSES);
+    end
+  end
+
+  // Derive the pass kind and size
+  cw_kind_e        kind;
+  counter_t        codewords;
+  erasure_policy_e policy;
+  int unsigned     kind_parity;
+
+  assign kind        = pass_q[0] ? CW_ROW : CW_COL;
+  assign codewords   = counter_t'(kind == CW_ROW ? BUILD.rows : BUILD.cols);
+  assign policy      = policy_q[pass_q-1'b1];
+  assign kind_parity = kind == CW_ROW ? BUILD.row_parity : BUILD.col_parity;
+
+  // Keep the previous pass's failures for erasures and build the current pass's
+  counter_t   previous_count_q;
+  positions_t previous_pos_q;
+  counter_t   current_count_q;
+  positions_t current_pos_q;
+  logic       use_list;
+  logic       use_flags;
+
+  assign use_list  = policy == ERASE_FAILED && int'(previous_count_q) <= kind_parity;
+  assign use_flags = policy == ERASE_FLAGS && kind == CW_ROW;
+
+  // Issue one store read per job
+  counter_t           issue_index_q;
+  counter_t           done_count_q;
+  logic               read_pending_q;
+  logic [INDEX_W-1:0] read_index_q;
+  logic               job_valid_q;
+  job_t               job_q;
+  job_t               job_next;
+  logic               issue;
+  logic               pass_complete;
+
+  assign issue = state_q == SCHED_PASS && issue_index_q < codewords && !read_pending_q
+                 && (!job_valid_q || job_ready_i);
+
+  assign col_rd_valid_o = issue && kind == CW_COL;
+  assign col_rd_index_o = issue_index_q[INDEX_W-1:0];
+  assign row_rd_valid_o = issue && kind == CW_ROW;
+  assign row_rd_index_o = issue_index_q[INDEX_W-1:0];
+
+  assign pass_complete = state_q == SCHED_PASS && issue_index_q == codewords && !read_pending_q
+                         && !job_valid_q && done_count_q == codewords && corrector_idle_i;
+
+  // Build the job from the store data, which arrives the cycle after the read
+  always_comb begin
+    job_next               = '0;
+    job_next.kind          = kind;
+    job_next.first_pass    = 1'b0;
+    job_next.index         = read_index_q;
+    job_next.force_fail    = kind == CW_ROW && row_lost_i[read_index_q];
+    job_next.syndrome      = kind == CW_ROW ? row_rd_syndrome_i : col_rd_data_i;
+    job_next.erasure_count = '0;
+    job_next.erasure_pos   = '0;
+    if (job_next.force_fail) begin
+      job_next.erasure_count = '0;
+    end else if (use_list) begin
+      job_next.erasure_count = COUNT_W'(previous_count_q);
+      job_next.erasure_pos   = previous_pos_q;
+    end else if (use_flags && !row_rd_info_i.overflow
+                 && int'(row_rd_info_i.flag_count) <= BUILD.row_parity) begin
+      job_next.erasure_count = row_rd_info_i.flag_count;
+      for (int entry = 0; entry < MAX_PARITY; entry++) begin
+        if (COUNT_W'(entry) < row_rd_info_i.flag_count) begin
+          job_next.erasure_pos[entry] = row_rd_info_i.flag_pos[entry];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+      job_valid_q    <= 1'b0;
+    end else begin
+      read_pending_q <= issue;
+      if (read_pending_q) begin
+        job_valid_q <= 1'b1;
+      end else if (job_ready_i) begin
+        job_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      read_index_q <= issue_index_q[INDEX_W-1:0];
+    end
+    if (read_pending_q) begin
+      job_q <= job_next;
+    end
+  end
+
+  assign job_valid_o = job_valid_q;
+  assign job_o       = job_q;
+
+  // Clear the lost bits in the barrier cycle itself. The first job of the next row pass and the
+  // bitmap capture after a final column pass must both see them cleared.
+  assign lost_clear_o = state_q == SCHED_BARRIER && kind == CW_COL
+                        && int'(current_count_q) <= BUILD.row_parity;
+
+  // Step through the passes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= SCHED_IDLE;
+      pass_q           <= '0;
+      issue_index_q    <= '0;
+      done_count_q     <= '0;
+      previous_count_q <= '0;
+      current_count_q  <= '0;
+    end else begin
+      unique case (state_q)
+        SCHED_IDLE: begin
+          if (start) begin
+            state_q          <= passes > PASS_W'(1) ? SCHED_PASS : SCHED_SETTLE;
+            pass_q           <= PASS_W'(2);
+            issue_index_q    <= '0;
+            done_count_q     <= '0;
+            previous_count_q <= handoff_i.fail_count;
+            current_count_q  <= '0;
+          end
+        end
+        SCHED_PASS: begin
+          if (issue) begin
+            issue_index_q <= issue_index_q + 1'b1;
+          end
+          if (done_valid_i) begin
+            done_count_q <= done_count_q + 1'b1;
+            if (!done_i.accept) begin
+              current_count_q <= current_count_q + 1'b1;
+            end
+          end
+          if (pass_complete) begin
+            state_q <= SCHED_BARRIER;
+          end
+        end
+        SCHED_BARRIER: begin
+          previous_count_q <= current_count_q;
+          current_count_q  <= '0;
+          issue_index_q    <= '0;
+          done_count_q     <= '0;
+          if (pass_q == passes_q) begin
+            state_q <= SCHED_SETTLE;
+          end else begin
+            state_q <= SCHED_PASS;
+            pass_q  <= pass_q + 1'b1;
+          end
+        end
+        SCHED_SETTLE: begin
+          state_q <= SCHED_FINISHED;
+        end
+        SCHED_FINISHED: begin
+        end
+        default: begin
+          state_q <= SCHED_IDLE;
+        end
+      endcase
+      if (decode_done_o) begin
+        state_q <= SCHED_IDLE;
+      end
+    end
+  end
+
+  // Record failed codewords as their results arrive
+  always_ff @(posedge clk_i) begin
+    if (state_q == SCHED_IDLE && start) begin
+      for (int entry = 0; entry < MAX_PARITY; entry++) begin
+        previous_pos_q[entry] <= counter_t'(entry) < handoff_i.fail_count ?
+            handoff_i.fail_rows[entry] : '0;
+      end
+      current_pos_q <= '0;
+    end else if (state_q == SCHED_BARRIER) begin
+      previous_pos_q <= current_pos_q;
+      current_pos_q  <= '0;
+    end else if (state_q == SCHED_PASS && done_valid_i && !done_i.accept
+                 && current_count_q < counter_t'(MAX_PARITY)) begin
+      current_pos_q[current_count_q[$clog2(MAX_PARITY)-1:0]] <= done_i.index;
+    end
+  end
+
+  // Capture the hand-off and add up the statistics
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passes_q   <= PASS_W'(1);
+      buffer_q   <= '0;
+      bank_q     <= 1'b0;
+      raw_q      <= 1'b0;
+      symbols_q  <= '0;
+      erasures_q <= '0;
+    end else if (state_q == SCHED_IDLE && start) begin
+      passes_q   <= passes;
+      buffer_q   <= handoff_i.buffer;
+      bank_q     <= handoff_i.bank;
+      raw_q      <= handoff_i.raw_mode;
+      symbols_q  <= handoff_i.symbols_corrected;
+      erasures_q <= handoff_i.erasures_used;
+    end else if (state_q == SCHED_PASS && done_valid_i) begin
+      symbols_q  <= symbols_q + STAT_W'(done_i.symbols_corrected);
+      erasures_q <= erasures_q + STAT_W'(done_i.erasure_count);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == SCHED_IDLE && start) begin
+      policy_q        <= handoff_i.policy;
+      rows_received_q <= handoff_i.rows_received;
+      over_length_q   <= handoff_i.over_length;
+      lost_rows_q     <= handoff_i.lost_rows;
+      first_errors_q  <= handoff_i.rows_first_pass_errors;
+    end
+  end
+
+  assign decode_bank_o   = bank_q;
+  assign decode_buffer_o = buffer_q;
+  assign raw_mode_o      = raw_q;
+
+  // Capture the bitmaps once the last pass has settled and count them
+  bitmap_t                                  row_failed_q;
+  bitmap_t                                  col_failed_q;
+  logic    [GROUPS-1:0][GROUP_COUNT_W-1:0]  row_group_q;
+  logic    [GROUPS-1:0][GROUP_COUNT_W-1:0]  col_group_q;
+  logic    [BITMAP_COUNT_W-1:0]             row_sum;
+  logic    [BITMAP_COUNT_W-1:0]             col_sum;
+  logic    [BITMAP_COUNT_W-1:0]             row_total_q;
+  logic    [BITMAP_COUNT_W-1:0]             col_total_q;
+  logic    [1:0]                            finish_age_q;
+  logic                                     counts_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == SCHED_SETTLE) begin
+      row_failed_q <= (row_nonzero_i | row_lost_i) & ROW_MASK;
+      col_failed_q <= col_nonzero_i & COL_MASK;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      row_group_q[group] <= GROUP_COUNT_W'($countones(row_failed_q[group*GROUP_BITS+:GROUP_BITS]));
+      col_group_q[group] <= GROUP_COUNT_W'($countones(col_failed_q[group*GROUP_BITS+:GROUP_BITS]));
+    end
+  end
+
+  always_comb begin
+    row_sum = '0;
+    col_sum = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      row_sum = row_sum + BITMAP_COUNT_W'(row_group_q[group]);
+      col_sum = col_sum + BITMAP_COUNT_W'(col_group_q[group]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_total_q <= row_sum;
+    col_total_q <= col_sum;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finish_age_q <= '0;
+    end else if (state_q != SCHED_FINISHED) begin
+      finish_age_q <= '0;
+    end else if (!counts_ready) begin
+      finish_age_q <= finish_age_q + 1'b1;
+    end
+  end
+
+  assign counts_ready = state_q == SCHED_FINISHED && finish_age_q == 2'd2;
+
+  // Count down to decode-complete
+  logic   timing_q;
+  timer_t timer_q;
+  logic   fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_q <= 1'b0;
+      timer_q  <= '0;
+    end else if (start) begin
+      timing_q <= 1'b1;
+      timer_q  <= timer_t'(TIMER_LOAD[passes]);
+    end else if (fire) begin
+      timing_q <= 1'b0;
+    end else if (timing_q) begin
+      timer_q <= timer_q - 1'b1;
+    end
+  end
+
+  assign fire = timing_q && timer_q == '0;
+
+  assign engine_release_o     = !start && (!timing_q || timer_q <= timer_t'(1));
+  assign bank_release_valid_o = fire;
+  assign bank_release_o       = bank_q;
+  assign decode_done_o        = fire;
+  assign completion_valid_o   = fire;
+
+  always_comb begin
+    completion_o                              = '0;
+    completion_o.buffer                       = buffer_q;
+    completion_o.dropped                      = 1'b0;
+    completion_o.decode_time                  = now_i;
+    completion_o.row_failed                   = row_failed_q;
+    completion_o.col_failed                   = col_failed_q;
+    completion_o.stats.rows_first_pass_errors = first_errors_q;
+    completion_o.stats.rows_uncorrectable     = STAT_W'(row_total_q);
+    completion_o.stats.cols_uncorrectable     = STAT_W'(col_total_q);
+    completion_o.stats.symbols_corrected      = symbols_q;
+    completion_o.stats.erasures_used          = erasures_q;
+    completion_o.rows_received                = rows_received_q;
+    completion_o.over_length                  = over_length_q;
+    completion_o.lost_rows                    = lost_rows_q;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic in_reset;
+
+  assign in_reset = !rst_ni;
+
+  initial begin
+    for (int passes_index = 1; passes_index <= MAX_PASSES; passes_index++) begin
+      automatic int unsigned latency = decode_latency(BUILD, passes_index);
+      assert (latency >= D0 + 4 && latency < 2 ** TIMER_W)
+      else $fatal(1, "decode latency out of range for %0d passes", passes_index);
+    end
+  end
+
+  // verilog_format: off
+  a_start_when_free :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    start |-> state_q == SCHED_IDLE && !timing_q);
+
+  a_passes_legal :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    start |-> handoff_i.passes != '0 && int'(handoff_i.passes) <= MAX_PASSES);
+
+  a_finished_before_complete :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    fire |-> counts_ready && corrector_idle_i && !job_valid_q && !read_pending_q);
+
+  a_done_in_order :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    done_valid_i |-> state_q == SCHED_PASS && done_i.kind == kind
+      && counter_t'(done_i.index) == done_count_q && done_count_q < issue_index_q);
+
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    job_valid_o && !job_ready_i |=> job_valid_o && $stable(job_o));
+
+  a_job_erasures_fit :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    job_valid_o |-> int'(job_o.erasure_count) <= kind_parity);
+
+  a_no_job_while_idle :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    state_q == SCHED_IDLE |-> !job_valid_o && !read_pending_q);
+  // verilog_format: on
+`endif
+
+endmodule
