@@ -1,0 +1,238 @@
+#!/usr/bin/env python3
+"""Draw planted RTL faults into the mutant table, and run each against the test that must catch it.
+
+The faults are deliberate test bugs. Each is applied to a copy of the tree, never to the product.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("<=", "<"),
+    (">=", ">"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" ^ ", " | "),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("'1", "'0"),
+    ("'0", "'1"),
+    ("!", ""),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|enable|busy|done|start|last|count|full|empty|"
+                           r"pending|open|phase|owner|stall|grant)\w*", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|logic|typedef|"
+                  r"assert|assume|cover|a_\w+\s*:|else\s+\$|\$error|\)|\(|genvar|function|endfunction|end\b|"
+                  r"begin\b|default\b)")
+
+
+def unit_files(unit_globs):
+    files = []
+    for pattern in unit_globs:
+        files.extend(sorted(ROOT.glob(pattern)))
+    return files
+
+
+def in_assertion_block(lines, index):
+    # Lines after the first concurrent assertion of a module are checks, not logic
+    for earlier in range(index, -1, -1):
+        text = lines[earlier]
+        if re.search(r"\bassert property\b", text):
+            return True
+        if re.match(r"^\s*module\b", text):
+            return False
+    return False
+
+
+ASSIGNMENT = re.compile(r"^\s*[\w.\[\]:+\-' ]+<=")
+
+
+def applicable(old, code):
+    # A nonblocking assignment is not a comparison, and a lone ! must not be part of !=
+    if old == "<=" and ASSIGNMENT.match(code) and code.count("<=") == 1:
+        return False
+    if old == "!" and "!=" in code:
+        return False
+    return old in code
+
+
+def candidates(path):
+    lines = path.read_text().splitlines()
+    for index, text in enumerate(lines):
+        if SKIP.match(text) or in_assertion_block(lines, index):
+            continue
+        code = text.split("//")[0]
+        for old, new in OPERATORS:
+            if applicable(old, code):
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                yield index + 1, text, kind
+                break
+
+
+def mutate(text, old_op, new_op):
+    code, sep, comment = text.partition("//")
+    start = 0
+    if old_op == "<=" and ASSIGNMENT.match(code):
+        start = code.index("<=") + 2
+    return code[:start] + code[start:].replace(old_op, new_op, 1) + sep + comment
+
+
+def fault_for(text):
+    code = text.split("//")[0]
+    for old, new in OPERATORS:
+        if applicable(old, code):
+            return mutate(text, old, new)
+    return None
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def shuffled(items, seed):
+    # shuf with a fixed random source gives the same draw on every machine
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items),
+                            capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = {"control": [], "data": []}
+    for path in unit_files(args.files):
+        relative = str(path.relative_to(ROOT))
+        for number, text, kind in candidates(path):
+            if (relative, str(number)) not in taken:
+                pool[kind].append(f"{relative}:{number}")
+    picks = []
+    control_count = (args.count + 1) // 2
+    for kind, count in (("control", control_count), ("data", args.count - control_count)):
+        picks += [(kind, item) for item in shuffled(pool[kind], args.seed)[:count]]
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for kind, item in picks:
+        relative, number = item.rsplit(":", 1)
+        text = (ROOT / relative).read_text().splitlines()[int(number) - 1]
+        rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "kind": kind, "file": relative,
+                     "line": number, "old": text.strip(), "new": fault_for(text).strip(),
+                     "test": args.test})
+        print(f"drew M{next_id:02d} {kind} {relative}:{number}")
+        next_id += 1
+    write_table(rows)
+
+
+def run_make(tree, target, timeout):
+    try:
+        result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), target, "JOBS=2"],
+                                capture_output=True, text=True, timeout=timeout)
+        return result.returncode, result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        return None, "timed out"
+
+
+def run(args):
+    rows = read_table()
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units.split(",")]
+    base = ROOT / "build" / "mutants"
+
+    def run_one(row):
+        tree = base / row["id"]
+        if tree.exists():
+            shutil.rmtree(tree)
+        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+        path = tree / row["file"]
+        lines = path.read_text().splitlines()
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            return row, "line gone"
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"]
+        path.write_text("\n".join(lines) + "\n")
+        code, log = run_make(tree, f"build-{row['test']}", args.timeout)
+        if code != 0:
+            verdict = "does not build"
+        else:
+            code, log = run_make(tree, f"run-{row['test']}", args.timeout)
+            if code is None:
+                verdict = "survived (wall-clock time-out)"
+            elif code != 0:
+                verdict = "killed"
+            else:
+                verdict = "survived"
+        (base / f"{row['id']}.log").write_text(log)
+        if not args.keep:
+            shutil.rmtree(tree)
+        return row, verdict
+
+    results = []
+    base.mkdir(parents=True, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(run_one, rows):
+            results.append((row, verdict))
+            print(f"[mutant] {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}",
+                  flush=True)
+    killed = sum(1 for _, verdict in results if verdict == "killed")
+    survived = [row["id"] for row, verdict in results if verdict.startswith("survived")]
+    waived = set(args.waive.split(",")) if args.waive else set()
+    unwaived = [name for name in survived if name not in waived]
+    print(f"{killed} passed, {len(unwaived)} failed")
+    if survived:
+        print("survivors: " + ", ".join(survived))
+    return 1 if unwaived else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
+    run_parser.add_argument("--waive", default=os.environ.get("MUTANT_WAIVE", ""))
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--keep", action="store_true")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
