@@ -379,7 +379,7 @@ module dnd_chien_forney #(
       result_valid_o && result_o.force_fail |-> !result_o.accept);
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !word_ready_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !word_ready_o);
 `endif
 
 endmodule

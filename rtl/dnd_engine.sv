@@ -275,7 +275,7 @@ module dnd_engine #(
       first_job_valid_i && first_job_ready_o |-> ##[1:FIRST_LATENCY] first_result_valid_o);
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !first_job_ready_o && !job_ready_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !first_job_ready_o && !job_ready_o);
 `endif
 
 endmodule

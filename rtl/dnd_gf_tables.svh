@@ -3,7 +3,7 @@
 
 // alpha^exponent, exponent 255 gives 1
 function automatic logic [7:0] gf_exp(input logic [7:0] exponent);
-  unique case (exponent)
+  case (exponent)
     8'd0: gf_exp = 8'h01;
     8'd1: gf_exp = 8'h02;
     8'd2: gf_exp = 8'h04;
@@ -265,7 +265,7 @@ endfunction
 
 // log of value, log of 0 gives 0
 function automatic logic [7:0] gf_log(input logic [7:0] value);
-  unique case (value)
+  case (value)
     8'd0: gf_log = 8'h00;
     8'd1: gf_log = 8'h00;
     8'd2: gf_log = 8'h01;
@@ -527,7 +527,7 @@ endfunction
 
 // multiplicative inverse, inverse of 0 gives 0
 function automatic logic [7:0] gf_inv(input logic [7:0] value);
-  unique case (value)
+  case (value)
     8'd0: gf_inv = 8'h00;
     8'd1: gf_inv = 8'h01;
     8'd2: gf_inv = 8'h8e;

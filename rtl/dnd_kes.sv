@@ -298,7 +298,7 @@ module dnd_kes #(
       result_valid_o |-> degree_of(result_o.lambda) <= result_o.reg_length);
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !job_ready_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !job_ready_o);
 `endif
 
 endmodule

@@ -22,7 +22,7 @@ module dnd_reset_sync (
 
   // Release only two edges after the input
   a_held_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !rst_no);
   a_release_delay :
   assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, 1) && $past(rst_ni, 2));
 

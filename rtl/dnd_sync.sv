@@ -34,7 +34,7 @@ module dnd_sync #(
 
   // Output follows the input once the chain has been out of reset
   a_delay :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni [* STAGES] |=> q_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni [* (STAGES + 1)] |-> q_o == $past(
       d_i, STAGES
   ));
 

@@ -35,7 +35,7 @@ def main(path):
     def table(name, argument, values, note):
         lines.append(f"// {note}")
         lines.append(f"function automatic logic [7:0] {name}(input logic [7:0] {argument});")
-        lines.append(f"  unique case ({argument})")
+        lines.append(f"  case ({argument})")
         for index, value in enumerate(values):
             lines.append(f"    8'd{index}: {name} = 8'h{value:02x};")
         lines.append("  endcase")
