@@ -1,0 +1,66 @@
+# Dandenong-ECC build, lint and test
+
+include tools/flow.mk
+
+BUILD_DIR ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+CC ?= cc
+
+VERILATOR ?= verilator
+SLANG ?= slang
+RTL_F := rtl/dnd_top.f
+LINT_WAIVERS := rtl/dnd_lint.vlt
+
+# Shipped builds: the default and the ends of every parameter
+BUILDS := default lanes4 lanes16 streams1 small
+PARAMS_default :=
+PARAMS_lanes4 := -GCHIEN_LANES=4
+PARAMS_lanes16 := -GCHIEN_LANES=16
+PARAMS_streams1 := -GSTREAMS=1
+PARAMS_small := -GROWS=24 -GCOLS=20 -GROW_PARITY=4 -GCOL_PARITY=6 -GCHIEN_LANES=4 -GSTREAMS=2
+
+# Simulation builds run with assertions, random initial state and a fixed seed
+VL_SIM := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -Irtl -CFLAGS -O1
+VL_RUN_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+UNIT_TESTS = codec engine_p4 engine_p8 engine_p16 storage ingest corrector scheduler_p4 scheduler_p8 \
+	scheduler_p16 scheduler_sweep dma_dvd_128 dma_dvd_256 dma_small_64 regs
+TOP_TESTS = $(addprefix top_,$(TOP_RUNS))
+TESTS ?= $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: all lint elab test $(addprefix lint-,$(BUILDS)) mutants synth clean
+
+all: lint elab test
+
+# Lint every shipped build with both front ends
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "[lint] $* build"
+	$(VERILATOR) --lint-only -Wall -Irtl $(LINT_WAIVERS) -f $(RTL_F) --top-module dnd_top $(PARAMS_$*)
+	$(SLANG) -q -Irtl -f $(RTL_F) --top dnd_top $(PARAMS_$*)
+
+# Elaborate the whole design in the synthesis front end
+elab:
+	@echo "[elab] default build"
+	$(ELAB_RUN) -f $(RTL_F)
+
+# Self-checking tests, one make target each
+test:
+	@$(MAKE) --no-print-directory build-top || true
+	$(PYTHON) scripts/run_tests.py --jobs 4 $(TESTS)
+
+include dv/tests.mk
+
+# Planted faults, one copy of the tree each
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+synth:
+	$(SYNTH_RUN)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""Run make test targets one by one and print a summary line."""
+import argparse
+import concurrent.futures
+import pathlib
+import subprocess
+import sys
+import time
+
+
+def known_failures(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--logs", default="build/logs")
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("tests", nargs="+")
+    args = parser.parse_args()
+
+    known = known_failures(pathlib.Path(args.known))
+    logs = pathlib.Path(args.logs)
+    logs.mkdir(parents=True, exist_ok=True)
+    passed, failed, known_failed, fixed = [], [], [], []
+
+    def run_one(name):
+        log = logs / f"{name}.log"
+        start = time.time()
+        print(f"[test] {name} started", flush=True)
+        with log.open("w") as out:
+            try:
+                result = subprocess.run(["make", "--no-print-directory", f"test-{name}"],
+                                        stdout=out, stderr=subprocess.STDOUT,
+                                        timeout=args.timeout)
+                ok = result.returncode == 0
+            except subprocess.TimeoutExpired:
+                out.write(f"\ntimed out after {args.timeout} s\n")
+                ok = False
+        return name, ok, time.time() - start, log
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, ok, seconds, log in pool.map(run_one, args.tests):
+            if ok and name in known:
+                fixed.append(name)
+                passed.append(name)
+                print(f"[test] {name} passed ({seconds:.0f} s), listed as a known failure", flush=True)
+            elif ok:
+                passed.append(name)
+                print(f"[test] {name} passed ({seconds:.0f} s)", flush=True)
+            elif name in known:
+                known_failed.append(name)
+                print(f"[test] {name} FAILED ({seconds:.0f} s), known issue: {known[name]}", flush=True)
+            else:
+                failed.append(name)
+                print(f"[test] {name} FAILED ({seconds:.0f} s), log {log}", flush=True)
+                for line in log.read_text().splitlines()[-25:]:
+                    print(f"    {line}")
+
+    for name in known_failed:
+        print(f"known issue: {name}: {known[name]}")
+    for name in fixed:
+        print(f"note: {name} passes but is listed in {args.known}")
+    print(f"{len(passed)} passed, {len(failed) + len(known_failed)} failed")
+    if known_failed:
+        print(f"({len(known_failed)} of the failures are listed known issues)")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
