@@ -1,0 +1,755 @@
+/* Dandenong-ECC block reference model */
+
+#include "dnd_model.h"
+
+#include "dnd_codec.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+const dnd_geometry_t dnd_geometry_default = {208, 182, 10, 16, 8};
+
+int dnd_data_rows(const dnd_geometry_t *geometry) {
+  return geometry->rows - geometry->col_parity;
+}
+
+int dnd_data_cols(const dnd_geometry_t *geometry) {
+  return geometry->cols - geometry->row_parity;
+}
+
+int dnd_mark_accept_distance(const dnd_geometry_t *geometry) {
+  return (3 * geometry->cols + 3) / 4;
+}
+
+uint64_t dnd_record_offset(const dnd_geometry_t *geometry) {
+  uint64_t block = (uint64_t)geometry->rows * (uint64_t)geometry->cols;
+  return (block + DND_RECORD_ALIGN - 1) / DND_RECORD_ALIGN * DND_RECORD_ALIGN;
+}
+
+uint64_t dnd_min_slot_stride(const dnd_geometry_t *geometry) {
+  return dnd_record_offset(geometry) + DND_RECORD_BYTES;
+}
+
+void dnd_config_default(dnd_config_t *config) {
+  memset(config, 0, sizeof(*config));
+  config->passes = 4;
+  config->policy[0] = DND_ERASE_FLAGS;
+  for (int pass = 1; pass < DND_MAX_PASSES; pass++) config->policy[pass] = DND_ERASE_FAILED;
+  for (int count = 0; count < DND_MODEL_STAT_COUNT; count++) config->threshold[count] = 0xfffffu;
+}
+
+/* Field and codeword work, through the reference codec */
+
+uint8_t dnd_gf_mul(uint8_t a, uint8_t b) {
+  return dnd_codec_gf_mul(a, b);
+}
+
+uint8_t dnd_gf_inv(uint8_t a) {
+  return dnd_codec_gf_inv(a);
+}
+
+uint8_t dnd_gf_pow_alpha(int power) {
+  power %= 255;
+  if (power < 0) power += 255;
+  return dnd_codec_gf_alpha(power);
+}
+
+static void codec_failed(const char *call) {
+  fprintf(stderr, "dnd_model: codec refused %s\n", call);
+  exit(2);
+}
+
+void dnd_word_encode(int n, int k, const uint8_t *data, uint8_t *codeword) {
+  uint8_t copy[DND_MAX_DIM];
+  memcpy(copy, data, (size_t)k);
+  if (dnd_codec_encode(n, k, copy, codeword) != 0) codec_failed("encode");
+}
+
+void dnd_word_syndromes(int n, int parity, const uint8_t *word, uint8_t *syndromes) {
+  memset(syndromes, 0, DND_MAX_PARITY);
+  if (dnd_codec_syndromes(n, parity, word, syndromes) != 0) codec_failed("syndromes");
+}
+
+static int syndromes_zero(const uint8_t *syndromes, int parity) {
+  for (int j = 0; j < parity; j++) {
+    if (syndromes[j]) return 0;
+  }
+  return 1;
+}
+
+void dnd_word_decode(int n, int parity, const uint8_t *word, const uint8_t *erasure_pos,
+                     int erasure_count, dnd_word_result_t *result) {
+  uint8_t syndromes[DND_CODEC_MAX_PARITY];
+  dnd_codec_result_t codec;
+
+  memset(result, 0, sizeof(*result));
+  if (dnd_codec_syndromes(n, parity, word, syndromes) != 0) codec_failed("syndromes");
+  if (dnd_codec_decode(n, parity, syndromes, erasure_count, erasure_pos, &codec) != 0) codec_failed("decode");
+  result->accept = codec.accept;
+  result->errors = codec.error_count;
+  result->erasures = codec.erasure_count;
+  result->reg_length = codec.reg_length;
+  result->fix_count = codec.accept ? codec.fix_count : 0;
+  for (int index = 0; index < result->fix_count; index++) {
+    result->fix_pos[index] = codec.fix_pos[index];
+    result->fix_value[index] = codec.fix_value[index];
+  }
+}
+
+/* Random data and product encoding */
+
+uint32_t dnd_random(uint64_t *state) {
+  *state = *state * 6364136223846793005ull + 1442695040888963407ull;
+  return (uint32_t)(*state >> 33);
+}
+
+void dnd_block_random(const dnd_geometry_t *geometry, uint64_t *seed, dnd_matrix_t *block) {
+  memset(block, 0, sizeof(*block));
+  for (int row = 0; row < dnd_data_rows(geometry); row++) {
+    for (int col = 0; col < dnd_data_cols(geometry); col++) {
+      block->byte[row][col] = (uint8_t)dnd_random(seed);
+    }
+  }
+  dnd_block_encode(geometry, block);
+}
+
+void dnd_block_encode(const dnd_geometry_t *geometry, dnd_matrix_t *block) {
+  uint8_t column[DND_MAX_DIM];
+
+  // Encode columns, then every row including the parity rows
+  for (int col = 0; col < dnd_data_cols(geometry); col++) {
+    for (int row = 0; row < dnd_data_rows(geometry); row++) column[row] = block->byte[row][col];
+    dnd_word_encode(geometry->rows, dnd_data_rows(geometry), column, column);
+    for (int row = 0; row < geometry->rows; row++) block->byte[row][col] = column[row];
+  }
+  for (int row = 0; row < geometry->rows; row++) {
+    dnd_word_encode(geometry->cols, dnd_data_cols(geometry), block->byte[row], block->byte[row]);
+  }
+}
+
+/* Beat streams */
+
+void dnd_stream_init(dnd_stream_t *stream) {
+  stream->count = 0;
+  stream->capacity = 0;
+  stream->beat = NULL;
+}
+
+void dnd_stream_free(dnd_stream_t *stream) {
+  free(stream->beat);
+  dnd_stream_init(stream);
+}
+
+static void stream_reserve(dnd_stream_t *stream, int count) {
+  if (count <= stream->capacity) return;
+  int capacity = stream->capacity ? stream->capacity : 1024;
+  while (capacity < count) capacity *= 2;
+  dnd_beat_t *beat = (dnd_beat_t *)realloc(stream->beat, (size_t)capacity * sizeof(*beat));
+  if (!beat) {
+    fprintf(stderr, "dnd_model: out of memory\n");
+    exit(2);
+  }
+  stream->beat = beat;
+  stream->capacity = capacity;
+}
+
+void dnd_stream_append(dnd_stream_t *stream, uint8_t data, uint8_t user) {
+  stream_reserve(stream, stream->count + 1);
+  stream->beat[stream->count].data = data;
+  stream->beat[stream->count].user = user;
+  stream->beat[stream->count].last = 0;
+  stream->count++;
+}
+
+void dnd_stream_from_block(const dnd_geometry_t *geometry, const dnd_matrix_t *block,
+                           dnd_stream_t *stream) {
+  stream->count = 0;
+  for (int row = 0; row < geometry->rows; row++) {
+    for (int col = 0; col < geometry->cols; col++) {
+      dnd_stream_append(stream, block->byte[row][col], col == 0 ? DND_TUSER_ROW_START : 0);
+    }
+  }
+  dnd_stream_close(stream);
+}
+
+int dnd_stream_index(const dnd_geometry_t *geometry, int row, int col) {
+  return row * geometry->cols + col;
+}
+
+void dnd_stream_xor(dnd_stream_t *stream, int index, uint8_t value) {
+  if (index >= 0 && index < stream->count) stream->beat[index].data ^= value;
+}
+
+void dnd_stream_flag(dnd_stream_t *stream, int index) {
+  if (index >= 0 && index < stream->count) stream->beat[index].user |= DND_TUSER_ERASURE;
+}
+
+void dnd_stream_mark(dnd_stream_t *stream, int index, int on) {
+  if (index < 0 || index >= stream->count) return;
+  if (on) {
+    stream->beat[index].user |= DND_TUSER_ROW_START;
+  } else {
+    stream->beat[index].user &= (uint8_t)~DND_TUSER_ROW_START;
+  }
+}
+
+void dnd_stream_delete(dnd_stream_t *stream, int index, int count) {
+  if (index < 0 || index >= stream->count) return;
+  if (index + count > stream->count) count = stream->count - index;
+  memmove(&stream->beat[index], &stream->beat[index + count],
+          (size_t)(stream->count - index - count) * sizeof(dnd_beat_t));
+  stream->count -= count;
+  dnd_stream_close(stream);
+}
+
+void dnd_stream_insert(dnd_stream_t *stream, int index, uint8_t data, uint8_t user) {
+  if (index < 0 || index > stream->count) return;
+  stream_reserve(stream, stream->count + 1);
+  memmove(&stream->beat[index + 1], &stream->beat[index],
+          (size_t)(stream->count - index) * sizeof(dnd_beat_t));
+  stream->beat[index].data = data;
+  stream->beat[index].user = user;
+  stream->beat[index].last = 0;
+  stream->count++;
+  dnd_stream_close(stream);
+}
+
+void dnd_stream_truncate(dnd_stream_t *stream, int count) {
+  if (count < stream->count) stream->count = count;
+  dnd_stream_close(stream);
+}
+
+void dnd_stream_close(dnd_stream_t *stream) {
+  for (int index = 0; index < stream->count; index++) stream->beat[index].last = 0;
+  if (stream->count) stream->beat[stream->count - 1].last = 1;
+}
+
+/* Framing into the buffer */
+
+static int round_rows(const dnd_geometry_t *geometry, int distance) {
+  int rows = (2 * distance + geometry->cols) / (2 * geometry->cols);
+  return rows < 1 ? 1 : rows;
+}
+
+void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_framed_t *framed) {
+  const int accept_distance = dnd_mark_accept_distance(geometry);
+  int accepted_beat = 0;
+  int accepted_row = 0;
+  int held = 0;
+  int held_beat = 0;
+  int row = 0;
+  int col = 0;
+  int row_bytes = 0;
+  int row_marked = 0;
+  int row_ignored = 0;
+  int discarding = 0;
+  uint8_t intact[DND_MAX_DIM];
+
+  memset(framed, 0, sizeof(*framed));
+  memset(intact, 0, sizeof(intact));
+  framed->beats = stream->count;
+  if (stream->count == 0) return;
+
+  for (int beat = 0; beat < stream->count; beat++) {
+    const dnd_beat_t *in = &stream->beat[beat];
+    int mark = (in->user & DND_TUSER_ROW_START) != 0;
+
+    if (beat == 0) {
+      row_marked = mark;
+      framed->opened[0] = 1;
+    } else if (mark && !discarding) {
+      int next_row = -1;
+
+      // Check the held mark before the last accepted one
+      if (held && beat - held_beat >= accept_distance) {
+        next_row = accepted_row + 1 + round_rows(geometry, beat - held_beat);
+      } else if (beat - accepted_beat >= accept_distance) {
+        next_row = accepted_row + round_rows(geometry, beat - accepted_beat);
+      }
+
+      if (next_row < 0) {
+        row_ignored = 1;
+        held = 1;
+        held_beat = beat;
+      } else {
+        intact[row] = row_marked && !row_ignored && row_bytes == geometry->cols;
+        held = 0;
+        accepted_beat = beat;
+        accepted_row = next_row;
+        row = next_row;
+        col = 0;
+        row_bytes = 0;
+        row_marked = 1;
+        row_ignored = 0;
+        if (row >= geometry->rows) {
+          discarding = 1;
+          framed->over_length = 1;
+        } else {
+          framed->opened[row] = 1;
+        }
+      }
+    }
+
+    if (discarding) continue;
+
+    // Store the byte and its flag
+    row_bytes++;
+    if (col < geometry->cols) {
+      framed->stored.byte[row][col] = in->data;
+      if (in->user & DND_TUSER_ERASURE) {
+        if (framed->flag_count[row] < geometry->row_parity) {
+          framed->flag_pos[row][framed->flag_count[row]++] = (uint8_t)col;
+        } else {
+          framed->flag_overflow[row] = 1;
+        }
+      }
+    }
+    col++;
+  }
+
+  if (!discarding) intact[row] = row_marked && !row_ignored && row_bytes == geometry->cols;
+  framed->rows_received = discarding ? geometry->rows : row + 1;
+
+  for (int index = 0; index < geometry->rows; index++) {
+    framed->lost[index] = !intact[index];
+    if (framed->lost[index]) framed->any_lost = 1;
+  }
+}
+
+/* Pass schedule */
+
+static void column_of(const dnd_geometry_t *geometry, const dnd_matrix_t *matrix, int col,
+                      uint8_t *word) {
+  for (int row = 0; row < geometry->rows; row++) word[row] = matrix->byte[row][col];
+}
+
+static int count_nonzero_fixes(const dnd_word_result_t *result) {
+  int count = 0;
+  for (int index = 0; index < result->fix_count; index++) {
+    if (result->fix_value[index]) count++;
+  }
+  return count;
+}
+
+void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config,
+                      const dnd_framed_t *framed, dnd_decoded_t *decoded) {
+  const int rows = geometry->rows;
+  const int cols = geometry->cols;
+  uint8_t lost[DND_MAX_DIM];
+  uint8_t failed_rows[DND_MAX_DIM];
+  uint8_t failed_cols[DND_MAX_DIM];
+  int failed_row_count = 0;
+  int failed_col_count = 0;
+  uint8_t word[DND_MAX_DIM];
+  uint8_t syndromes[DND_MAX_PARITY];
+  uint8_t erasures[DND_MAX_DIM];
+  dnd_word_result_t result;
+
+  memset(decoded, 0, sizeof(*decoded));
+  memcpy(&decoded->corrected, &framed->stored, sizeof(dnd_matrix_t));
+  memcpy(lost, framed->lost, sizeof(lost));
+
+  for (int pass = 1; pass <= config->passes; pass++) {
+    const int policy = config->policy[pass - 1];
+    const int row_pass = (pass % 2) == 1;
+
+    if (row_pass) {
+      int list_count = 0;
+      int use_failed = 0;
+
+      // Fix the erasure list of a later row pass
+      if (pass > 1 && policy == DND_ERASE_FAILED && failed_col_count <= geometry->row_parity) {
+        use_failed = 1;
+        list_count = failed_col_count;
+      }
+      decoded->pass_erasure_lists[pass] = use_failed ? list_count : -1;
+
+      int new_failed = 0;
+      uint8_t new_failed_rows[DND_MAX_DIM];
+      for (int row = 0; row < rows; row++) {
+        uint8_t *bytes = decoded->corrected.byte[row];
+
+        if (pass == 1) {
+          dnd_word_syndromes(cols, geometry->row_parity, bytes, syndromes);
+          if (lost[row] || !syndromes_zero(syndromes, geometry->row_parity)) {
+            decoded->stats.rows_first_pass_errors++;
+          }
+        }
+
+        // Lost rows fail without a decode
+        if (lost[row]) {
+          new_failed_rows[new_failed++] = (uint8_t)row;
+          continue;
+        }
+
+        int erasure_count = 0;
+        if (use_failed) {
+          memcpy(erasures, failed_cols, (size_t)list_count);
+          erasure_count = list_count;
+        } else if (policy == DND_ERASE_FLAGS && !framed->flag_overflow[row]) {
+          erasure_count = framed->flag_count[row];
+          memcpy(erasures, framed->flag_pos[row], (size_t)erasure_count);
+        }
+
+        dnd_word_decode(cols, geometry->row_parity, bytes, erasures, erasure_count, &result);
+        decoded->stats.erasures_used += erasure_count;
+        if (result.accept) {
+          for (int fix = 0; fix < result.fix_count; fix++) bytes[result.fix_pos[fix]] ^= result.fix_value[fix];
+          decoded->stats.symbols_corrected += count_nonzero_fixes(&result);
+        } else {
+          new_failed_rows[new_failed++] = (uint8_t)row;
+        }
+      }
+      memcpy(failed_rows, new_failed_rows, (size_t)new_failed);
+      failed_row_count = new_failed;
+      decoded->pass_failures[pass] = new_failed;
+    } else {
+      int use_failed = policy == DND_ERASE_FAILED && failed_row_count <= geometry->col_parity;
+      int new_failed = 0;
+      uint8_t new_failed_cols[DND_MAX_DIM];
+
+      decoded->pass_erasure_lists[pass] = use_failed ? failed_row_count : -1;
+      for (int col = 0; col < cols; col++) {
+        int erasure_count = use_failed ? failed_row_count : 0;
+        if (use_failed) memcpy(erasures, failed_rows, (size_t)erasure_count);
+
+        column_of(geometry, &decoded->corrected, col, word);
+        dnd_word_decode(rows, geometry->col_parity, word, erasures, erasure_count, &result);
+        decoded->stats.erasures_used += erasure_count;
+        if (result.accept) {
+          for (int fix = 0; fix < result.fix_count; fix++) {
+            decoded->corrected.byte[result.fix_pos[fix]][col] ^= result.fix_value[fix];
+          }
+          decoded->stats.symbols_corrected += count_nonzero_fixes(&result);
+        } else {
+          new_failed_cols[new_failed++] = (uint8_t)col;
+        }
+      }
+      memcpy(failed_cols, new_failed_cols, (size_t)new_failed);
+      failed_col_count = new_failed;
+      decoded->pass_failures[pass] = new_failed;
+
+      // Recovered enough columns to clear the lost marks
+      if (failed_col_count <= geometry->row_parity) memset(lost, 0, sizeof(lost));
+    }
+  }
+
+  // Bitmaps of the delivered block
+  for (int row = 0; row < rows; row++) {
+    dnd_word_syndromes(cols, geometry->row_parity, decoded->corrected.byte[row], syndromes);
+    decoded->row_failed[row] = lost[row] || !syndromes_zero(syndromes, geometry->row_parity);
+    decoded->stats.rows_uncorrectable += decoded->row_failed[row];
+  }
+  for (int col = 0; col < cols; col++) {
+    column_of(geometry, &decoded->corrected, col, word);
+    dnd_word_syndromes(rows, geometry->col_parity, word, syndromes);
+    decoded->col_failed[col] = !syndromes_zero(syndromes, geometry->col_parity);
+    decoded->stats.cols_uncorrectable += decoded->col_failed[col];
+  }
+}
+
+size_t dnd_delivered_bytes(const dnd_geometry_t *geometry, int raw_mode) {
+  if (raw_mode) return (size_t)geometry->rows * (size_t)geometry->cols;
+  return (size_t)dnd_data_rows(geometry) * (size_t)dnd_data_cols(geometry);
+}
+
+void dnd_delivered(const dnd_geometry_t *geometry, int raw_mode, const dnd_framed_t *framed,
+                   const dnd_decoded_t *decoded, uint8_t *out) {
+  size_t index = 0;
+  if (raw_mode) {
+    for (int row = 0; row < geometry->rows; row++) {
+      for (int col = 0; col < geometry->cols; col++) out[index++] = framed->stored.byte[row][col];
+    }
+    return;
+  }
+  for (int row = 0; row < dnd_data_rows(geometry); row++) {
+    for (int col = 0; col < dnd_data_cols(geometry); col++) out[index++] = decoded->corrected.byte[row][col];
+  }
+}
+
+/* Status record, byte k holds bits 8k+7..8k of the packed struct */
+
+static void put_le(uint8_t *bytes, int offset, uint64_t value, int count) {
+  for (int index = 0; index < count; index++) bytes[offset + index] = (uint8_t)(value >> (8 * index));
+}
+
+static uint64_t get_le(const uint8_t *bytes, int offset, int count) {
+  uint64_t value = 0;
+  for (int index = count - 1; index >= 0; index--) value = (value << 8) | bytes[offset + index];
+  return value;
+}
+
+void dnd_record_pack(const dnd_record_t *record, uint8_t *bytes) {
+  memset(bytes, 0, DND_RECORD_BYTES);
+  put_le(bytes, 0, record->header, 8);
+  put_le(bytes, 8, record->arrival_time, 8);
+  put_le(bytes, 16, record->decode_time, 8);
+  put_le(bytes, 24, record->drain_time, 8);
+  memcpy(bytes + 32, record->row_failed, 32);
+  memcpy(bytes + 64, record->col_failed, 32);
+  put_le(bytes, 96, (uint64_t)record->stats.rows_first_pass_errors, 2);
+  put_le(bytes, 98, (uint64_t)record->stats.rows_uncorrectable, 2);
+  put_le(bytes, 100, (uint64_t)record->stats.cols_uncorrectable, 2);
+  put_le(bytes, 102, (uint64_t)record->stats.symbols_corrected, 2);
+  put_le(bytes, 104, (uint64_t)record->stats.erasures_used, 2);
+  bytes[106] = record->passes;
+  bytes[107] = record->mode;
+  put_le(bytes, 108, record->flags, 2);
+  bytes[110] = record->stream;
+  bytes[111] = record->rows_received;
+}
+
+void dnd_record_unpack(const uint8_t *bytes, dnd_record_t *record) {
+  memset(record, 0, sizeof(*record));
+  record->header = get_le(bytes, 0, 8);
+  record->arrival_time = get_le(bytes, 8, 8);
+  record->decode_time = get_le(bytes, 16, 8);
+  record->drain_time = get_le(bytes, 24, 8);
+  memcpy(record->row_failed, bytes + 32, 32);
+  memcpy(record->col_failed, bytes + 64, 32);
+  record->stats.rows_first_pass_errors = (int)get_le(bytes, 96, 2);
+  record->stats.rows_uncorrectable = (int)get_le(bytes, 98, 2);
+  record->stats.cols_uncorrectable = (int)get_le(bytes, 100, 2);
+  record->stats.symbols_corrected = (int)get_le(bytes, 102, 2);
+  record->stats.erasures_used = (int)get_le(bytes, 104, 2);
+  record->passes = bytes[106];
+  record->mode = bytes[107];
+  record->flags = (uint16_t)get_le(bytes, 108, 2);
+  record->stream = bytes[110];
+  record->rows_received = bytes[111];
+}
+
+/* Whole-block behaviour */
+
+void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
+                     const uint32_t *latency, uint32_t handoff_delay) {
+  memset(system, 0, sizeof(*system));
+  system->geometry = *geometry;
+  for (int passes = 0; passes <= DND_MAX_PASSES; passes++) system->latency[passes] = latency[passes];
+  system->handoff_delay = handoff_delay;
+  dnd_config_default(&system->active);
+}
+
+void dnd_system_config(dnd_system_t *system, const dnd_config_t *config) {
+  system->active = *config;
+}
+
+void dnd_system_header(dnd_system_t *system, uint64_t cycle, uint64_t value) {
+  if (system->header_count == DND_MAX_HEADERS) {
+    memmove(&system->header[0], &system->header[1], (DND_MAX_HEADERS - 1) * sizeof(dnd_header_event_t));
+    system->header_count--;
+  }
+  system->header[system->header_count].cycle = cycle;
+  system->header[system->header_count].value = value;
+  system->header_count++;
+}
+
+void dnd_system_consumer(dnd_system_t *system, int stream, uint32_t consumer) {
+  dnd_ring_state_t *ring = &system->ring[stream];
+  if (ring->ring_switch) return;
+  ring->consumer = consumer;
+}
+
+void dnd_system_switch_clear(dnd_system_t *system, int stream) {
+  system->ring[stream].ring_switch = 0;
+}
+
+/* A buffer returns to the pool once its record has landed and it has been cleared */
+void dnd_system_buffer_free(dnd_system_t *system, int buffer, uint64_t cycle) {
+  if (buffer >= 0 && buffer < DND_BUFFERS) system->buffer_free_at[buffer] = cycle;
+}
+
+static int ring_equal(const dnd_ring_t *a, const dnd_ring_t *b) {
+  return a->base == b->base && a->slots == b->slots && a->stride == b->stride;
+}
+
+static void stats_add(dnd_system_t *system, int stream, const dnd_block_stats_t *block) {
+  dnd_stream_stats_t *stats = &system->stats[stream];
+  uint32_t value[DND_MODEL_STAT_COUNT] = {
+      (uint32_t)block->rows_first_pass_errors, (uint32_t)block->rows_uncorrectable,
+      (uint32_t)block->cols_uncorrectable, (uint32_t)block->symbols_corrected,
+      (uint32_t)block->erasures_used};
+
+  for (int count = 0; count < DND_MODEL_STAT_COUNT; count++) {
+    uint32_t before = stats->window[count];
+    uint32_t evicted = stats->fill == DND_WINDOW_BLOCKS ? stats->history[stats->next][count] : 0;
+
+    stats->total[count] += value[count];
+    stats->window[count] = before - evicted + value[count];
+    stats->history[stats->next][count] = value[count];
+    if (before <= system->active.threshold[count] && stats->window[count] > system->active.threshold[count]) {
+      stats->crossings[count]++;
+    }
+  }
+  stats->next = (stats->next + 1) % DND_WINDOW_BLOCKS;
+  if (stats->fill < DND_WINDOW_BLOCKS) stats->fill++;
+}
+
+static void bitmap_pack(const uint8_t *flags, int count, uint8_t *bitmap) {
+  memset(bitmap, 0, DND_MAX_DIM / 8);
+  for (int index = 0; index < count; index++) {
+    if (flags[index]) bitmap[index / 8] |= (uint8_t)(1u << (index % 8));
+  }
+}
+
+static dnd_framed_t model_framed;
+static dnd_decoded_t model_decoded;
+
+/* Pair the header, admit the block and take its ring slot */
+void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *expected) {
+  const dnd_geometry_t *geometry = &system->geometry;
+  const dnd_config_t *config = &system->active;
+  dnd_record_t *record = &expected->record;
+  int candidates = 0;
+  uint64_t header = 0;
+
+  memset(expected, 0, sizeof(*expected));
+  expected->id = (int)system->blocks++;
+  expected->bank = -1;
+  expected->config = *config;
+
+  // Take the newest header up to and including the first beat
+  int kept = 0;
+  for (int index = 0; index < system->header_count; index++) {
+    if (system->header[index].cycle <= arrival) {
+      header = system->header[index].value;
+      candidates++;
+    } else {
+      system->header[kept++] = system->header[index];
+    }
+  }
+  system->header_count = kept;
+  if (candidates > 1) {
+    expected->stale_headers = candidates - 1;
+    system->count_stale_header += (uint32_t)(candidates - 1);
+  }
+
+  int stream_tag = (int)(header >> 56);
+  expected->stream = stream_tag;
+  if (!config->enable) {
+    expected->outcome = DND_OUTCOME_DISCARDED_DISABLED;
+    system->count_disabled++;
+    return;
+  }
+  if (candidates == 0) {
+    expected->outcome = DND_OUTCOME_DROPPED_NO_HEADER;
+    system->count_no_header++;
+    return;
+  }
+  if (stream_tag >= geometry->streams || config->ring[stream_tag].slots == 0) {
+    expected->outcome = DND_OUTCOME_DROPPED_BAD_STREAM;
+    system->count_bad_stream++;
+    return;
+  }
+
+  record->header = header;
+  record->arrival_time = arrival;
+  record->stream = (uint8_t)stream_tag;
+  record->passes = (uint8_t)config->passes;
+  record->mode = (uint8_t)(config->raw_mode ? 1 : 0);
+  if (candidates > 1) record->flags |= DND_FLAG_MULTI_HEADER;
+
+  // Take a buffer, then bind a syndrome bank, each held until its release time is known
+  expected->buffer = -1;
+  for (int index = 0; index < DND_BUFFERS && expected->buffer < 0; index++) {
+    uint64_t free_at = system->buffer_free_at[index];
+    if (free_at != UINT64_MAX && free_at + 16 > arrival && free_at < arrival + 16) system->near_calls++;
+    if (free_at <= arrival) expected->buffer = index;
+  }
+  for (int index = 0; index < 2 && expected->bank < 0; index++) {
+    if (system->bank_free_at[index] <= arrival) expected->bank = index;
+  }
+  if (expected->buffer < 0) {
+    system->count_no_buffer++;
+    record->flags |= (uint16_t)(DND_FLAG_DROPPED | (DND_DROP_NO_BUFFER << DND_FLAG_DROP_REASON_SHIFT));
+    expected->outcome = DND_OUTCOME_DROP_RECORD;
+    expected->bank = -1;
+  } else if (expected->bank < 0) {
+    expected->buffer = -1;
+    system->count_no_bank++;
+    record->flags |= (uint16_t)(DND_FLAG_DROPPED | (DND_DROP_NO_BANK << DND_FLAG_DROP_REASON_SHIFT));
+    expected->outcome = DND_OUTCOME_DROP_RECORD;
+  } else {
+    system->bank_free_at[expected->bank] = UINT64_MAX;
+    system->buffer_free_at[expected->buffer] = UINT64_MAX;
+    expected->outcome = DND_OUTCOME_DECODED;
+    expected->open = 1;
+  }
+
+  // Switch to a new ring, then take a slot unless the ring is full
+  dnd_ring_state_t *ring = &system->ring[stream_tag];
+  if (!ring->ring_valid || !ring_equal(&ring->ring, &config->ring[stream_tag])) {
+    if (ring->ring_valid) {
+      ring->old_producer = ring->producer;
+      ring->ring_switch = 1;
+      record->flags |= DND_FLAG_RING_SWITCH;
+    }
+    ring->ring = config->ring[stream_tag];
+    ring->ring_valid = 1;
+    ring->producer = 0;
+    ring->consumer = 0;
+  }
+  if ((ring->producer + 1) % ring->ring.slots == ring->consumer) {
+    expected->ring_full = 1;
+    system->count_ring_full++;
+  } else {
+    expected->slot = ring->producer;
+    expected->slot_address = ring->ring.base + (uint64_t)ring->producer * ring->ring.stride;
+    ring->producer = (ring->producer + 1) % ring->ring.slots;
+  }
+}
+
+/* Frame the block, apply the engine-busy rule and decode */
+void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t tlast,
+                    dnd_expected_t *expected) {
+  const dnd_geometry_t *geometry = &system->geometry;
+  const dnd_config_t *config = &expected->config;
+  dnd_record_t *record = &expected->record;
+
+  dnd_frame(geometry, stream, &model_framed);
+  if (model_framed.over_length) system->count_over_length++;
+  if (!expected->open) return;
+  expected->open = 0;
+
+  if (system->have_decoding && system->decode_complete > tlast + 1) {
+    // The previous block still holds the engine at T + 1
+    system->count_engine_busy++;
+    system->bank_free_at[expected->bank] = tlast + system->handoff_delay + 1;
+    record->flags |= (uint16_t)(DND_FLAG_DROPPED | (DND_DROP_ENGINE_BUSY << DND_FLAG_DROP_REASON_SHIFT));
+    expected->outcome = DND_OUTCOME_DROP_RECORD;
+    return;
+  }
+  system->have_decoding = 1;
+  system->decode_complete = tlast + system->latency[config->passes];
+  system->bank_free_at[expected->bank] = system->decode_complete + 1;
+
+  // Predict the record and the delivered bytes
+  dnd_decode_block(geometry, config, &model_framed, &model_decoded);
+  record->decode_time = system->decode_complete;
+  bitmap_pack(model_decoded.row_failed, geometry->rows, record->row_failed);
+  bitmap_pack(model_decoded.col_failed, geometry->cols, record->col_failed);
+  record->stats = model_decoded.stats;
+  record->rows_received = (uint8_t)model_framed.rows_received;
+  if (model_framed.any_lost) record->flags |= DND_FLAG_LOST_ROWS;
+  if (model_framed.over_length) record->flags |= DND_FLAG_OVER_LENGTH;
+  expected->data_bytes = dnd_delivered_bytes(geometry, config->raw_mode);
+  expected->data = (uint8_t *)malloc(expected->data_bytes);
+  if (!expected->data) {
+    fprintf(stderr, "dnd_model: out of memory\n");
+    exit(2);
+  }
+  dnd_delivered(geometry, config->raw_mode, &model_framed, &model_decoded, expected->data);
+  if (!expected->ring_full) stats_add(system, expected->stream, &model_decoded.stats);
+}
+
+void dnd_system_block(dnd_system_t *system, const dnd_stream_t *stream, uint64_t arrival,
+                      uint64_t tlast, dnd_expected_t *expected) {
+  dnd_system_start(system, arrival, expected);
+  dnd_system_end(system, stream, tlast, expected);
+}
+
+void dnd_expected_free(dnd_expected_t *expected) {
+  free(expected->data);
+  expected->data = NULL;
+}

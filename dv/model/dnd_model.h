@@ -1,0 +1,295 @@
+/* Dandenong-ECC block reference model */
+
+#ifndef DND_MODEL_H
+#define DND_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define DND_MAX_DIM 256
+#define DND_MAX_PARITY 16
+#define DND_MAX_PASSES 6
+#define DND_MODEL_STREAMS 8
+#define DND_RECORD_BYTES 128
+#define DND_RECORD_ALIGN 256
+#define DND_WINDOW_BLOCKS 8
+#define DND_MODEL_STAT_COUNT 5
+#define DND_MAX_HEADERS 64
+#define DND_MAX_EXPECTED 256
+#define DND_BUFFERS 4
+#define DND_CLEAR_CYCLES 256
+
+/* Geometry and build */
+typedef struct {
+  int rows;
+  int cols;
+  int row_parity;
+  int col_parity;
+  int streams;
+} dnd_geometry_t;
+
+extern const dnd_geometry_t dnd_geometry_default;
+
+int dnd_data_rows(const dnd_geometry_t *geometry);
+int dnd_data_cols(const dnd_geometry_t *geometry);
+int dnd_mark_accept_distance(const dnd_geometry_t *geometry);
+uint64_t dnd_record_offset(const dnd_geometry_t *geometry);
+uint64_t dnd_min_slot_stride(const dnd_geometry_t *geometry);
+
+/* Configuration */
+enum { DND_ERASE_NONE = 0, DND_ERASE_FLAGS = 1, DND_ERASE_FAILED = 2 };
+
+typedef struct {
+  uint64_t base;
+  uint32_t slots;
+  uint32_t stride;
+} dnd_ring_t;
+
+typedef struct {
+  int enable;
+  int raw_mode;
+  int passes;
+  int policy[DND_MAX_PASSES];
+  dnd_ring_t ring[DND_MODEL_STREAMS];
+  uint32_t threshold[DND_MODEL_STAT_COUNT];
+} dnd_config_t;
+
+void dnd_config_default(dnd_config_t *config);
+
+/* GF(2^8), field 0x11D, alpha = 2 */
+uint8_t dnd_gf_mul(uint8_t a, uint8_t b);
+uint8_t dnd_gf_inv(uint8_t a);
+uint8_t dnd_gf_pow_alpha(int power);
+
+/* Single codeword, byte p is the coefficient of x^(n-1-p) */
+typedef struct {
+  int accept;
+  int errors;
+  int erasures;
+  int reg_length;
+  int fix_count;
+  uint8_t fix_pos[DND_MAX_PARITY];
+  uint8_t fix_value[DND_MAX_PARITY];
+} dnd_word_result_t;
+
+void dnd_word_encode(int n, int k, const uint8_t *data, uint8_t *codeword);
+void dnd_word_syndromes(int n, int parity, const uint8_t *word, uint8_t *syndromes);
+void dnd_word_decode(int n, int parity, const uint8_t *word, const uint8_t *erasure_pos,
+                     int erasure_count, dnd_word_result_t *result);
+
+/* Product code block in matrix order */
+typedef struct {
+  uint8_t byte[DND_MAX_DIM][DND_MAX_DIM];
+} dnd_matrix_t;
+
+uint32_t dnd_random(uint64_t *state);
+void dnd_block_random(const dnd_geometry_t *geometry, uint64_t *seed, dnd_matrix_t *block);
+void dnd_block_encode(const dnd_geometry_t *geometry, dnd_matrix_t *block);
+
+/* Byte stream as the demodulator sends it */
+enum { DND_TUSER_ERASURE = 1, DND_TUSER_ROW_START = 2 };
+
+typedef struct {
+  uint8_t data;
+  uint8_t user;
+  uint8_t last;
+} dnd_beat_t;
+
+typedef struct {
+  int count;
+  int capacity;
+  dnd_beat_t *beat;
+} dnd_stream_t;
+
+void dnd_stream_init(dnd_stream_t *stream);
+void dnd_stream_free(dnd_stream_t *stream);
+void dnd_stream_from_block(const dnd_geometry_t *geometry, const dnd_matrix_t *block,
+                           dnd_stream_t *stream);
+int dnd_stream_index(const dnd_geometry_t *geometry, int row, int col);
+void dnd_stream_xor(dnd_stream_t *stream, int index, uint8_t value);
+void dnd_stream_flag(dnd_stream_t *stream, int index);
+void dnd_stream_mark(dnd_stream_t *stream, int index, int on);
+void dnd_stream_delete(dnd_stream_t *stream, int index, int count);
+void dnd_stream_insert(dnd_stream_t *stream, int index, uint8_t data, uint8_t user);
+void dnd_stream_truncate(dnd_stream_t *stream, int count);
+void dnd_stream_append(dnd_stream_t *stream, uint8_t data, uint8_t user);
+void dnd_stream_close(dnd_stream_t *stream);
+
+/* What lands in the buffer */
+typedef struct {
+  dnd_matrix_t stored;
+  uint8_t opened[DND_MAX_DIM];
+  uint8_t lost[DND_MAX_DIM];
+  uint8_t flag_count[DND_MAX_DIM];
+  uint8_t flag_overflow[DND_MAX_DIM];
+  uint8_t flag_pos[DND_MAX_DIM][DND_MAX_PARITY];
+  int rows_received;
+  int over_length;
+  int any_lost;
+  int beats;
+} dnd_framed_t;
+
+void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_framed_t *framed);
+
+/* Pass schedule and its outcome */
+typedef struct {
+  int rows_first_pass_errors;
+  int rows_uncorrectable;
+  int cols_uncorrectable;
+  int symbols_corrected;
+  int erasures_used;
+} dnd_block_stats_t;
+
+typedef struct {
+  dnd_matrix_t corrected;
+  uint8_t row_failed[DND_MAX_DIM];
+  uint8_t col_failed[DND_MAX_DIM];
+  dnd_block_stats_t stats;
+  int pass_failures[DND_MAX_PASSES + 1];
+  int pass_erasure_lists[DND_MAX_PASSES + 1];
+} dnd_decoded_t;
+
+void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config,
+                      const dnd_framed_t *framed, dnd_decoded_t *decoded);
+size_t dnd_delivered_bytes(const dnd_geometry_t *geometry, int raw_mode);
+void dnd_delivered(const dnd_geometry_t *geometry, int raw_mode, const dnd_framed_t *framed,
+                   const dnd_decoded_t *decoded, uint8_t *out);
+
+/* Status record */
+enum {
+  DND_DROP_NONE = 0,
+  DND_DROP_NO_BUFFER = 1,
+  DND_DROP_NO_BANK = 2,
+  DND_DROP_ENGINE_BUSY = 3
+};
+
+enum {
+  DND_FLAG_DROPPED = 1u << 0,
+  DND_FLAG_DROP_REASON_SHIFT = 1,
+  DND_FLAG_LOST_ROWS = 1u << 4,
+  DND_FLAG_OVER_LENGTH = 1u << 5,
+  DND_FLAG_WRITE_ERROR = 1u << 6,
+  DND_FLAG_MULTI_HEADER = 1u << 7,
+  DND_FLAG_RING_SWITCH = 1u << 8
+};
+
+typedef struct {
+  uint64_t header;
+  uint64_t arrival_time;
+  uint64_t decode_time;
+  uint64_t drain_time;
+  uint8_t row_failed[DND_MAX_DIM / 8];
+  uint8_t col_failed[DND_MAX_DIM / 8];
+  dnd_block_stats_t stats;
+  uint8_t passes;
+  uint8_t mode;
+  uint16_t flags;
+  uint8_t stream;
+  uint8_t rows_received;
+} dnd_record_t;
+
+void dnd_record_pack(const dnd_record_t *record, uint8_t *bytes);
+void dnd_record_unpack(const uint8_t *bytes, dnd_record_t *record);
+
+/* Pairing, admission, rings and statistics */
+enum {
+  DND_OUTCOME_DECODED = 0,
+  DND_OUTCOME_DROP_RECORD = 1,
+  DND_OUTCOME_DISCARDED_DISABLED = 2,
+  DND_OUTCOME_DROPPED_NO_HEADER = 3,
+  DND_OUTCOME_DROPPED_BAD_STREAM = 4
+};
+
+typedef struct {
+  int id;
+  int outcome;
+  int stream;
+  int stale_headers;
+  int bank;
+  int buffer;
+  int open;
+  int ring_full;
+  dnd_config_t config;
+  uint64_t slot_address;
+  uint32_t slot;
+  dnd_record_t record;
+  size_t data_bytes;
+  uint8_t *data;
+} dnd_expected_t;
+
+typedef struct {
+  uint64_t cycle;
+  uint64_t value;
+} dnd_header_event_t;
+
+typedef struct {
+  uint64_t total[DND_MODEL_STAT_COUNT];
+  uint32_t history[DND_WINDOW_BLOCKS][DND_MODEL_STAT_COUNT];
+  int fill;
+  int next;
+  uint32_t window[DND_MODEL_STAT_COUNT];
+  int crossings[DND_MODEL_STAT_COUNT];
+} dnd_stream_stats_t;
+
+typedef struct {
+  dnd_ring_t ring;
+  int ring_valid;
+  uint32_t producer;
+  uint32_t consumer;
+  int ring_switch;
+  uint32_t old_producer;
+} dnd_ring_state_t;
+
+typedef struct {
+  dnd_geometry_t geometry;
+  uint32_t latency[DND_MAX_PASSES + 1];
+  uint32_t handoff_delay;
+  dnd_config_t active;
+
+  dnd_header_event_t header[DND_MAX_HEADERS];
+  int header_count;
+
+  int have_decoding;
+  uint64_t decode_complete;
+  uint64_t bank_free_at[2];
+  uint64_t buffer_free_at[DND_BUFFERS];
+  uint32_t near_calls;
+
+  dnd_ring_state_t ring[DND_MODEL_STREAMS];
+  dnd_stream_stats_t stats[DND_MODEL_STREAMS];
+
+  uint32_t count_disabled;
+  uint32_t count_no_header;
+  uint32_t count_bad_stream;
+  uint32_t count_no_buffer;
+  uint32_t count_no_bank;
+  uint32_t count_engine_busy;
+  uint32_t count_stale_header;
+  uint32_t count_over_length;
+  uint32_t count_ring_full;
+  uint32_t blocks;
+} dnd_system_t;
+
+void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
+                     const uint32_t *latency, uint32_t handoff_delay);
+void dnd_system_config(dnd_system_t *system, const dnd_config_t *config);
+void dnd_system_header(dnd_system_t *system, uint64_t cycle, uint64_t value);
+void dnd_system_consumer(dnd_system_t *system, int stream, uint32_t consumer);
+void dnd_system_switch_clear(dnd_system_t *system, int stream);
+void dnd_system_buffer_free(dnd_system_t *system, int buffer, uint64_t cycle);
+void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *expected);
+void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t tlast,
+                    dnd_expected_t *expected);
+void dnd_system_block(dnd_system_t *system, const dnd_stream_t *stream, uint64_t arrival,
+                      uint64_t tlast, dnd_expected_t *expected);
+void dnd_expected_free(dnd_expected_t *expected);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

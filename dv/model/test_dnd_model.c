@@ -1,0 +1,647 @@
+/* Block reference model self-test */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "dnd_model.h"
+
+static int passed;
+static int failed;
+
+static void check(int condition, const char *name) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s\n", name);
+  }
+}
+
+static const dnd_geometry_t *geo = &dnd_geometry_default;
+static dnd_matrix_t block;
+static dnd_framed_t framed;
+static dnd_decoded_t decoded;
+
+/* Independent errors-and-erasures decoder for the cross-check */
+
+static uint8_t slow_mul(uint8_t a, uint8_t b) {
+  unsigned product = 0;
+  for (int bit = 0; bit < 8; bit++) {
+    if (b & (1u << bit)) product ^= (unsigned)a << bit;
+  }
+  for (int bit = 14; bit >= 8; bit--) {
+    if (product & (1u << bit)) product ^= 0x11du << (bit - 8);
+  }
+  return (uint8_t)product;
+}
+
+static uint8_t slow_pow(int power) {
+  static uint8_t table[255];
+  if (table[0] == 0) {
+    uint8_t value = 1;
+    for (int index = 0; index < 255; index++) {
+      table[index] = value;
+      value = slow_mul(value, 2);
+    }
+  }
+  power %= 255;
+  if (power < 0) power += 255;
+  return table[power];
+}
+
+static uint8_t slow_inv(uint8_t a) {
+  for (int candidate = 1; candidate < 256; candidate++) {
+    if (slow_mul(a, (uint8_t)candidate) == 1) return (uint8_t)candidate;
+  }
+  return 0;
+}
+
+static uint8_t slow_eval(const uint8_t *poly, int degree, uint8_t x) {
+  uint8_t sum = 0;
+  for (int index = degree; index >= 0; index--) sum = slow_mul(sum, x) ^ poly[index];
+  return sum;
+}
+
+static int independent_decode(int n, int parity, const uint8_t *word, const uint8_t *erasure_pos,
+                              int erasure_count, uint8_t *fixed) {
+  enum { SIZE = 2 * DND_MAX_PARITY + 2 };
+  uint8_t syndromes[DND_MAX_PARITY];
+  uint8_t lambda[SIZE];
+  uint8_t previous[SIZE];
+  uint8_t scratch[SIZE];
+  int length = erasure_count;
+
+  // Syndromes at alpha^0 upward
+  for (int j = 0; j < parity; j++) {
+    uint8_t sum = 0;
+    for (int position = 0; position < n; position++) sum = slow_mul(sum, slow_pow(j)) ^ word[position];
+    syndromes[j] = sum;
+  }
+
+  // Erasure locator, then Berlekamp-Massey
+  memset(lambda, 0, sizeof(lambda));
+  lambda[0] = 1;
+  for (int index = 0; index < erasure_count; index++) {
+    uint8_t locator = slow_pow(n - 1 - erasure_pos[index]);
+    for (int degree = index + 1; degree > 0; degree--) lambda[degree] ^= slow_mul(lambda[degree - 1], locator);
+  }
+  memcpy(previous, lambda, sizeof(lambda));
+  for (int step = erasure_count + 1; step <= parity; step++) {
+    uint8_t discrepancy = 0;
+    for (int index = 0; index < step; index++) discrepancy ^= slow_mul(lambda[index], syndromes[step - 1 - index]);
+    if (discrepancy != 0) {
+      memcpy(scratch, lambda, sizeof(lambda));
+      for (int index = 1; index < SIZE; index++) lambda[index] ^= slow_mul(discrepancy, previous[index - 1]);
+      if (2 * length <= step - 1 + erasure_count) {
+        uint8_t inverse = slow_inv(discrepancy);
+        for (int index = 0; index < SIZE; index++) previous[index] = slow_mul(scratch[index], inverse);
+        length = step - length + erasure_count;
+        continue;
+      }
+    }
+    memmove(previous + 1, previous, SIZE - 1);
+    previous[0] = 0;
+  }
+
+  // Register-length acceptance
+  int degree = 0;
+  for (int index = 0; index < SIZE; index++) {
+    if (lambda[index]) degree = index;
+  }
+  if (degree != length || 2 * length - erasure_count > parity) return 0;
+  int roots = 0;
+  int root_pos[SIZE];
+  for (int position = 0; position < n; position++) {
+    if (slow_eval(lambda, degree, slow_pow(-(n - 1 - position))) == 0) {
+      if (roots < SIZE) root_pos[roots] = position;
+      roots++;
+    }
+  }
+  if (roots != length) return 0;
+
+  // Forney, first root alpha^0
+  uint8_t omega[SIZE];
+  uint8_t derivative[SIZE];
+  memset(omega, 0, sizeof(omega));
+  memset(derivative, 0, sizeof(derivative));
+  for (int index = 0; index < parity; index++) {
+    for (int term = 0; term <= index && term <= degree; term++) omega[index] ^= slow_mul(syndromes[index - term], lambda[term]);
+  }
+  for (int index = 1; index <= degree; index += 2) derivative[index - 1] = lambda[index];
+  memcpy(fixed, word, (size_t)n);
+  for (int root = 0; root < roots; root++) {
+    uint8_t locator = slow_pow(n - 1 - root_pos[root]);
+    uint8_t inverse_locator = slow_inv(locator);
+    uint8_t denominator = slow_eval(derivative, degree, inverse_locator);
+    if (denominator == 0) return 0;
+    uint8_t value = slow_mul(slow_mul(locator, slow_eval(omega, parity - 1, inverse_locator)), slow_inv(denominator));
+    fixed[root_pos[root]] ^= value;
+  }
+  return 1;
+}
+
+/* Single codewords */
+
+static void test_words(void) {
+  uint64_t seed = 11;
+  const int sizes[2][2] = {{182, 10}, {208, 16}};
+  int round_trips = 0;
+  int beyond = 0;
+  int mismatches = 0;
+
+  printf("codeword round trips\n");
+  for (int kind = 0; kind < 2; kind++) {
+    const int n = sizes[kind][0];
+    const int parity = sizes[kind][1];
+    for (int trial = 0; trial < 1500; trial++) {
+      uint8_t data[DND_MAX_DIM];
+      uint8_t word[DND_MAX_DIM];
+      uint8_t received[DND_MAX_DIM];
+      uint8_t syndromes[DND_MAX_PARITY];
+      uint8_t erasures[DND_MAX_PARITY];
+      uint8_t used[DND_MAX_DIM];
+      dnd_word_result_t result;
+
+      for (int index = 0; index < n - parity; index++) data[index] = (uint8_t)dnd_random(&seed);
+      dnd_word_encode(n, n - parity, data, word);
+      dnd_word_syndromes(n, parity, word, syndromes);
+      if (trial == 0) {
+        int zero = 1;
+        for (int j = 0; j < parity; j++) zero &= syndromes[j] == 0;
+        check(zero, "encoded word has zero syndromes");
+      }
+
+      // Pick errors and erasures, sometimes past capacity
+      int erasure_count = (int)(dnd_random(&seed) % (parity + 1));
+      int error_limit = parity + 3 - erasure_count;
+      int error_count = (int)(dnd_random(&seed) % (error_limit / 2 + 1));
+      memcpy(received, word, (size_t)n);
+      memset(used, 0, sizeof(used));
+      for (int index = 0; index < erasure_count; index++) {
+        int position;
+        do position = (int)(dnd_random(&seed) % n); while (used[position]);
+        used[position] = 1;
+        erasures[index] = (uint8_t)position;
+        if (dnd_random(&seed) & 1) received[position] ^= (uint8_t)(1 + dnd_random(&seed) % 255);
+      }
+      for (int index = 0; index < error_count; index++) {
+        int position;
+        do position = (int)(dnd_random(&seed) % n); while (used[position]);
+        used[position] = 1;
+        received[position] ^= (uint8_t)(1 + dnd_random(&seed) % 255);
+      }
+
+      dnd_word_decode(n, parity, received, erasures, erasure_count, &result);
+      {
+        uint8_t other[DND_MAX_DIM];
+        uint8_t mine[DND_MAX_DIM];
+        int other_accept = independent_decode(n, parity, received, erasures, erasure_count, other);
+        memcpy(mine, received, (size_t)n);
+        for (int fix = 0; fix < result.fix_count; fix++) mine[result.fix_pos[fix]] ^= result.fix_value[fix];
+        if (other_accept != result.accept || (other_accept && memcmp(other, mine, (size_t)n) != 0)) {
+          mismatches++;
+          if (mismatches <= 5) {
+            printf("  codec and independent decoder differ: n=%d e=%d f=%d codec %d independent %d\n", n,
+                   error_count, erasure_count, result.accept, other_accept);
+          }
+        }
+      }
+      if (result.accept) {
+        for (int fix = 0; fix < result.fix_count; fix++) received[result.fix_pos[fix]] ^= result.fix_value[fix];
+      }
+      if (2 * error_count + erasure_count <= parity) {
+        round_trips++;
+        if (!result.accept || memcmp(received, word, (size_t)n) != 0 || result.errors > error_count) {
+          check(0, "word within capacity decodes to the sent word");
+          printf("  n=%d e=%d f=%d accept=%d Lr=%d\n", n, error_count, erasure_count, result.accept,
+                 result.reg_length);
+        }
+      } else {
+        beyond++;
+        if (result.accept) {
+          int zero = 1;
+          dnd_word_syndromes(n, parity, received, syndromes);
+          for (int j = 0; j < parity; j++) zero &= syndromes[j] == 0;
+          if (!zero || 2 * result.errors + result.erasures > parity) {
+            check(0, "accepted word beyond capacity has zero syndromes");
+          }
+        }
+      }
+    }
+  }
+  check(round_trips > 1500, "enough round trips within capacity");
+  check(mismatches == 0, "codec agrees with the independent decoder");
+  printf("  %d within capacity, %d beyond\n", round_trips, beyond);
+}
+
+/* A root in the shortened region must be refused */
+
+static void test_shortened_root(void) {
+  uint8_t word[DND_MAX_DIM];
+  uint8_t syndromes[DND_MAX_PARITY];
+  dnd_word_result_t result;
+  int refused = 0;
+
+  printf("shortened-region root\n");
+  for (int outside = 1; outside <= 73; outside++) {
+    // Syndromes of one error at x^(181 + outside), which no valid position has
+    uint8_t locator = dnd_gf_pow_alpha(181 + outside);
+    uint8_t target[DND_MAX_PARITY];
+    uint8_t power = 1;
+    for (int j = 0; j < 10; j++) {
+      target[j] = power;
+      power = dnd_gf_mul(power, locator);
+    }
+
+    // Solve for the parity bytes that carry these syndromes
+    uint8_t probe[DND_MAX_DIM];
+    uint8_t basis[10][DND_MAX_PARITY];
+    for (int index = 0; index < 10; index++) {
+      memset(probe, 0, sizeof(probe));
+      probe[172 + index] = 1;
+      dnd_word_syndromes(182, 10, probe, basis[index]);
+    }
+    // Gaussian elimination over GF(2^8)
+    uint8_t matrix[10][11];
+    for (int j = 0; j < 10; j++) {
+      for (int index = 0; index < 10; index++) matrix[j][index] = basis[index][j];
+      matrix[j][10] = target[j];
+    }
+    for (int pivot = 0; pivot < 10; pivot++) {
+      int row = pivot;
+      while (row < 10 && matrix[row][pivot] == 0) row++;
+      if (row == 10) break;
+      for (int index = 0; index <= 10; index++) {
+        uint8_t swap = matrix[pivot][index];
+        matrix[pivot][index] = matrix[row][index];
+        matrix[row][index] = swap;
+      }
+      uint8_t inverse = dnd_gf_inv(matrix[pivot][pivot]);
+      for (int index = 0; index <= 10; index++) matrix[pivot][index] = dnd_gf_mul(matrix[pivot][index], inverse);
+      for (int other = 0; other < 10; other++) {
+        if (other == pivot || matrix[other][pivot] == 0) continue;
+        uint8_t factor = matrix[other][pivot];
+        for (int index = 0; index <= 10; index++) matrix[other][index] ^= dnd_gf_mul(factor, matrix[pivot][index]);
+      }
+    }
+    memset(word, 0, sizeof(word));
+    for (int index = 0; index < 10; index++) word[172 + index] = matrix[index][10];
+    dnd_word_syndromes(182, 10, word, syndromes);
+    if (memcmp(syndromes, target, 10) != 0) {
+      check(0, "shortened-region syndromes built");
+      continue;
+    }
+    dnd_word_decode(182, 10, word, NULL, 0, &result);
+    if (!result.accept) refused++;
+  }
+  check(refused == 73, "every single shortened-region root refused");
+}
+
+/* Framing cases */
+
+static int lost_list(char *text, size_t size) {
+  int count = 0;
+  size_t used = 0;
+  text[0] = 0;
+  for (int row = 0; row < geo->rows; row++) {
+    if (!framed.lost[row]) continue;
+    count++;
+    if (used + 8 < size) used += (size_t)snprintf(text + used, size - used, " %d", row);
+  }
+  return count;
+}
+
+static int only_lost(const int *rows, int count) {
+  uint8_t expect[DND_MAX_DIM];
+  memset(expect, 0, sizeof(expect));
+  for (int index = 0; index < count; index++) expect[rows[index]] = 1;
+  for (int row = 0; row < geo->rows; row++) {
+    if (framed.lost[row] != expect[row]) return 0;
+  }
+  return 1;
+}
+
+static int rows_stored_equal(int first, int last) {
+  for (int row = first; row <= last; row++) {
+    if (memcmp(framed.stored.byte[row], block.byte[row], (size_t)geo->cols) != 0) return 0;
+  }
+  return 1;
+}
+
+static int decodes_clean(const dnd_config_t *config) {
+  dnd_decode_block(geo, config, &framed, &decoded);
+  for (int row = 0; row < dnd_data_rows(geo); row++) {
+    if (memcmp(decoded.corrected.byte[row], block.byte[row], (size_t)dnd_data_cols(geo)) != 0) return 0;
+  }
+  return decoded.stats.rows_uncorrectable == 0 && decoded.stats.cols_uncorrectable == 0;
+}
+
+static void test_framing(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 5;
+  char text[256];
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  printf("framing: clean block\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_frame(geo, &stream, &framed);
+  check(lost_list(text, sizeof(text)) == 0 && rows_stored_equal(0, geo->rows - 1), "clean block stored whole");
+  check(framed.rows_received == geo->rows && !framed.over_length, "clean block rows received");
+  check(decodes_clean(&config) && decoded.stats.rows_first_pass_errors == 0 &&
+            decoded.stats.symbols_corrected == 0 && decoded.stats.erasures_used == 0,
+        "clean block decodes with zero counts");
+
+  printf("framing: inserted byte in row 50\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_insert(&stream, dnd_stream_index(geo, 50, 10), 0x5a, 0);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {50};
+    check(only_lost(rows, 1) && rows_stored_equal(51, geo->rows - 1), "inserted byte costs row 50 only");
+  }
+  check(decodes_clean(&config), "inserted byte block corrects");
+
+  printf("framing: dropped byte in row 50\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 50, 10), 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {50};
+    check(only_lost(rows, 1) && rows_stored_equal(51, geo->rows - 1), "dropped byte costs row 50 only");
+  }
+  check(decodes_clean(&config), "dropped byte block corrects");
+
+  printf("framing: missing mark of row 51\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 51, 0), 0);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {50, 51};
+    check(only_lost(rows, 2) && rows_stored_equal(52, geo->rows - 1), "missing mark costs rows 50 and 51");
+  }
+  check(decodes_clean(&config), "missing mark block corrects");
+
+  printf("framing: false mark at byte 100 of row 50\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 50, 100), 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {50};
+    check(only_lost(rows, 1) && rows_stored_equal(0, 49) && rows_stored_equal(50, geo->rows - 1),
+          "false mark costs row 50 and stores it whole");
+  }
+
+  printf("framing: row 50 cut to 100 bytes\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 50, 100), 82);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {50, 51};
+    lost_list(text, sizeof(text));
+    check(only_lost(rows, 2) && rows_stored_equal(52, geo->rows - 1), "cut row costs rows 50 and 51");
+    if (!only_lost(rows, 2)) printf("  lost:%s\n", text);
+  }
+  check(decodes_clean(&config), "cut row block corrects");
+
+  printf("framing: row 50 cut to 50 bytes\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 50, 50), 132);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {50, 51};
+    check(only_lost(rows, 2) && rows_stored_equal(52, geo->rows - 1), "50-byte row costs rows 50 and 51");
+  }
+
+  printf("framing: row 80 absent from the stream\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 80, 0), geo->cols);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {207};
+    int shifted = memcmp(framed.stored.byte[80], block.byte[81], (size_t)geo->cols) == 0 &&
+                  memcmp(framed.stored.byte[206], block.byte[207], (size_t)geo->cols) == 0;
+    check(only_lost(rows, 1) && shifted, "absent row shifts later rows by distance");
+  }
+
+  printf("framing: first beat without a mark\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, 0, 0);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {0};
+    check(only_lost(rows, 1) && rows_stored_equal(0, geo->rows - 1), "unmarked first row is lost");
+  }
+
+  printf("framing: truncated after row 203 with 10 failed rows\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  for (int index = 0; index < 10; index++) {
+    int row = 7 + 19 * index;
+    for (int col = 0; col < 12; col++) dnd_stream_xor(&stream, dnd_stream_index(geo, row, col * 13), 0x33);
+  }
+  dnd_stream_truncate(&stream, dnd_stream_index(geo, 204, 0));
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {204, 205, 206, 207};
+    check(only_lost(rows, 4) && framed.rows_received == 204, "rows 204 to 207 missing");
+  }
+  check(decodes_clean(&config), "truncated block with 10 failed rows corrects");
+  check(decoded.pass_erasure_lists[2] == 14 && decoded.stats.rows_first_pass_errors == 14,
+        "pass 2 erases 14 rows");
+
+  printf("framing: one pass, truncated after row 150\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_truncate(&stream, dnd_stream_index(geo, 150, 0) + 40);
+  dnd_frame(geo, &stream, &framed);
+  config.passes = 1;
+  dnd_decode_block(geo, &config, &framed, &decoded);
+  check(decoded.stats.rows_uncorrectable == geo->rows - 150 && decoded.stats.rows_first_pass_errors == geo->rows - 150,
+        "one pass leaves rows 150 to 207 failed");
+  config.passes = 4;
+
+  printf("framing: over-length block\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  for (int col = 0; col < geo->cols; col++) {
+    dnd_stream_append(&stream, (uint8_t)col, col == 0 ? DND_TUSER_ROW_START : 0);
+  }
+  dnd_stream_close(&stream);
+  dnd_frame(geo, &stream, &framed);
+  check(framed.over_length && lost_list(text, sizeof(text)) == 0 && rows_stored_equal(0, geo->rows - 1),
+        "over-length block flagged and stored whole");
+
+  printf("framing: eleven flags overflow\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  for (int index = 0; index < 11; index++) dnd_stream_flag(&stream, dnd_stream_index(geo, 9, index * 3));
+  for (int index = 0; index < 10; index++) dnd_stream_flag(&stream, dnd_stream_index(geo, 10, index * 3));
+  for (int index = 0; index < 10; index++) dnd_stream_xor(&stream, dnd_stream_index(geo, 10, index * 3), 0x81);
+  dnd_frame(geo, &stream, &framed);
+  check(framed.flag_overflow[9] && framed.flag_count[9] == 10 && !framed.flag_overflow[10] &&
+            framed.flag_count[10] == 10,
+        "flag overflow on the eleventh");
+  config.passes = 1;
+  dnd_decode_block(geo, &config, &framed, &decoded);
+  check(!decoded.row_failed[10] && !decoded.row_failed[9] && decoded.stats.erasures_used == 10 &&
+            decoded.stats.symbols_corrected == 10,
+        "row with exactly 10 erasures corrects in pass 1, eleven run errors-only");
+  config.passes = 4;
+
+  dnd_stream_free(&stream);
+}
+
+/* Pass schedule scenarios */
+
+static void test_schedule(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 77;
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  printf("schedule: seventeen failed rows force an errors-only pass 2\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  for (int index = 0; index < 17; index++) {
+    int row = 3 + 11 * index;
+    for (int hit = 0; hit < 6; hit++) {
+      int col = (index * 7 + hit * 29) % geo->cols;
+      dnd_stream_xor(&stream, dnd_stream_index(geo, row, col), (uint8_t)(0x11 + hit));
+    }
+  }
+  dnd_frame(geo, &stream, &framed);
+  check(decodes_clean(&config), "seventeen failed rows still correct in four passes");
+  check(decoded.pass_failures[1] == 17 && decoded.pass_erasure_lists[2] == -1, "pass 2 runs errors-only");
+
+  printf("schedule: lost row plus scattered errors for the second row pass\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  for (int row = 20; row < 29; row++) {
+    for (int hit = 0; hit < 3; hit++) dnd_stream_xor(&stream, dnd_stream_index(geo, row, 5 + hit), 0x42);
+    for (int hit = 0; hit < 3; hit++) dnd_stream_xor(&stream, dnd_stream_index(geo, row, 40 + 3 * (row - 20) + hit), 0x42);
+  }
+  for (int index = 0; index < 17; index++) {
+    int row = 120 + 4 * index;
+    for (int hit = 0; hit < 6; hit++) dnd_stream_xor(&stream, dnd_stream_index(geo, row, 3 + 31 * hit), 0x24);
+  }
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 100, 0), 0);
+  dnd_frame(geo, &stream, &framed);
+  check(decodes_clean(&config), "lost row block corrects");
+  check(decoded.pass_erasure_lists[2] == -1 && decoded.pass_failures[2] > 0 && decoded.pass_failures[3] == 0,
+        "second row pass finishes the block");
+  printf("  failures per pass: %d %d %d %d\n", decoded.pass_failures[1], decoded.pass_failures[2],
+         decoded.pass_failures[3], decoded.pass_failures[4]);
+
+  printf("schedule: random errors at several densities\n");
+  for (int trial = 0; trial < 6; trial++) {
+    dnd_block_random(geo, &seed, &block);
+    dnd_stream_from_block(geo, &block, &stream);
+    int errors = 200 + 400 * trial;
+    for (int index = 0; index < errors; index++) {
+      dnd_stream_xor(&stream, (int)(dnd_random(&seed) % (uint32_t)stream.count), (uint8_t)(1 + dnd_random(&seed) % 255));
+    }
+    dnd_frame(geo, &stream, &framed);
+    int clean = decodes_clean(&config);
+    printf("  %d errors: rows failed %d, columns failed %d, corrected %d, erasures %d\n", errors,
+           decoded.stats.rows_uncorrectable, decoded.stats.cols_uncorrectable, decoded.stats.symbols_corrected,
+           decoded.stats.erasures_used);
+    if (trial < 3) check(clean, "moderate random errors correct");
+    // A reported clean row must match the sent data, and the bitmaps must agree with the bytes
+    int consistent = 1;
+    for (int row = 0; row < dnd_data_rows(geo); row++) {
+      int differs = memcmp(decoded.corrected.byte[row], block.byte[row], (size_t)geo->cols) != 0;
+      if (differs && !decoded.row_failed[row]) {
+        int any_column = 0;
+        for (int col = 0; col < geo->cols; col++) any_column |= decoded.col_failed[col];
+        if (!any_column) consistent = 0;
+      }
+    }
+    check(consistent, "clean bitmaps imply the sent data");
+  }
+
+  printf("schedule: raw mode delivers the stored bytes\n");
+  {
+    uint8_t *out = malloc(dnd_delivered_bytes(geo, 1));
+    dnd_stream_from_block(geo, &block, &stream);
+    dnd_stream_xor(&stream, 5, 0x10);
+    dnd_frame(geo, &stream, &framed);
+    dnd_decode_block(geo, &config, &framed, &decoded);
+    dnd_delivered(geo, 1, &framed, &decoded, out);
+    check(out[5] == (block.byte[0][5] ^ 0x10) && out[dnd_stream_index(geo, 207, 181)] == block.byte[207][181] &&
+              decoded.stats.symbols_corrected == 1,
+          "raw mode keeps the error and counts the fix");
+    free(out);
+  }
+
+  dnd_stream_free(&stream);
+}
+
+/* Record layout and whole-block behaviour */
+
+static void test_system(void) {
+  dnd_system_t *system = malloc(sizeof(*system));
+  dnd_stream_t stream;
+  dnd_config_t config;
+  dnd_expected_t expected;
+  uint32_t latency[DND_MAX_PASSES + 1] = {0, 20000, 20000, 20000, 20000, 20000, 20000};
+  uint64_t seed = 3;
+  uint8_t bytes[DND_RECORD_BYTES];
+  dnd_record_t unpacked;
+
+  printf("system: header pairing and drops\n");
+  dnd_stream_init(&stream);
+  dnd_system_init(system, geo, latency, 340);
+  dnd_config_default(&config);
+  config.enable = 1;
+  config.ring[2].base = 0x100000;
+  config.ring[2].slots = 8;
+  config.ring[2].stride = 0x9500;
+  dnd_system_config(system, &config);
+  dnd_block_random(geo, &seed, &block);
+  dnd_stream_from_block(geo, &block, &stream);
+
+  dnd_system_header(system, 10, 0x0200000000000001ull);
+  dnd_system_header(system, 20, 0x0200000000000002ull);
+  dnd_system_block(system, &stream, 20, 20 + 37855, &expected);
+  check(expected.outcome == DND_OUTCOME_DECODED && expected.record.header == 0x0200000000000002ull &&
+            (expected.record.flags & DND_FLAG_MULTI_HEADER) && expected.stale_headers == 1,
+        "newest header taken, stale one counted");
+  check(expected.slot == 0 && expected.slot_address == 0x100000, "first slot of the ring");
+  dnd_record_pack(&expected.record, bytes);
+  dnd_record_unpack(bytes, &unpacked);
+  check(memcmp(&unpacked, &expected.record, sizeof(unpacked)) == 0, "record pack round trip");
+  dnd_expected_free(&expected);
+
+  dnd_system_header(system, 37900, 0x0200000000000003ull);
+  dnd_system_block(system, &stream, 37876, 37876 + 499, &expected);
+  check(expected.outcome == DND_OUTCOME_DROPPED_NO_HEADER, "header after the first beat belongs to the next block");
+  dnd_system_block(system, &stream, 38500, 38500 + 499, &expected);
+  check(expected.outcome == DND_OUTCOME_DROP_RECORD &&
+            (expected.record.flags >> DND_FLAG_DROP_REASON_SHIFT & 7) == DND_DROP_ENGINE_BUSY,
+        "truncated block dropped while the engine is busy");
+  check(expected.record.header == 0x0200000000000003ull, "late header pairs with the following block");
+
+  dnd_system_header(system, 39000, 0x0700000000000004ull);
+  dnd_system_block(system, &stream, 39001, 39001 + 37855, &expected);
+  check(expected.outcome == DND_OUTCOME_DROPPED_BAD_STREAM, "stream without a ring dropped");
+
+  dnd_system_header(system, 80000, 0x0200000000000005ull);
+  dnd_system_block(system, &stream, 80001, 80001 + 37855, &expected);
+  check(expected.outcome == DND_OUTCOME_DECODED && expected.slot == 2, "slot after a drop record");
+  dnd_expected_free(&expected);
+
+  dnd_stream_free(&stream);
+  free(system);
+}
+
+int main(void) {
+  test_words();
+  test_shortened_root();
+  test_framing();
+  test_schedule();
+  test_system();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

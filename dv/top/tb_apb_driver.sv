@@ -1,0 +1,126 @@
+// APB4 register driver
+
+module tb_apb_driver #(
+    parameter type apb_req_t = dnd_pkg::apb_req_t,
+    parameter type apb_rsp_t = dnd_pkg::apb_rsp_t
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  longint   now_i,
+    output apb_req_t apb_req_o,
+    input  apb_rsp_t apb_rsp_i
+);
+
+  localparam int unsigned TIMEOUT_CYCLES = 64;
+
+  typedef enum int {
+    IDLE,
+    SETUP,
+    ACCESS
+  } phase_e;
+
+  semaphore bus = new(1);
+  phase_e phase = IDLE;
+  bit start;
+  bit done;
+  bit request_write;
+  int request_address;
+  int request_wdata;
+  int response_data;
+  bit response_error;
+  int waited;
+  int transfers;
+  longint last_setup;
+
+  initial apb_req_o = '0;
+
+  // Only this process drives the bus, once per edge, because updates made from several tasks in one
+  // time step were seen to be lost
+  always @(posedge clk_i or negedge rst_ni) begin
+    apb_req_t drive;
+    if (!rst_ni) begin
+      apb_req_o <= '0;
+      phase <= IDLE;
+      if (start || phase != IDLE) begin
+        start = 1'b0;
+        response_error = 1'b1;
+        done = 1'b1;
+      end
+    end else begin
+      case (phase)
+        IDLE: begin
+          if (start) begin
+            start = 1'b0;
+            drive = '0;
+            drive.psel = 1'b1;
+            drive.pwrite = request_write;
+            drive.paddr = request_address[dnd_pkg::APB_ADDR_W-1:0];
+            drive.pwdata = request_wdata;
+            drive.pstrb = request_write ? 4'hf : 4'h0;
+            apb_req_o <= drive;
+            last_setup <= now_i + 1;
+            phase <= SETUP;
+          end
+        end
+        SETUP: begin
+          drive = apb_req_o;
+          drive.penable = 1'b1;
+          apb_req_o <= drive;
+          waited = 0;
+          phase <= ACCESS;
+        end
+        default: begin
+          waited++;
+          if (apb_rsp_i.pready || waited >= TIMEOUT_CYCLES) begin
+            if (!apb_rsp_i.pready) $error("APB transfer at %h got no PREADY", request_address);
+            response_data = apb_rsp_i.prdata;
+            response_error = apb_rsp_i.pslverr;
+            apb_req_o <= '0;
+            phase <= IDLE;
+            transfers++;
+            done = 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Run one transfer, setup then access phase
+  task automatic transfer(input bit write, input int address, input int wdata, output int rdata,
+                          output bit error);
+    bus.get(1);
+    request_write = write;
+    request_address = address;
+    request_wdata = wdata;
+    done = 1'b0;
+    start = 1'b1;
+    wait (done);
+    rdata = response_data;
+    error = response_error;
+    bus.put(1);
+  endtask
+
+  task automatic write(input int address, input int data);
+    int rdata;
+    bit error;
+    transfer(1'b1, address, data, rdata, error);
+    if (error) $error("APB write of %h to %h returned PSLVERR", data, address);
+  endtask
+
+  task automatic read(input int address, output int data);
+    bit error;
+    transfer(1'b0, address, 0, data, error);
+    if (error) $error("APB read of %h returned PSLVERR", address);
+  endtask
+
+  // Requester keeps the access phase stable
+  property stable_access;
+    @(posedge clk_i) disable iff (!rst_ni)
+    apb_req_o.psel && apb_req_o.penable && !apb_rsp_i.pready |=>
+      $stable(apb_req_o.paddr) && $stable(apb_req_o.pwrite) && $stable(apb_req_o.pwdata);
+  endproperty
+
+  assert property (stable_access)
+  else $error("APB access phase changed before PREADY");
+
+endmodule

@@ -1,0 +1,879 @@
+// Top-level testbench
+
+module tb;
+  import dnd_pkg::*;
+  import tb_top_pkg::*;
+
+  localparam build_t BUILD = BUILD_DEFAULT;
+  localparam int unsigned AXI_DATA_WIDTH = 128;
+  localparam int unsigned RING_STRIDE = 32'h9600;
+  localparam longint unsigned RING_REGION = 64'h1_0000_0000;
+  localparam longint unsigned RING_SPACING = 64'h0100_0000;
+  localparam int unsigned RING_SLOTS = 16;
+  localparam int unsigned BLOCK_PERIOD = 37_856 + 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic sync = 1'b0;
+  logic irq;
+  longint edges_since_release;
+  longint now;
+  longint cycle_limit;
+  longint time_offset;
+
+  data_req_t data_req;
+  stream_rsp_t data_rsp;
+  header_req_t header_req;
+  stream_rsp_t header_rsp;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+
+  always #2 clk = ~clk;
+
+  // Assert reset before the first edge so that it starts with a falling edge
+  initial #1 rst_n = 1'b0;
+
+  // Count cycles from the first cycle out of reset
+  always @(posedge clk) begin
+    if (!rst_n) edges_since_release <= 0;
+    else edges_since_release <= edges_since_release + 1;
+  end
+
+  assign now = edges_since_release - 2 + longint'(time_offset);
+
+  dnd_top #(
+      .ROWS(BUILD.rows),
+      .COLS(BUILD.cols),
+      .ROW_PARITY(BUILD.row_parity),
+      .COL_PARITY(BUILD.col_parity),
+      .CHIEN_LANES(BUILD.chien_lanes),
+      .STREAMS(BUILD.streams),
+      .AXI_DATA_WIDTH(AXI_DATA_WIDTH)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .data_req_i(data_req),
+      .data_rsp_o(data_rsp),
+      .header_req_i(header_req),
+      .header_rsp_o(header_rsp),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .irq_o(irq),
+      .sync_i(sync)
+  );
+
+  tb_demod demod (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .now_i(now),
+      .data_req_o(data_req),
+      .data_rsp_i(data_rsp),
+      .header_req_o(header_req),
+      .header_rsp_i(header_rsp)
+  );
+
+  tb_axi_memory #(
+      .DATA_W(AXI_DATA_WIDTH)
+  ) memory (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .now_i(now),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+
+  tb_apb_driver apb (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .now_i(now),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  // Reset and configuration
+
+  task automatic apply_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    tb_model_reset();
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  function automatic longint ring_base(input int stream);
+    return longint'(RING_REGION + RING_SPACING * longint'(stream));
+  endfunction
+
+  task automatic reg_write(input reg_select_e which, input int stream, input int data);
+    apb.write(tb_reg(which, stream, 0), data);
+  endtask
+
+  task automatic reg_read(input reg_select_e which, input int stream, input int count, output int data);
+    apb.read(tb_reg(which, stream, count), data);
+  endtask
+
+  // Program the shadow copy, commit, and wait for it to become active
+  task automatic commit_config(input bit expect_refused = 1'b0);
+    int address;
+    int data;
+    int active;
+    int tries;
+    for (int index = 0; index < tb_cfg_write_count(); index++) begin
+      tb_cfg_write(index, address, data);
+      apb.write(address, data);
+    end
+    apb.write(tb_reg(REG_COMMIT, 0, 0), 1);
+    tries = 0;
+    do begin
+      reg_read(REG_COMMIT, 0, 0, data);
+      tries++;
+    end while (data[0] && tries < 32);
+    tb_check(!data[0], "commit leaves the pending state");
+    reg_read(REG_ACTIVE_CTRL, 0, 0, active);
+    if (expect_refused) begin
+      reg_read(REG_COMMIT_STATUS, 0, 0, data);
+      tb_check(data != 0, "refused commit reports its cause");
+    end else begin
+      tb_check(active == tb_cfg_ctrl_value(), "commit becomes active between blocks");
+      tb_cfg_committed();
+    end
+  endtask
+
+  task automatic default_config(input int streams, input int passes);
+    tb_cfg_enable(1);
+    tb_cfg_raw(0);
+    tb_cfg_passes(passes);
+    tb_cfg_policy(1, POLICY_FLAGS);
+    for (int pass = 2; pass <= MAX_PASSES; pass++) tb_cfg_policy(pass, POLICY_FAILED);
+    for (int stream = 0; stream < int'(BUILD.streams); stream++) begin
+      tb_cfg_ring(stream, ring_base(stream), stream < streams ? RING_SLOTS : 0, RING_STRIDE);
+    end
+    commit_config();
+  endtask
+
+  // Free ring slots as records are checked
+  initial begin
+    int stream;
+    int value;
+    forever begin
+      @(posedge clk);
+      if (rst_n && tb_consumer_due(stream, value) != 0) begin
+        reg_write(REG_CONSUMER, stream, value);
+        tb_consumer_written(stream, value);
+      end
+    end
+  end
+
+  // Traffic helpers
+
+  function automatic longint header_for(input int stream, input int id);
+    return {8'(stream), 24'h00d0d0, 32'(id)};
+  endfunction
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic send(input int id, input int stream, input int gap);
+    idle(gap);
+    demod.send_header(header_for(stream, id));
+    demod.send_block(id);
+  endtask
+
+  task automatic wait_records(input longint limit_cycles);
+    longint start;
+    idle(2);
+    start = now;
+    while (tb_expected_pending() > 0 && now - start < limit_cycles) @(posedge clk);
+    tb_check(tb_expected_pending() == 0, "every expected record arrived in time");
+    idle(300);
+  endtask
+
+  function automatic int latency_of(input int passes);
+    return int'(decode_latency(BUILD, passes));
+  endfunction
+
+  task automatic check_counter(input reg_select_e which, input string name);
+    int value;
+    longint expected;
+    reg_read(which, 0, 0, value);
+    expected = tb_reg_expected(which, 0, 0);
+    if (expected >= 0 && longint'(value) != expected) begin
+      $display("ERROR counter %s reads %0d, model %0d", name, value, expected);
+    end
+    tb_check(expected < 0 || longint'(value) == expected, name);
+  endtask
+
+  task automatic check_counters();
+    check_counter(REG_COUNT_DISABLED, "discarded-disabled counter");
+    check_counter(REG_COUNT_NO_HEADER, "no-header counter");
+    check_counter(REG_COUNT_BAD_STREAM, "bad-stream counter");
+    check_counter(REG_COUNT_NO_BUFFER, "no-buffer counter");
+    check_counter(REG_COUNT_NO_BANK, "no-bank counter");
+    check_counter(REG_COUNT_ENGINE_BUSY, "engine-busy counter");
+    check_counter(REG_COUNT_STALE_HEADER, "stale-header counter");
+    check_counter(REG_COUNT_OVER_LENGTH, "over-length counter");
+    check_counter(REG_COUNT_RING_FULL, "ring-full counter");
+    check_counter(REG_COUNT_WRITE_ERROR, "write-error counter");
+  endtask
+
+  task automatic check_producers(input int streams);
+    int value;
+    for (int stream = 0; stream < streams; stream++) begin
+      reg_read(REG_PRODUCER, stream, 0, value);
+      if (longint'(value) != tb_reg_expected(REG_PRODUCER, stream, 0)) begin
+        $display("ERROR producer of stream %0d reads %0d, model %0d", stream, value,
+                 tb_reg_expected(REG_PRODUCER, stream, 0));
+      end
+      tb_check(longint'(value) == tb_reg_expected(REG_PRODUCER, stream, 0), "producer index");
+    end
+  endtask
+
+  task automatic check_statistics(input int streams);
+    int value;
+    for (int stream = 0; stream < streams; stream++) begin
+      for (int count = 0; count < int'(STAT_COUNT); count++) begin
+        reg_read(REG_STAT_TOTAL, stream, count, value);
+        if (longint'(value) != tb_reg_expected(REG_STAT_TOTAL, stream, count)) begin
+          $display("ERROR stream %0d total %0d reads %0d, model %0d", stream, count, value,
+                   tb_reg_expected(REG_STAT_TOTAL, stream, count));
+        end
+        tb_check(longint'(value) == tb_reg_expected(REG_STAT_TOTAL, stream, count), "statistics total");
+        reg_read(REG_STAT_WINDOW, stream, count, value);
+        if (longint'(value) != tb_reg_expected(REG_STAT_WINDOW, stream, count)) begin
+          $display("ERROR stream %0d window %0d reads %0d, model %0d", stream, count, value,
+                   tb_reg_expected(REG_STAT_WINDOW, stream, count));
+        end
+        tb_check(longint'(value) == tb_reg_expected(REG_STAT_WINDOW, stream, count), "statistics window");
+      end
+      reg_read(REG_STAT_FILL, stream, 0, value);
+      tb_check(longint'(value) == tb_reg_expected(REG_STAT_FILL, stream, 0), "statistics window fill");
+      reg_read(REG_STAT_CROSSED, stream, 0, value);
+      if (longint'(value) != tb_reg_expected(REG_STAT_CROSSED, stream, 0)) begin
+        $display("ERROR stream %0d crossed bits %b, model %b", stream, value[4:0],
+                 tb_reg_expected(REG_STAT_CROSSED, stream, 0));
+      end
+      tb_check(longint'(value) == tb_reg_expected(REG_STAT_CROSSED, stream, 0), "threshold crossings");
+    end
+  endtask
+
+  // Tests
+
+  task automatic test_smoke();
+    int id;
+    int value;
+    $display("[test] smoke: one clean block");
+    default_config(1, 4);
+    reg_read(REG_LATENCY, 0, 0, value);
+    tb_check(value == latency_of(4), "latency register matches the four-pass L");
+    id = tb_block_new();
+    send(id, 0, 10);
+    wait_records(longint'(latency_of(4)) + 20_000);
+    check_producers(1);
+    check_counters();
+    check_statistics(1);
+  endtask
+
+  task automatic test_errors(input int blocks);
+    $display("[test] random errors: %0d blocks", blocks);
+    memory.aw_stall_percent = 20;
+    memory.w_stall_percent = 20;
+    memory.b_delay_max = 64;
+    demod.pause_percent = 1;
+    demod.pause_max = 5;
+    for (int index = 0; index < blocks; index++) begin
+      int id;
+      int passes;
+      passes = 1 + (index % MAX_PASSES);
+      tb_cfg_threshold(3, 1500);
+      tb_cfg_threshold(4, 2500);
+      default_config(4, passes);
+      id = tb_block_new();
+      tb_block_errors(id, 50 + $urandom_range(1500), $urandom_range(40));
+      $display("[test] block %0d of %0d, %0d passes", index + 1, blocks, passes);
+      send(id, index % 4, 64);
+      wait_records(longint'(latency_of(passes)) + 30_000);
+    end
+    check_producers(4);
+    check_counters();
+    check_statistics(4);
+  endtask
+
+  task automatic test_throughput(input int blocks);
+    longint start;
+    $display("[test] back-to-back: %0d blocks at 64-cycle gaps, write channel stalled half the time", blocks);
+    memory.aw_stall_percent = 50;
+    memory.w_stall_percent = 50;
+    memory.b_delay_max = 256;
+    default_config(4, 4);
+    start = now;
+    for (int index = 0; index < blocks; index++) begin
+      int id;
+      id = tb_block_new();
+      tb_block_errors(id, $urandom_range(400), 20);
+      send(id, index % 4, 63);
+      $display("[test] block %0d sent at %0d", index + 1, now);
+    end
+    wait_records(longint'(latency_of(4)) + 4 * BLOCK_PERIOD);
+    $display("[result] blocks in %0d, records %0d, drop records %0d, cycles %0d", tb_blocks_in(), tb_records(),
+             tb_drops(), now - start);
+    tb_check(tb_drops() == 0, "no block dropped at back-to-back arrival");
+    check_producers(4);
+    check_counters();
+  endtask
+
+  task automatic test_latency();
+    $display("[test] latency for every pass count");
+    for (int passes = 1; passes <= MAX_PASSES; passes++) begin
+      int id;
+      int value;
+      default_config(1, passes);
+      reg_read(REG_LATENCY, 0, 0, value);
+      tb_check(value == latency_of(passes), "latency register");
+      id = tb_block_new();
+      tb_block_errors(id, 800, 20);
+      send(id, 0, 64);
+      wait_records(longint'(latency_of(passes)) + 20_000);
+      $display("[result] L at %0d passes: %0d cycles (register %0d)", passes, latency_of(passes), value);
+    end
+  endtask
+
+  // Header pairing after enable, late, extra and lost tlast
+  task automatic test_r1();
+    int ids[8];
+    $display("[test] R1: header pairing");
+    tb_cfg_enable(0);
+    for (int stream = 0; stream < 2; stream++) tb_cfg_ring(stream, ring_base(stream), RING_SLOTS, RING_STRIDE);
+    commit_config();
+
+    $display("[test] R1: two blocks while disabled, headers queued");
+    for (int index = 0; index < 2; index++) begin
+      ids[index] = tb_block_new();
+      tb_block_truncate(ids[index], 2000);
+      send(ids[index], 0, 64);
+    end
+    default_config(2, 2);
+    ids[2] = tb_block_new();
+    send(ids[2], 1, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+
+    $display("[test] R1: header one cycle late");
+    ids[3] = tb_block_new();
+    ids[4] = tb_block_new();
+    fork
+      demod.send_block(ids[3]);
+      begin
+        int seen;
+        seen = demod.beats_seen;
+        wait (demod.beats_seen > seen);
+        demod.send_header(header_for(0, ids[3]));
+      end
+    join
+    send(ids[4], 1, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+
+    $display("[test] R1: extra header");
+    ids[5] = tb_block_new();
+    idle(64);
+    demod.send_header(header_for(1, 999));
+    idle(5);
+    send(ids[5], 0, 5);
+    wait_records(longint'(latency_of(2)) + 20_000);
+
+    $display("[test] R1: lost tlast followed by two good blocks");
+    ids[6] = tb_block_join(tb_block_new(), tb_block_new());
+    send(ids[6], 0, 64);
+    ids[7] = tb_block_new();
+    send(ids[7], 1, 64);
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 3 * BLOCK_PERIOD);
+    check_counters();
+  endtask
+
+  // Back-to-back with errors in the next block's first rows
+  task automatic test_r2();
+    $display("[test] R2: banks change hands with pass-1 errors at 64- and 1-cycle gaps");
+    default_config(2, 4);
+    for (int gap = 64; gap >= 1; gap -= 63) begin
+      int first;
+      int second;
+      first = tb_block_new();
+      for (int row = 0; row < 12; row++) tb_block_row_errors(first, row * 15, 3, 7, 11, 0);
+      second = tb_block_new();
+      for (int row = 0; row < 4; row++) tb_block_row_errors(second, row, 1, 3, 17, 0);
+      send(first, 0, 64);
+      send(second, 1, gap - 1);
+      wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+    end
+  endtask
+
+  // A truncated block dropped while the engine is busy
+  task automatic test_r3();
+    int ids[5];
+    $display("[test] R3: engine-busy drop of a truncated block");
+    default_config(1, 4);
+    ids[0] = tb_block_new();
+    tb_block_errors(ids[0], 300, 10);
+    ids[1] = tb_block_new();
+    tb_block_truncate(ids[1], 5_000);
+    ids[2] = tb_block_new();
+    ids[3] = tb_block_new();
+    ids[4] = tb_block_new();
+    tb_block_truncate(ids[4], tb_index(200, 0));
+    for (int index = 0; index < 5; index++) send(ids[index], 0, 64);
+    wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+    check_counters();
+  endtask
+
+  // Next-block rows at several start phases against the later passes
+  task automatic test_phase(input int blocks);
+    $display("[test] start phase sweep: %0d blocks, gaps stepping through a row", blocks);
+    default_config(2, 4);
+    for (int index = 0; index < blocks; index++) begin
+      int id;
+      id = tb_block_new();
+      tb_block_errors(id, 600, 10);
+      for (int row = 0; row < 3; row++) tb_block_row_errors(id, row, 5, 4, 9, 0);
+      send(id, index % 2, 64 + (index * 23) % int'(BUILD.cols));
+    end
+    wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  endtask
+
+  // Lost rows that end while a full row's pass-1 result returns
+  task automatic test_r7();
+    int id;
+    $display("[test] R7: a full row with errors followed by a run of short rows");
+    default_config(1, 4);
+    id = tb_block_new();
+    tb_block_row_errors(id, 29, 100, 3, 20, 0);
+    for (int row = 40; row >= 30; row--) tb_block_delete(id, tb_index(row, 140), int'(BUILD.cols) - 140);
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+  endtask
+
+  // Load the timebase through the sync input, across the 32-bit carry
+  task automatic test_sync();
+    longint load;
+    longint edges;
+    int low;
+    int high;
+    $display("[test] sync pulse loads the timebase");
+    default_config(1, 2);
+    load = 64'h1_0000_0000 - 40_000;
+    reg_write(REG_TIME_LOAD_LO, 0, int'(load[31:0]));
+    reg_write(REG_TIME_LOAD_HI, 0, int'(load[63:32]));
+    idle(10);
+
+    // Raise sync in mid-cycle so that the next edge is the first to sample it
+    @(negedge clk);
+    edges = edges_since_release;
+    sync = 1'b1;
+    idle(3);
+    time_offset = load - edges + 1;
+    idle(2);
+    @(negedge clk);
+    sync = 1'b0;
+    $display("[test] timebase rebased to %0d", now);
+
+    reg_read(REG_TIME_LO, 0, 0, low);
+    reg_read(REG_TIME_HI, 0, 0, high);
+    $display("[test] timebase read %h_%h at %0d", high, low, now);
+    tb_check(high == int'(load[63:32]), "high word latched by the low-word read");
+    tb_check(low - int'(load[31:0]) > 0 && low - int'(load[31:0]) < 64, "low word counts on from the load value");
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+    reg_read(REG_TIME_LO, 0, 0, low);
+    reg_read(REG_TIME_HI, 0, 0, high);
+    tb_check(high == 1, "timebase carried into the high word");
+  endtask
+
+  // Errors-only passes 2 and 3, then pass 4 corrects the whole block
+  task automatic test_r5();
+    int id;
+    $display("[test] R5: 17 failed rows, 11 failed columns, clean after four passes");
+    default_config(1, 4);
+    id = tb_block_new();
+    for (int row = 0; row < 9; row++) tb_block_row_errors(id, 10 + 20 * row, 3, 11, 15, 0);
+    for (int row = 0; row < 8; row++) tb_block_row_errors(id, 15 + 20 * row, 4 + row, 6, 15, 0);
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+  endtask
+
+  // Errors in parity bytes only
+  task automatic test_s4();
+    int id;
+    $display("[test] S4: errors in the parity rows and parity columns");
+    default_config(1, 4);
+    id = tb_block_new();
+    for (int row = 0; row < 30; row++) tb_block_row_errors(id, row * 6, 172, 1 + row % 7, 1, 0);
+    for (int row = 192; row < 208; row++) tb_block_row_errors(id, row, row, 3, 41, 0);
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+  endtask
+
+  // Missing rows at the end of a truncated block
+  task automatic test_l1();
+    int id;
+    $display("[test] L1: truncated after row 203 with 10 failed rows");
+    default_config(1, 4);
+    id = tb_block_new();
+    for (int row = 0; row < 10; row++) tb_block_row_errors(id, 5 + 19 * row, 2, 8, 13, 0);
+    tb_block_truncate(id, tb_index(204, 0));
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+
+    $display("[test] L1: one pass, truncated after row 150");
+    default_config(1, 1);
+    id = tb_block_new();
+    tb_block_truncate(id, tb_index(150, 0));
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(1)) + 20_000);
+  endtask
+
+  // Lost tlast with headers sent in the gaps
+  task automatic test_l2();
+    int first;
+    int second;
+    int third;
+    $display("[test] L2: lost tlast, the next block keeps its own header");
+    default_config(3, 2);
+    first = tb_block_new();
+    second = tb_block_new();
+    third = tb_block_new();
+    idle(64);
+    demod.send_header(header_for(0, first));
+    fork
+      demod.send_block(tb_block_join(first, second));
+      begin
+        idle(int'(BUILD.rows * BUILD.cols) + 30);
+        demod.send_header(header_for(1, second));
+      end
+    join
+    send(third, 2, 64);
+    wait_records(longint'(latency_of(2)) + 2 * BLOCK_PERIOD);
+    check_counters();
+  endtask
+
+  // Ring change, raw mode and a refused commit
+  task automatic test_l3();
+    int id;
+    int value;
+    $display("[test] L3: ring change with blocks in flight");
+    default_config(1, 2);
+    for (int index = 0; index < 3; index++) send(tb_block_new(), 0, 64);
+    tb_cfg_ring(0, ring_base(0) + 64'h0080_0000, 4, RING_STRIDE);
+    commit_config();
+    for (int index = 0; index < 2; index++) send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 3 * BLOCK_PERIOD);
+    reg_read(REG_RING_STATUS, 0, 0, value);
+    tb_check(value[0] == 1'b1, "ring switch reported");
+    reg_read(REG_OLD_PRODUCER, 0, 0, value);
+    tb_check(value == 3, "old producer index latched");
+    tb_consumer_follow(0);
+    reg_write(REG_CONSUMER, 0, 1);
+    reg_read(REG_CONSUMER, 0, 0, value);
+    tb_check(value == 0, "consumer write ignored while the switch bit is set");
+    tb_cfg_ring(0, ring_base(0), 8, RING_STRIDE);
+    commit_config(1'b1);
+    tb_cfg_ring(0, ring_base(0) + 64'h0080_0000, 4, RING_STRIDE);
+    reg_write(REG_RING_STATUS, 0, 1);
+    tb_switch_cleared(0);
+    reg_write(REG_CONSUMER, 0, 2);
+    tb_consumer_written(0, 2);
+    tb_consumer_follow(1);
+
+    $display("[test] L3: raw mode switched on at a boundary");
+    tb_cfg_raw(1);
+    commit_config();
+    id = tb_block_new();
+    tb_block_errors(id, 100, 0);
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+    tb_cfg_raw(0);
+    commit_config();
+
+    $display("[test] L3: commit with a short stride is refused");
+    tb_cfg_ring(1, ring_base(1), 4, 256);
+    commit_config(1'b1);
+    tb_cfg_ring(1, ring_base(1), 0, RING_STRIDE);
+    check_producers(1);
+  endtask
+
+  // Slipped bytes and false marks
+  task automatic test_l5();
+    int ids[5];
+    $display("[test] L5: inserted byte, dropped byte, missing mark, false mark, cut row");
+    default_config(1, 4);
+    for (int index = 0; index < 5; index++) ids[index] = tb_block_new();
+    tb_block_insert(ids[0], tb_index(50, 10));
+    tb_block_delete(ids[1], tb_index(50, 10), 1);
+    tb_block_mark(ids[2], tb_index(51, 0), 0);
+    tb_block_mark(ids[3], tb_index(50, 100), 1);
+    tb_block_delete(ids[4], tb_index(50, 100), 82);
+    for (int index = 0; index < 5; index++) begin
+      tb_block_errors(ids[index], 200, 10);
+      send(ids[index], 0, 64);
+    end
+    wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  endtask
+
+  // Error responses to a data burst and to a record
+  task automatic test_write_error();
+    longint slot_base;
+    $display("[test] write errors: a data burst, then a record");
+    default_config(1, 2);
+    slot_base = ring_base(0);
+    memory.error_address = slot_base + 64'h1000;
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+    memory.error_address = slot_base + RING_STRIDE + longint'(record_offset(BUILD));
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+    memory.error_address = -1;
+    tb_check(tb_write_errors() == 2, "both error responses were given");
+    check_producers(1);
+    check_counters();
+  endtask
+
+  // A full ring discards the block and keeps its producer index
+  task automatic test_ring_full();
+    $display("[test] ring full: four slots, nothing consumed");
+    tb_consumer_follow(0);
+    tb_cfg_enable(1);
+    tb_cfg_passes(1);
+    for (int stream = 0; stream < int'(BUILD.streams); stream++) begin
+      tb_cfg_ring(stream, ring_base(stream), stream == 0 ? 4 : 0, RING_STRIDE);
+    end
+    commit_config();
+    for (int index = 0; index < 4; index++) send(tb_block_new(), 0, 64);
+    idle(latency_of(1) + 10_000);
+    wait_records(20_000);
+    check_producers(1);
+    check_counter(REG_COUNT_RING_FULL, "ring-full counter");
+
+    $display("[test] ring full: consume three slots, then one more block");
+    reg_write(REG_CONSUMER, 0, 3);
+    tb_consumer_written(0, 3);
+    tb_consumer_follow(1);
+    send(tb_block_new(), 0, 64);
+    wait_records(latency_of(1) + 20_000);
+    check_producers(1);
+    check_counters();
+  endtask
+
+  // All four buffers wait for a stalled write channel
+  task automatic test_no_buffer();
+    $display("[test] no buffer: write channel stopped while five blocks arrive");
+    default_config(1, 1);
+    memory.aw_stall_percent = 100;
+    for (int index = 0; index < 5; index++) send(tb_block_new(), 0, 64);
+    idle(1000);
+    memory.aw_stall_percent = 0;
+    wait_records(4 * BLOCK_PERIOD);
+    send(tb_block_new(), 0, 64);
+    wait_records(latency_of(1) + 20_000);
+    check_counters();
+  endtask
+
+  task automatic test_missing_header();
+    int id;
+    $display("[test] missing header: block dropped without a record");
+    default_config(1, 2);
+    id = tb_block_new();
+    idle(64);
+    demod.send_block(id);
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 2 * BLOCK_PERIOD);
+    check_counters();
+  endtask
+
+  task automatic test_tvalid_pause();
+    int id;
+    $display("[test] tvalid pause of 200 cycles in mid-row with a pass-1 error at byte 0");
+    default_config(1, 2);
+    id = tb_block_new();
+    tb_block_row_errors(id, 40, 0, 2, 50, 0);
+    idle(64);
+    demod.send_header(header_for(0, id));
+    demod.send_block(id, tb_index(40, 90), 200);
+    demod.pause_percent = 2;
+    demod.pause_max = 40;
+    id = tb_block_new();
+    tb_block_errors(id, 400, 20);
+    send(id, 0, 64);
+    demod.pause_percent = 0;
+    wait_records(longint'(latency_of(2)) + 2 * BLOCK_PERIOD);
+  endtask
+
+  // Lost rows that hold zeros still count as lost
+  task automatic test_zero_lost();
+    int id;
+    $display("[test] zero lost rows: missing rows hold zeros and stay failed");
+    default_config(1, 1);
+    id = tb_block_new();
+    tb_block_truncate(id, tb_index(190, 0));
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(1)) + 20_000);
+    default_config(1, 3);
+    id = tb_block_new();
+    tb_block_truncate(id, tb_index(196, 0));
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(3)) + 20_000);
+  endtask
+
+  task automatic test_short_row();
+    int lengths[8] = '{1, 50, 90, 91, 100, 136, 137, 150};
+    $display("[test] short rows under and around half a row");
+    default_config(1, 4);
+    foreach (lengths[index]) begin
+      int id;
+      id = tb_block_new();
+      tb_block_delete(id, tb_index(60, lengths[index]), int'(BUILD.cols) - lengths[index]);
+      $display("[test] row 60 cut to %0d bytes", lengths[index]);
+      send(id, 0, 64);
+    end
+    wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  endtask
+
+  // Reset while a block is open and the next header waits
+  task automatic test_reset();
+    int id;
+    int next;
+    $display("[test] reset in mid-block while the next header is presented");
+    default_config(2, 2);
+    id = tb_block_new();
+    next = tb_block_new();
+    fork
+      send(id, 0, 64);
+      begin
+        idle(64 + 20_000);
+        demod.send_header(header_for(1, 7777));
+        idle(100);
+        rst_n <= 1'b0;
+        idle(2);
+        demod.hold_header(header_for(1, next));
+        idle(3);
+        tb_model_reset();
+        rst_n <= 1'b1;
+      end
+    join
+    demod.wait_header_taken();
+    default_config(2, 2);
+    idle(CLEAR_CYCLES + 20);
+    demod.send_block(next);
+    wait_records(longint'(latency_of(2)) + 20_000);
+    check_counters();
+  endtask
+
+  // Every port in the first cycle after reset
+  task automatic test_first_cycle();
+    int id;
+    int value;
+    $display("[test] access on every port in the first cycle after reset");
+    rst_n <= 1'b0;
+    idle(4);
+    tb_model_reset();
+    id = tb_block_new();
+    tb_block_truncate(id, 500);
+    demod.hold_header(header_for(0, id));
+    rst_n <= 1'b1;
+    idle(1);
+    @(negedge clk);
+    fork
+      apb.write(threshold_address(), 32'h1234);
+      demod.send_block(id);
+      demod.wait_header_taken();
+    join
+    tb_check(apb.last_setup == 0, "register access set up in the first cycle");
+    tb_check(demod.last_header == 0, "header taken in the first cycle");
+    tb_check(demod.last_arrival == 0, "data beat taken in the first cycle");
+    $display("[test] first cycle: setup at %0d, header at %0d, beat at %0d", apb.last_setup, demod.last_header,
+             demod.last_arrival);
+    apb.read(threshold_address(), value);
+    tb_check(value == 32'h1234, "register write in the first cycle took effect");
+    idle(100);
+    check_counter(REG_COUNT_DISABLED, "block in the first cycle discarded while disabled");
+  endtask
+
+  function automatic int threshold_address();
+    int address;
+    int data;
+    tb_cfg_write(2, address, data);
+    return address;
+  endfunction
+
+  // Watchdog
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", cycle_limit)) cycle_limit = 3_000_000;
+    repeat (cycle_limit) @(posedge clk);
+    tb_check(0, $sformatf("watchdog: %0d cycles without finishing", cycle_limit));
+    finish_test();
+  end
+
+  task automatic finish_test();
+    int failed;
+    tb_check(memory.protocol_errors == 0, "write master kept the AXI burst rules");
+    tb_finish();
+    failed = tb_failed();
+    $display("[result] blocks in %0d, records checked %0d, drop records %0d", tb_blocks_in(), tb_records(),
+             tb_drops());
+    if (tb_near_calls() != 0) $display("[result] %0d first beats met a buffer release within 16 cycles", tb_near_calls());
+    $display("%0d passed, %0d failed", tb_passed(), failed);
+    if (failed != 0) $fatal(1, "top-level test failed");
+    $finish;
+  endtask
+
+  initial begin
+    string test;
+    int seed;
+    int blocks;
+    int verbose;
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 6;
+    time_offset = 0;
+    if (!$value$plusargs("verbose=%d", verbose)) verbose = 1;
+    void'($urandom(seed));
+    tb_init(int'(handoff_delay(BUILD)), seed);
+    tb_set_verbose(verbose);
+    for (int passes = 1; passes <= MAX_PASSES; passes++) tb_set_latency(passes, latency_of(passes));
+    $display("[test] %s, seed %0d", test, seed);
+
+    apply_reset(8);
+    if (test != "first_cycle") idle(CLEAR_CYCLES + 20);
+    case (test)
+      "smoke": test_smoke();
+      "errors", "l4": test_errors(blocks);
+      "throughput": test_throughput(blocks * 2);
+      "latency": test_latency();
+      "r1": test_r1();
+      "r2": test_r2();
+      "r3": test_r3();
+      "r5": test_r5();
+      "r7": test_r7();
+      "r6", "phase": test_phase(blocks + 2);
+      "s4": test_s4();
+      "l1": test_l1();
+      "l2": test_l2();
+      "l3", "s6", "ring_change": test_l3();
+      "l5": test_l5();
+      "write_error": test_write_error();
+      "ring_full": test_ring_full();
+      "no_buffer": test_no_buffer();
+      "s1", "missing_header": test_missing_header();
+      "s2", "tvalid_pause": test_tvalid_pause();
+      "s3", "zero_lost": test_zero_lost();
+      "s5", "short_row": test_short_row();
+      "reset": test_reset();
+      "first_cycle": test_first_cycle();
+      "sync": test_sync();
+      default: tb_check(0, {"unknown test ", test});
+    endcase
+    finish_test();
+  end
+
+endmodule

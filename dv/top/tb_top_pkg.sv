@@ -1,0 +1,109 @@
+// Top-level testbench model interface
+
+package tb_top_pkg;
+
+  // Model set-up
+  import "DPI-C" function void tb_init(input int handoff_delay, input int seed);
+  import "DPI-C" function void tb_set_latency(input int passes, input int cycles);
+  import "DPI-C" function void tb_set_verbose(input int on);
+  import "DPI-C" function void tb_consumer_follow(input int on);
+  import "DPI-C" function void tb_model_reset();
+
+  // Blocks and their faults
+  import "DPI-C" function int tb_block_new();
+  import "DPI-C" function int tb_block_beats(input int id);
+  import "DPI-C" function int tb_block_beat(input int id, input int index);
+  import "DPI-C" function int tb_index(input int row, input int col);
+  import "DPI-C" function void tb_block_errors(input int id, input int count, input int flagged_percent);
+  import "DPI-C" function void tb_block_row_errors(input int id, input int row, input int first_col,
+                                                   input int count, input int step, input int flagged);
+  import "DPI-C" function void tb_block_flag(input int id, input int index);
+  import "DPI-C" function void tb_block_insert(input int id, input int index);
+  import "DPI-C" function void tb_block_delete(input int id, input int index, input int count);
+  import "DPI-C" function void tb_block_mark(input int id, input int index, input int on);
+  import "DPI-C" function void tb_block_truncate(input int id, input int count);
+  import "DPI-C" function void tb_block_extend(input int id, input int count);
+  import "DPI-C" function int tb_block_join(input int first, input int second);
+
+  // Configuration
+  import "DPI-C" function void tb_cfg_enable(input int on);
+  import "DPI-C" function void tb_cfg_raw(input int on);
+  import "DPI-C" function void tb_cfg_passes(input int passes);
+  import "DPI-C" function void tb_cfg_policy(input int pass, input int policy);
+  import "DPI-C" function void tb_cfg_ring(input int stream, input longint base, input int slots,
+                                           input int stride);
+  import "DPI-C" function void tb_cfg_threshold(input int count, input int value);
+  import "DPI-C" function int tb_cfg_write_count();
+  import "DPI-C" function void tb_cfg_write(input int index, output int address, output int data);
+  import "DPI-C" function int tb_cfg_ctrl_value();
+  import "DPI-C" function int tb_cfg_passes_active();
+  import "DPI-C" function void tb_cfg_committed();
+  import "DPI-C" function int tb_reg(input int which, input int stream, input int count);
+  import "DPI-C" function longint tb_reg_expected(input int which, input int stream, input int count);
+
+  // Port traffic
+  import "DPI-C" function void tb_header(input longint cycle, input longint value);
+  import "DPI-C" function int tb_block_start(input int id, input longint arrival);
+  import "DPI-C" function int tb_block_sent(input int id, input longint tlast);
+  import "DPI-C" function int tb_expected_pending();
+  import "DPI-C" function void tb_consumer_written(input int stream, input int value);
+  import "DPI-C" function void tb_switch_cleared(input int stream);
+  import "DPI-C" function int tb_consumer_due(output int stream, output int value);
+  import "DPI-C" function void tb_mem_write(input longint address, input bit [255:0] data,
+                                            input bit [31:0] strobe, input int bytes);
+  import "DPI-C" function void tb_mem_response(input longint address, input int bytes, input longint now,
+                                               input int response);
+
+  // Results
+  import "DPI-C" function void tb_check(input int condition, input string name);
+  import "DPI-C" function int tb_failed();
+  import "DPI-C" function int tb_passed();
+  import "DPI-C" function int tb_records();
+  import "DPI-C" function int tb_drops();
+  import "DPI-C" function int tb_blocks_in();
+  import "DPI-C" function int tb_write_errors();
+  import "DPI-C" function int tb_near_calls();
+  import "DPI-C" function void tb_finish();
+
+  // Register selectors, in the order the model glue lists them
+  typedef enum int {
+    REG_COMMIT,
+    REG_COMMIT_STATUS,
+    REG_ACTIVE_CTRL,
+    REG_LATENCY,
+    REG_INT_STATUS,
+    REG_CONSUMER,
+    REG_PRODUCER,
+    REG_OLD_PRODUCER,
+    REG_RING_STATUS,
+    REG_COUNT_DISABLED,
+    REG_COUNT_NO_HEADER,
+    REG_COUNT_BAD_STREAM,
+    REG_COUNT_NO_BUFFER,
+    REG_COUNT_NO_BANK,
+    REG_COUNT_ENGINE_BUSY,
+    REG_COUNT_STALE_HEADER,
+    REG_COUNT_OVER_LENGTH,
+    REG_COUNT_RING_FULL,
+    REG_STAT_TOTAL,
+    REG_STAT_WINDOW,
+    REG_STAT_FILL,
+    REG_RECORD_OFFSET,
+    REG_MIN_SLOT_STRIDE,
+    REG_TIME_LO,
+    REG_TIME_HI,
+    REG_STAT_CROSSED,
+    REG_COUNT_WRITE_ERROR,
+    REG_TIME_LOAD_LO,
+    REG_TIME_LOAD_HI
+  } reg_select_e;
+
+  // Model outcomes
+  localparam int OUTCOME_DECODED = 0;
+  localparam int OUTCOME_DROP_RECORD = 1;
+
+  localparam int POLICY_NONE = 0;
+  localparam int POLICY_FLAGS = 1;
+  localparam int POLICY_FAILED = 2;
+
+endpackage

@@ -1,0 +1,6 @@
+-f rtl/dnd_top.f
+dv/top/tb_top_pkg.sv
+dv/top/tb_demod.sv
+dv/top/tb_axi_memory.sv
+dv/top/tb_apb_driver.sv
+dv/top/tb_top.sv

@@ -1,0 +1,818 @@
+/* Top-level testbench model glue */
+
+#include <inttypes.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#include "dnd_model.h"
+#include "dnd_regs.h"
+
+#define MAX_BLOCKS 4096
+#define MAX_RINGS_SEEN 16
+#define PAGE_BITS 12
+#define PAGE_BYTES (1u << PAGE_BITS)
+#define PAGE_SLOTS 65536
+
+/* Sparse memory behind the AXI model */
+
+typedef struct {
+  uint64_t number;
+  uint8_t *bytes;
+} page_t;
+
+static page_t pages[PAGE_SLOTS];
+
+static uint8_t *page_of(uint64_t address, int create) {
+  uint64_t number = address >> PAGE_BITS;
+  uint32_t slot = (uint32_t)((number * 0x9e3779b97f4a7c15ull) >> 48) % PAGE_SLOTS;
+  for (uint32_t probe = 0; probe < PAGE_SLOTS; probe++) {
+    page_t *page = &pages[(slot + probe) % PAGE_SLOTS];
+    if (page->bytes && page->number == number) return page->bytes;
+    if (!page->bytes) {
+      if (!create) return NULL;
+      page->number = number;
+      page->bytes = (uint8_t *)calloc(PAGE_BYTES, 1);
+      return page->bytes;
+    }
+  }
+  fprintf(stderr, "top_dpi: memory model full\n");
+  exit(2);
+}
+
+static uint8_t memory_read(uint64_t address) {
+  uint8_t *page = page_of(address, 0);
+  return page ? page[address & (PAGE_BYTES - 1)] : 0;
+}
+
+static void memory_clear(void) {
+  for (uint32_t slot = 0; slot < PAGE_SLOTS; slot++) {
+    free(pages[slot].bytes);
+    pages[slot].bytes = NULL;
+  }
+}
+
+/* Testbench state */
+
+static const dnd_geometry_t *geometry = &dnd_geometry_default;
+static dnd_system_t system_model;
+static dnd_config_t config;
+static uint32_t latency[DND_MAX_PASSES + 1];
+static uint32_t handoff;
+static uint64_t seed_state = 1;
+
+static dnd_stream_t blocks[MAX_BLOCKS];
+static int block_count;
+
+typedef struct {
+  dnd_expected_t *item[DND_MAX_EXPECTED];
+  int head;
+  int count;
+} expect_queue_t;
+
+static dnd_expected_t *open_block;
+static int block_open;
+
+static expect_queue_t expected[DND_MODEL_STREAMS];
+static dnd_ring_t rings_seen[DND_MODEL_STREAMS][MAX_RINGS_SEEN];
+static int rings_seen_count[DND_MODEL_STREAMS];
+
+typedef struct {
+  uint64_t address;
+  uint64_t last_data_response;
+  int record_bytes;
+  int data_responses;
+  int data_errors;
+} slot_track_t;
+
+#define TRACK_SLOTS 256
+static slot_track_t track[TRACK_SLOTS];
+
+static int checks_passed;
+static int checks_failed;
+static int records_checked;
+static int drops_seen;
+static int blocks_in;
+static int write_errors_seen;
+static int verbose = 1;
+
+static int pending_consumer_stream = -1;
+static uint32_t pending_consumer_value;
+static int consumer_follow = 1;
+
+static void fail(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  printf("ERROR ");
+  vprintf(format, args);
+  printf("\n");
+  va_end(args);
+  checks_failed++;
+}
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Set-up */
+
+void tb_init(int handoff_delay, int seed) {
+  handoff = (uint32_t)handoff_delay;
+  seed_state = 0x5eedull + (uint64_t)seed * 0x9e3779b97f4a7c15ull;
+  dnd_config_default(&config);
+  dnd_system_init(&system_model, geometry, latency, handoff);
+}
+
+void tb_set_latency(int passes, int cycles) {
+  latency[passes] = (uint32_t)cycles;
+  system_model.latency[passes] = (uint32_t)cycles;
+}
+
+void tb_set_verbose(int on) {
+  verbose = on;
+}
+
+void tb_consumer_follow(int on) {
+  consumer_follow = on;
+}
+
+static int queued(const dnd_expected_t *item) {
+  return (item->outcome == DND_OUTCOME_DECODED || item->outcome == DND_OUTCOME_DROP_RECORD) && !item->ring_full;
+}
+
+/* Forget everything in flight after a reset */
+void tb_model_reset(void) {
+  if (open_block && !queued(open_block)) free(open_block);
+  open_block = NULL;
+  block_open = 0;
+  for (int stream = 0; stream < DND_MODEL_STREAMS; stream++) {
+    while (expected[stream].count) {
+      dnd_expected_free(expected[stream].item[expected[stream].head]);
+      free(expected[stream].item[expected[stream].head]);
+      expected[stream].head = (expected[stream].head + 1) % DND_MAX_EXPECTED;
+      expected[stream].count--;
+    }
+    expected[stream].head = 0;
+  }
+  memset(track, 0, sizeof(track));
+  dnd_config_default(&config);
+  dnd_system_init(&system_model, geometry, latency, handoff);
+  pending_consumer_stream = -1;
+}
+
+/* Blocks */
+
+static dnd_stream_t *block_at(int id) {
+  if (id < 0 || id >= block_count) {
+    fprintf(stderr, "top_dpi: no block %d\n", id);
+    exit(2);
+  }
+  return &blocks[id];
+}
+
+int tb_block_new(void) {
+  dnd_matrix_t *matrix = (dnd_matrix_t *)malloc(sizeof(*matrix));
+  if (block_count == MAX_BLOCKS) {
+    fprintf(stderr, "top_dpi: too many blocks\n");
+    exit(2);
+  }
+  dnd_block_random(geometry, &seed_state, matrix);
+  dnd_stream_init(&blocks[block_count]);
+  dnd_stream_from_block(geometry, matrix, &blocks[block_count]);
+  free(matrix);
+  return block_count++;
+}
+
+int tb_block_beats(int id) {
+  return block_at(id)->count;
+}
+
+int tb_block_beat(int id, int index) {
+  const dnd_beat_t *beat = &block_at(id)->beat[index];
+  return beat->data | (beat->user << 8) | (beat->last << 10);
+}
+
+int tb_index(int row, int col) {
+  return dnd_stream_index(geometry, row, col);
+}
+
+/* Add random byte errors, some of them flagged as erasures */
+void tb_block_errors(int id, int count, int flagged_percent) {
+  dnd_stream_t *stream = block_at(id);
+  for (int index = 0; index < count; index++) {
+    int position = (int)(dnd_random(&seed_state) % (uint32_t)stream->count);
+    dnd_stream_xor(stream, position, (uint8_t)(1 + dnd_random(&seed_state) % 255));
+    if ((int)(dnd_random(&seed_state) % 100) < flagged_percent) dnd_stream_flag(stream, position);
+  }
+}
+
+/* Corrupt count bytes of one row, spaced by step columns */
+void tb_block_row_errors(int id, int row, int first_col, int count, int step, int flagged) {
+  dnd_stream_t *stream = block_at(id);
+  for (int index = 0; index < count; index++) {
+    int position = tb_index(row, (first_col + index * step) % geometry->cols);
+    dnd_stream_xor(stream, position, (uint8_t)(1 + dnd_random(&seed_state) % 255));
+    if (flagged) dnd_stream_flag(stream, position);
+  }
+}
+
+void tb_block_flag(int id, int index) {
+  dnd_stream_flag(block_at(id), index);
+}
+
+void tb_block_insert(int id, int index) {
+  dnd_stream_insert(block_at(id), index, (uint8_t)dnd_random(&seed_state), 0);
+}
+
+void tb_block_delete(int id, int index, int count) {
+  dnd_stream_delete(block_at(id), index, count);
+}
+
+void tb_block_mark(int id, int index, int on) {
+  dnd_stream_mark(block_at(id), index, on);
+}
+
+void tb_block_truncate(int id, int count) {
+  dnd_stream_truncate(block_at(id), count);
+}
+
+void tb_block_extend(int id, int count) {
+  dnd_stream_t *stream = block_at(id);
+  for (int index = 0; index < count; index++) {
+    dnd_stream_append(stream, (uint8_t)dnd_random(&seed_state),
+                      index % geometry->cols == 0 ? DND_TUSER_ROW_START : 0);
+  }
+  dnd_stream_close(stream);
+}
+
+/* Join two blocks as if the first tlast was lost */
+int tb_block_join(int first, int second) {
+  int id = tb_block_new();
+  dnd_stream_t *joined = block_at(id);
+  joined->count = 0;
+  for (int index = 0; index < block_at(first)->count; index++) {
+    dnd_stream_append(joined, block_at(first)->beat[index].data, block_at(first)->beat[index].user);
+  }
+  for (int index = 0; index < block_at(second)->count; index++) {
+    dnd_stream_append(joined, block_at(second)->beat[index].data, block_at(second)->beat[index].user);
+  }
+  dnd_stream_close(joined);
+  return id;
+}
+
+/* Configuration, mirrored in the model when the commit takes effect */
+
+void tb_cfg_enable(int on) {
+  config.enable = on;
+}
+
+void tb_cfg_raw(int on) {
+  config.raw_mode = on;
+}
+
+void tb_cfg_passes(int passes) {
+  config.passes = passes;
+}
+
+void tb_cfg_policy(int pass, int policy) {
+  config.policy[pass - 1] = policy;
+}
+
+void tb_cfg_ring(int stream, long long base, int slots, int stride) {
+  config.ring[stream].base = (uint64_t)base;
+  config.ring[stream].slots = (uint32_t)slots;
+  config.ring[stream].stride = (uint32_t)stride;
+}
+
+void tb_cfg_threshold(int count, int value) {
+  config.threshold[count] = (uint32_t)value;
+}
+
+int tb_cfg_passes_active(void) {
+  return system_model.active.passes;
+}
+
+static uint32_t ctrl_value(const dnd_config_t *value) {
+  return (uint32_t)(value->enable << DND_CTRL_ENABLE_SHIFT) |
+         (uint32_t)(value->raw_mode << DND_CTRL_RAW_MODE_SHIFT) |
+         (uint32_t)(value->passes << DND_CTRL_PASSES_SHIFT);
+}
+
+static uint32_t policy_value(const dnd_config_t *value) {
+  uint32_t word = 0;
+  for (int pass = 0; pass < DND_MAX_PASSES; pass++) word |= (uint32_t)value->policy[pass] << (2 * pass);
+  return word;
+}
+
+/* Register writes that program the shadow copy */
+int tb_cfg_write_count(void) {
+  return 2 + DND_MODEL_STAT_COUNT + 4 * geometry->streams;
+}
+
+void tb_cfg_write(int index, int *address, int *data) {
+  if (index == 0) {
+    *address = DND_CTRL_OFFSET;
+    *data = (int)ctrl_value(&config);
+    return;
+  }
+  if (index == 1) {
+    *address = DND_POLICY_OFFSET;
+    *data = (int)policy_value(&config);
+    return;
+  }
+  index -= 2;
+  if (index < DND_MODEL_STAT_COUNT) {
+    *address = (int)DND_THRESHOLD_OFFSET(index);
+    *data = (int)config.threshold[index];
+    return;
+  }
+  index -= DND_MODEL_STAT_COUNT;
+  int stream = index / 4;
+  const dnd_ring_t *ring = &config.ring[stream];
+  switch (index % 4) {
+    case 0:
+      *address = (int)DND_RING_BASE_LO_OFFSET(stream);
+      *data = (int)(uint32_t)ring->base;
+      break;
+    case 1:
+      *address = (int)DND_RING_BASE_HI_OFFSET(stream);
+      *data = (int)(uint32_t)(ring->base >> 32);
+      break;
+    case 2:
+      *address = (int)DND_RING_SLOTS_OFFSET(stream);
+      *data = (int)ring->slots;
+      break;
+    default:
+      *address = (int)DND_RING_STRIDE_OFFSET(stream);
+      *data = (int)ring->stride;
+      break;
+  }
+}
+
+int tb_cfg_ctrl_value(void) {
+  return (int)ctrl_value(&config);
+}
+
+/* Make the committed copy active in the model */
+void tb_cfg_committed(void) {
+  dnd_system_config(&system_model, &config);
+  for (int stream = 0; stream < geometry->streams; stream++) {
+    const dnd_ring_t *ring = &config.ring[stream];
+    int known = 0;
+    if (ring->slots == 0) continue;
+    for (int index = 0; index < rings_seen_count[stream]; index++) {
+      const dnd_ring_t *seen = &rings_seen[stream][index];
+      known |= seen->base == ring->base && seen->slots == ring->slots && seen->stride == ring->stride;
+    }
+    if (!known && rings_seen_count[stream] < MAX_RINGS_SEEN) rings_seen[stream][rings_seen_count[stream]++] = *ring;
+  }
+}
+
+/* Register offsets from the software header */
+enum {
+  REG_COMMIT,
+  REG_COMMIT_STATUS,
+  REG_ACTIVE_CTRL,
+  REG_LATENCY,
+  REG_INT_STATUS,
+  REG_CONSUMER,
+  REG_PRODUCER,
+  REG_OLD_PRODUCER,
+  REG_RING_STATUS,
+  REG_COUNT_DISABLED,
+  REG_COUNT_NO_HEADER,
+  REG_COUNT_BAD_STREAM,
+  REG_COUNT_NO_BUFFER,
+  REG_COUNT_NO_BANK,
+  REG_COUNT_ENGINE_BUSY,
+  REG_COUNT_STALE_HEADER,
+  REG_COUNT_OVER_LENGTH,
+  REG_COUNT_RING_FULL,
+  REG_STAT_TOTAL,
+  REG_STAT_WINDOW,
+  REG_STAT_FILL,
+  REG_RECORD_OFFSET,
+  REG_MIN_SLOT_STRIDE,
+  REG_TIME_LO,
+  REG_TIME_HI,
+  REG_STAT_CROSSED,
+  REG_COUNT_WRITE_ERROR,
+  REG_TIME_LOAD_LO,
+  REG_TIME_LOAD_HI
+};
+
+int tb_reg(int which, int stream, int count) {
+  switch (which) {
+    case REG_COMMIT: return DND_COMMIT_OFFSET;
+    case REG_COMMIT_STATUS: return DND_COMMIT_STATUS_OFFSET;
+    case REG_ACTIVE_CTRL: return DND_ACTIVE_CTRL_OFFSET;
+    case REG_LATENCY: return DND_LATENCY_OFFSET;
+    case REG_INT_STATUS: return DND_INT_STATUS_OFFSET;
+    case REG_CONSUMER: return (int)DND_CONSUMER_OFFSET(stream);
+    case REG_PRODUCER: return (int)DND_PRODUCER_OFFSET(stream);
+    case REG_OLD_PRODUCER: return (int)DND_OLD_PRODUCER_OFFSET(stream);
+    case REG_RING_STATUS: return (int)DND_RING_STATUS_OFFSET(stream);
+    case REG_COUNT_DISABLED: return DND_COUNT_DISCARDED_DISABLED_OFFSET;
+    case REG_COUNT_NO_HEADER: return DND_COUNT_DROPPED_NO_HEADER_OFFSET;
+    case REG_COUNT_BAD_STREAM: return DND_COUNT_DROPPED_BAD_STREAM_OFFSET;
+    case REG_COUNT_NO_BUFFER: return DND_COUNT_DROPPED_NO_BUFFER_OFFSET;
+    case REG_COUNT_NO_BANK: return DND_COUNT_DROPPED_NO_BANK_OFFSET;
+    case REG_COUNT_ENGINE_BUSY: return DND_COUNT_DROPPED_ENGINE_BUSY_OFFSET;
+    case REG_COUNT_STALE_HEADER: return DND_COUNT_STALE_HEADER_OFFSET;
+    case REG_COUNT_OVER_LENGTH: return DND_COUNT_OVER_LENGTH_OFFSET;
+    case REG_COUNT_RING_FULL: return DND_COUNT_DISCARDED_RING_FULL_OFFSET;
+    case REG_STAT_TOTAL: return (int)DND_STAT_TOTAL_OFFSET(stream, count);
+    case REG_STAT_WINDOW: return (int)DND_STAT_WINDOW_OFFSET(stream, count);
+    case REG_STAT_FILL: return (int)DND_STAT_FILL_OFFSET(stream);
+    case REG_RECORD_OFFSET: return DND_RECORD_OFFSET_OFFSET;
+    case REG_MIN_SLOT_STRIDE: return DND_MIN_SLOT_STRIDE_OFFSET;
+    case REG_TIME_LO: return DND_TIME_LO_OFFSET;
+    case REG_TIME_HI: return DND_TIME_HI_OFFSET;
+    case REG_STAT_CROSSED: return (int)DND_STAT_CROSSED_OFFSET(stream);
+    case REG_COUNT_WRITE_ERROR: return DND_COUNT_WRITE_ERROR_OFFSET;
+    case REG_TIME_LOAD_LO: return DND_TIME_LOAD_LO_OFFSET;
+    case REG_TIME_LOAD_HI: return DND_TIME_LOAD_HI_OFFSET;
+    default: return -1;
+  }
+}
+
+/* What the model expects a register to read, or -1 where it has no opinion */
+long long tb_reg_expected(int which, int stream, int count) {
+  const dnd_system_t *model = &system_model;
+  switch (which) {
+    case REG_PRODUCER: return model->ring[stream].producer;
+    case REG_OLD_PRODUCER: return model->ring[stream].ring_switch ? (long long)model->ring[stream].old_producer : -1;
+    case REG_COUNT_DISABLED: return model->count_disabled;
+    case REG_COUNT_NO_HEADER: return model->count_no_header;
+    case REG_COUNT_BAD_STREAM: return model->count_bad_stream;
+    case REG_COUNT_NO_BUFFER: return model->count_no_buffer;
+    case REG_COUNT_NO_BANK: return model->count_no_bank;
+    case REG_COUNT_ENGINE_BUSY: return model->count_engine_busy;
+    case REG_COUNT_STALE_HEADER: return model->count_stale_header;
+    case REG_COUNT_OVER_LENGTH: return model->count_over_length;
+    case REG_COUNT_RING_FULL: return model->count_ring_full;
+    case REG_STAT_TOTAL: return (long long)(uint32_t)model->stats[stream].total[count];
+    case REG_STAT_WINDOW: return model->stats[stream].window[count] & 0xfffffu;
+    case REG_STAT_FILL: return model->stats[stream].fill;
+    case REG_STAT_CROSSED: {
+      long long bits = 0;
+      for (int index = 0; index < DND_MODEL_STAT_COUNT; index++) {
+        if (model->stats[stream].crossings[index]) bits |= 1ll << index;
+      }
+      return bits;
+    }
+    case REG_COUNT_WRITE_ERROR: return write_errors_seen;
+    case REG_RECORD_OFFSET: return (long long)dnd_record_offset(geometry);
+    case REG_MIN_SLOT_STRIDE: return (long long)dnd_min_slot_stride(geometry);
+    default: return -1;
+  }
+}
+
+/* Traffic seen at the ports */
+
+void tb_header(long long cycle, long long value) {
+  dnd_system_header(&system_model, (uint64_t)cycle, (uint64_t)value);
+}
+
+static const char *outcome_name(int outcome) {
+  switch (outcome) {
+    case DND_OUTCOME_DECODED: return "decoded";
+    case DND_OUTCOME_DROP_RECORD: return "drop record";
+    case DND_OUTCOME_DISCARDED_DISABLED: return "discarded, disabled";
+    case DND_OUTCOME_DROPPED_NO_HEADER: return "dropped, no header";
+    case DND_OUTCOME_DROPPED_BAD_STREAM: return "dropped, bad stream";
+    default: return "discarded, ring full";
+  }
+}
+
+static void report(const dnd_expected_t *item, const char *when, long long cycle) {
+  if (!verbose) return;
+  printf("[model] block %d %s %lld stream %d: %s", item->id, when, cycle, item->stream, outcome_name(item->outcome));
+  if (item->ring_full) printf(", ring full");
+  if (item->outcome == DND_OUTCOME_DECODED && !item->open && !item->ring_full) {
+    printf(", slot %u, rows failed %d, columns failed %d, corrected %d, erasures %d", item->slot,
+           item->record.stats.rows_uncorrectable, item->record.stats.cols_uncorrectable,
+           item->record.stats.symbols_corrected, item->record.stats.erasures_used);
+  }
+  printf("\n");
+}
+
+/* Take in the first beat of a block */
+int tb_block_start(int id, long long arrival) {
+  dnd_expected_t *item = (dnd_expected_t *)calloc(1, sizeof(*item));
+  blocks_in++;
+  if (block_open) fail("block started while the previous one is still open");
+  dnd_system_start(&system_model, (uint64_t)arrival, item);
+  item->id = id;
+  report(item, "arrival", arrival);
+  if (queued(item)) {
+    expect_queue_t *queue = &expected[item->stream];
+    if (queue->count == DND_MAX_EXPECTED) {
+      fail("expectation queue of stream %d overflows", item->stream);
+    } else {
+      queue->item[(queue->head + queue->count) % DND_MAX_EXPECTED] = item;
+      queue->count++;
+    }
+  }
+
+  // Only a block still to be decoded is completed at its last beat
+  block_open = 1;
+  open_block = item->open ? item : NULL;
+  if (!item->open && !queued(item)) free(item);
+  return open_block ? DND_OUTCOME_DECODED : -1;
+}
+
+/* Complete a block at its last beat */
+int tb_block_sent(int id, long long tlast) {
+  dnd_expected_t *item = open_block;
+  dnd_expected_t closed;
+  if (!block_open) {
+    fail("block %d ended without a first beat", id);
+    return -1;
+  }
+  block_open = 0;
+  open_block = NULL;
+  if (!item) {
+    memset(&closed, 0, sizeof(closed));
+    closed.id = id;
+    dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, &closed);
+    return -1;
+  }
+  item->id = id;
+  dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, item);
+  report(item, "T", tlast);
+  if (item->ring_full && item->buffer >= 0) {
+    dnd_system_buffer_free(&system_model, item->buffer, (uint64_t)tlast + system_model.latency[item->config.passes] +
+                                                           DND_CLEAR_CYCLES + 4);
+  }
+  int outcome = item->outcome;
+  if (!queued(item)) {
+    dnd_expected_free(item);
+    free(item);
+  }
+  return outcome;
+}
+
+int tb_expected_pending(void) {
+  int total = 0;
+  for (int stream = 0; stream < DND_MODEL_STREAMS; stream++) total += expected[stream].count;
+  return total;
+}
+
+void tb_consumer_written(int stream, int value) {
+  dnd_system_consumer(&system_model, stream, (uint32_t)value);
+}
+
+void tb_switch_cleared(int stream) {
+  dnd_system_switch_clear(&system_model, stream);
+}
+
+/* Hand out a due consumer write */
+int tb_consumer_due(int *stream, int *value) {
+  if (pending_consumer_stream < 0) return 0;
+  *stream = pending_consumer_stream;
+  *value = (int)pending_consumer_value;
+  pending_consumer_stream = -1;
+  return 1;
+}
+
+/* Memory writes and responses */
+
+void tb_mem_write(long long address, const svBitVecVal *data, const svBitVecVal *strobe, int bytes) {
+  for (int lane = 0; lane < bytes; lane++) {
+    if (!((strobe[lane / 32] >> (lane % 32)) & 1)) continue;
+    uint64_t target = (uint64_t)address + (uint64_t)lane;
+    uint8_t *page = page_of(target, 1);
+    page[target & (PAGE_BYTES - 1)] = (uint8_t)(data[lane / 4] >> (8 * (lane % 4)));
+  }
+}
+
+static slot_track_t *track_of(uint64_t slot_address) {
+  for (int index = 0; index < TRACK_SLOTS; index++) {
+    if (track[index].address == slot_address && (track[index].data_responses || track[index].record_bytes)) {
+      return &track[index];
+    }
+  }
+  for (int index = 0; index < TRACK_SLOTS; index++) {
+    if (!track[index].data_responses && !track[index].record_bytes) {
+      track[index].address = slot_address;
+      return &track[index];
+    }
+  }
+  fprintf(stderr, "top_dpi: too many slots in flight\n");
+  exit(2);
+}
+
+static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, uint64_t time);
+
+/* One burst's write response, at the testbench time of the handshake */
+void tb_mem_response(long long address, int bytes, long long time, int response) {
+  uint64_t first = (uint64_t)address;
+  uint64_t last = first + (uint64_t)bytes - 1;
+  const uint64_t record_offset = dnd_record_offset(geometry);
+
+  if (response != 0) write_errors_seen++;
+  for (int stream = 0; stream < geometry->streams; stream++) {
+    for (int index = 0; index < rings_seen_count[stream]; index++) {
+      const dnd_ring_t *ring = &rings_seen[stream][index];
+      uint64_t end = ring->base + (uint64_t)ring->slots * ring->stride;
+      if (first < ring->base || first >= end) continue;
+
+      uint64_t slot_index = (first - ring->base) / ring->stride;
+      uint64_t slot_address = ring->base + slot_index * ring->stride;
+      uint64_t offset = first - slot_address;
+      slot_track_t *slot = track_of(slot_address);
+
+      // Data area, then the record
+      if (last < slot_address + record_offset) {
+        size_t area = dnd_delivered_bytes(geometry, 1);
+        if (last >= slot_address + area) fail("burst at 0x%" PRIx64 " runs past the data area", first);
+        slot->data_responses++;
+        slot->last_data_response = (uint64_t)time;
+        if (response != 0) slot->data_errors++;
+        return;
+      }
+      if (offset < record_offset || last >= slot_address + record_offset + DND_RECORD_BYTES) {
+        fail("burst at 0x%" PRIx64 " of %d bytes straddles the record of slot 0x%" PRIx64, first, bytes,
+             slot_address);
+        return;
+      }
+      slot->record_bytes += bytes;
+      if (slot->record_bytes >= DND_RECORD_BYTES) {
+        check_record(stream, slot_address, slot, (uint64_t)time);
+        memset(slot, 0, sizeof(*slot));
+      }
+      return;
+    }
+  }
+  fail("write at 0x%" PRIx64 " of %d bytes lies outside every ring", first, bytes);
+}
+
+static int bitmap_equal(const uint8_t *a, const uint8_t *b) {
+  return memcmp(a, b, DND_MAX_DIM / 8) == 0;
+}
+
+static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, uint64_t time) {
+  expect_queue_t *queue = &expected[stream];
+  dnd_record_t got;
+  uint8_t bytes[DND_RECORD_BYTES];
+  const uint64_t record_address = slot_address + dnd_record_offset(geometry);
+  int errors = checks_failed;
+
+  for (int index = 0; index < DND_RECORD_BYTES; index++) bytes[index] = memory_read(record_address + index);
+  dnd_record_unpack(bytes, &got);
+  records_checked++;
+
+  if (queue->count == 0) {
+    fail("stream %d: unexpected record at 0x%" PRIx64 " (header 0x%016" PRIx64 ")", stream, record_address,
+         got.header);
+    return;
+  }
+  dnd_expected_t *item = queue->item[queue->head];
+  const dnd_record_t *want = &item->record;
+  const int dropped = item->outcome == DND_OUTCOME_DROP_RECORD;
+
+  if (item->open) fail("block %d: record written before the block ended", item->id);
+
+  // Compare the slot and every record field
+  dnd_record_t want_now = *want;
+  if (slot->data_errors) want_now.flags |= DND_FLAG_WRITE_ERROR;
+  if (!dropped) want_now.drain_time = slot->data_responses ? slot->last_data_response : 0;
+  if (slot_address != item->slot_address) {
+    fail("block %d: record in slot 0x%" PRIx64 ", expected 0x%" PRIx64, item->id, slot_address,
+         item->slot_address);
+  }
+  if (got.header != want_now.header) {
+    fail("block %d: header 0x%016" PRIx64 ", expected 0x%016" PRIx64, item->id, got.header, want_now.header);
+  }
+  if (got.arrival_time != want_now.arrival_time) {
+    fail("block %d: arrival time %" PRIu64 ", expected %" PRIu64, item->id, got.arrival_time,
+         want_now.arrival_time);
+  }
+  if (got.decode_time != want_now.decode_time) {
+    fail("block %d: decode time %" PRIu64 ", expected %" PRIu64 " (off by %" PRId64 ")", item->id, got.decode_time,
+         want_now.decode_time, (int64_t)(got.decode_time - want_now.decode_time));
+  }
+  if (got.drain_time != want_now.drain_time) {
+    fail("block %d: drain time %" PRIu64 ", expected %" PRIu64, item->id, got.drain_time, want_now.drain_time);
+  }
+  if (got.flags != want_now.flags) fail("block %d: flags 0x%04x, expected 0x%04x", item->id, got.flags, want_now.flags);
+  if (got.stream != want_now.stream) fail("block %d: stream %u, expected %u", item->id, got.stream, want_now.stream);
+  if (got.passes != want_now.passes) fail("block %d: passes %u, expected %u", item->id, got.passes, want_now.passes);
+  if (got.mode != want_now.mode) fail("block %d: mode %u, expected %u", item->id, got.mode, want_now.mode);
+  if (got.rows_received != want_now.rows_received) {
+    fail("block %d: rows received %u, expected %u", item->id, got.rows_received, want_now.rows_received);
+  }
+  if (!bitmap_equal(got.row_failed, want_now.row_failed)) fail("block %d: row bitmap differs", item->id);
+  if (!bitmap_equal(got.col_failed, want_now.col_failed)) fail("block %d: column bitmap differs", item->id);
+  if (memcmp(&got.stats, &want_now.stats, sizeof(got.stats)) != 0) {
+    fail("block %d: counts %d %d %d %d %d, expected %d %d %d %d %d", item->id, got.stats.rows_first_pass_errors,
+         got.stats.rows_uncorrectable, got.stats.cols_uncorrectable, got.stats.symbols_corrected,
+         got.stats.erasures_used, want_now.stats.rows_first_pass_errors, want_now.stats.rows_uncorrectable,
+         want_now.stats.cols_uncorrectable, want_now.stats.symbols_corrected, want_now.stats.erasures_used);
+  }
+  for (int index = 112; index < DND_RECORD_BYTES; index++) {
+    if (bytes[index] != 0) {
+      fail("block %d: reserved record byte %d is 0x%02x", item->id, index, bytes[index]);
+      break;
+    }
+  }
+
+  // Delivered bytes of a decoded block
+  if (!dropped) {
+    int wrong = 0;
+    size_t first_wrong = 0;
+    for (size_t index = 0; index < item->data_bytes; index++) {
+      if (memory_read(slot_address + index) != item->data[index]) {
+        if (!wrong) first_wrong = index;
+        wrong++;
+      }
+    }
+    if (wrong) {
+      fail("block %d: %d data bytes differ, first at offset %zu (got 0x%02x, expected 0x%02x)", item->id, wrong,
+           first_wrong, memory_read(slot_address + first_wrong), item->data[first_wrong]);
+    }
+  } else {
+    drops_seen++;
+    if (slot->data_responses) fail("block %d: drop record with %d data bursts", item->id, slot->data_responses);
+  }
+
+  if (checks_failed == errors) {
+    checks_passed++;
+    if (verbose) {
+      printf("[score] block %d stream %d slot %u: record %s\n", item->id, stream, item->slot,
+             dropped ? "of a drop matches" : "and data match");
+    }
+  }
+
+  // The buffer is cleared after the record has landed
+  if (item->buffer >= 0) dnd_system_buffer_free(&system_model, item->buffer, time + DND_CLEAR_CYCLES + 4);
+
+  // Free the slot for the producer
+  if (consumer_follow) {
+    const dnd_ring_t *ring = &system_model.ring[stream].ring;
+    pending_consumer_stream = stream;
+    pending_consumer_value = ring->slots ? (item->slot + 1) % ring->slots : 0;
+  }
+  dnd_expected_free(item);
+  free(item);
+  queue->head = (queue->head + 1) % DND_MAX_EXPECTED;
+  queue->count--;
+}
+
+/* Results */
+
+void tb_check(int condition, const char *name) {
+  if (condition) {
+    checks_passed++;
+  } else {
+    fail("%s", name);
+  }
+}
+
+int tb_failed(void) {
+  return checks_failed;
+}
+
+int tb_passed(void) {
+  return checks_passed;
+}
+
+int tb_records(void) {
+  return records_checked;
+}
+
+int tb_drops(void) {
+  return drops_seen;
+}
+
+int tb_blocks_in(void) {
+  return blocks_in;
+}
+
+int tb_write_errors(void) {
+  return write_errors_seen;
+}
+
+/* First beats that met a buffer release too closely to predict */
+int tb_near_calls(void) {
+  return (int)system_model.near_calls;
+}
+
+void tb_finish(void) {
+  for (int stream = 0; stream < DND_MODEL_STREAMS; stream++) {
+    for (int index = 0; index < expected[stream].count; index++) {
+      const dnd_expected_t *item = expected[stream].item[(expected[stream].head + index) % DND_MAX_EXPECTED];
+      fail("block %d: record for stream %d never arrived", item->id, stream);
+    }
+  }
+  for (int id = 0; id < block_count; id++) dnd_stream_free(&blocks[id]);
+  memory_clear();
+}
+
+#ifdef __cplusplus
+}
+#endif
