@@ -10,7 +10,9 @@ SIM_PARAM = -G
 SIM_RANDOM_STATE = -initreg random:$(1)
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
-ELAB_RUN = gatesyn lint --rules chip --no-latches --top dnd_top
+MACROS := fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+ELAB_RUN = gatesyn lint --rules chip --no-latches --top dnd_top --ours syn/asap7_macros.sv \
+	--empty-blackboxes $(addprefix --blackbox ,$(MACROS))
 
 # Synthesis of the full design at the slow corner
 SYNTH_RUN = gatesyn tools/synth.tcl
