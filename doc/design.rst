@@ -1,0 +1,678 @@
+Dandenong-ECC design description
+================================
+
+Dandenong-ECC is built as one clock domain around four block buffers and one decode engine. A block
+enters at one byte per cycle and is framed, paired with its header and written into a free buffer. While
+it arrives, the ingest front end computes the syndromes of each row, decodes each intact row in the engine
+(pass 1), applies the fixes to the bytes on their way into the buffer and accumulates the column
+syndromes of the corrected bytes. A fixed time ``D0`` after the block's ``tlast`` the pass scheduler takes
+the block over and runs the later column and row passes from the stored syndromes alone. The corrector
+applies their fixes to the buffer with read-modify-writes and keeps both syndrome sets current. At exactly
+``T + L`` the block is complete, and the output DMA writes its data and status record into the ring of
+its stream.
+
+This document describes the microarchitecture as built, for you as the designer who places the block on
+a chip. What is visible at the ports and in the registers is specified in the interface specification,
+and you will find references to its sections here rather than repeats of it.
+
+.. list-table:: Units
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Memories
+   * - Top level
+     - ``dnd_top``, ``dnd_reset_sync``, ``dnd_sync``
+     - none
+   * - Buffer pool
+     - ``dnd_buffer_pool``, ``dnd_ram_1rw``
+     - 4 block buffers
+   * - Syndrome store
+     - ``dnd_syndrome_store``, ``dnd_ram_1r1w``
+     - 2 banks of column syndromes, row syndromes and row erasure info
+   * - Ingest front end
+     - ``dnd_ingest`` and ``dnd_ingest_header``, ``_framer``, ``_row_syndrome``, ``_first_pass``,
+       ``_row_fifo``, ``_col_accum``, ``_writer``, ``_lost_walker``, ``_tally``
+     - row FIFO
+   * - Decode engine
+     - ``dnd_engine``, ``dnd_kes``, ``dnd_chien_forney``
+     - flops only
+   * - Pass scheduler and corrector
+     - ``dnd_pass_scheduler``, ``dnd_corrector``
+     - flops only
+   * - Output DMA
+     - ``dnd_dma`` and ``dnd_dma_queue``, ``_ring``, ``_fetch``, ``_packer``, ``_writer``, ``_skid``
+     - flops only
+   * - Registers, timebase, statistics
+     - ``dnd_regs``, ``dnd_regs_config``, ``dnd_timebase``, ``dnd_stats``
+     - statistics history
+
+All modules share ``dnd_pkg``, which holds the geometry functions, the configuration struct and the job,
+result, hand-off and completion structs that pass between units. Each unit takes the build descriptor
+(``build_t``) as a parameter, so one set of sources serves all builds. The shared ``dnd_fifo`` (flop
+storage, first-word fall-through) is used for the small queues.
+
+Top level
+---------
+
+``dnd_top`` contains only wiring, the reset synchronizer, elaboration checks of the build parameters and
+the buffer ownership assertions. The request and response structs of the ports are type parameters, as
+listed in the interface specification, section Ports. The units are connected by the structs below.
+
+.. list-table:: Connections between units
+   :header-rows: 1
+
+   * - From
+     - To
+     - Carries
+   * - Ingest
+     - Engine
+     - Pass-1 jobs (``job_t``) and their results (``result_t``), on a separate port
+   * - Ingest
+     - Buffer pool, store
+     - Allocation, 16-byte word writes, bank binding, column read-modify-writes, row writes, lost marks
+   * - Ingest
+     - Scheduler
+     - Hand-off at ``T + D0`` (``handoff_t``)
+   * - Scheduler
+     - Ingest
+     - Engine release (keep rule) and bank release
+   * - Scheduler
+     - Engine, corrector
+     - Later-pass jobs, decoding buffer and raw mode
+   * - Corrector
+     - Scheduler
+     - One ``cw_done_t`` per finished codeword, and an idle flag
+   * - Ingest, scheduler
+     - DMA
+     - Arrival context (``block_ctx_t``), completion (``completion_t``), drop at ``T + D0``
+   * - DMA
+     - Statistics, registers
+     - Each issued record, ring indices, events
+
+Buffer pool and memories
+------------------------
+
+The pool holds four buffers of 2,366 words of 16 bytes. Byte ``a`` of a block is lane ``a mod 16`` of word
+``a / 16``, so the block is stored in matrix order, packed. Each buffer is ten one-port macros of 256
+words, and the top four bits of the word address select the macro.
+
+Each buffer has one ownership state (free, filling, decoding or draining) kept in the pool, and the state
+selects which client drives the buffer's port. The ingest writes a filling buffer, the corrector reads and
+writes a decoding buffer, and the DMA reads a draining buffer. A buffer moves from filling to decoding at
+the hand-off, from decoding to draining at decode-complete, and from filling straight to draining when
+its block is dropped at ``tlast``. When the DMA reports that it is done with a buffer, the pool writes
+zeros into all ten macros in parallel for 256 cycles and then frees the buffer. After reset each buffer
+starts in draining with a clear under way. The lowest free buffer is offered from a register, so a buffer
+whose clear ends in cycle ``t`` can be allocated from ``t + 1``.
+
+Read data of the corrector and the DMA is taken from the macro outputs through the buffer and macro
+select and registered in the pool, so reads have a latency of two cycles (``BUF_READ_LATENCY``).
+
+RAM wrappers
+~~~~~~~~~~~~
+
+Each array sits behind ``dnd_ram_1rw`` or ``dnd_ram_1r1w``. An array of 4,096 bits or fewer is built from
+flops, and a larger one from ASAP7 macros. ``dnd_ram_1rw`` tiles ``fakeram_256x128``. ``dnd_ram_1r1w``
+chooses among ``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46`` the tiling with the
+least total macro area. Simulation uses the behavioural models ``dnd_fake*`` and synthesis the macro
+names, selected by ``SYNTHESIS``.
+
+Note that both wrappers return the old word when a read meets a write of the same address, and the
+syndrome store and its clients forward around this. The one-port wrapper promises that read data holds
+until the next read. That holds only if the macro keeps ``rd_out`` through write and idle cycles, as the
+model does. The pool samples read data in the cycle after the read and does not depend on the hold.
+
+.. list-table:: Memories of the default build
+   :header-rows: 1
+
+   * - Memory
+     - Copies
+     - Words x bits
+     - Ports
+     - Mapping
+   * - Block buffer
+     - 4
+     - 2,366 x 128 (10 x 256 x 128)
+     - 1RW
+     - 40 x ``fakeram_256x128``
+   * - Column syndromes
+     - 2 banks
+     - 182 x 128
+     - 1R1W
+     - 4 x ``fakeregfile_128x64`` per bank
+   * - Row syndromes
+     - 2 banks
+     - 208 x 80
+     - 1R1W
+     - 4 x ``fakeregfile_128x64`` per bank
+   * - Row erasure info
+     - 2 banks
+     - 208 x 86 (10 positions, count, overflow)
+     - 1R1W
+     - 4 x ``fakeregfile_128x64`` per bank
+   * - Row FIFO bytes
+     - 1
+     - 512 x 8
+     - 1R1W
+     - flops (4,096 bits)
+   * - Statistics history
+     - 1
+     - 64 x 80 (8 streams x 8 blocks x 5 counts)
+     - 1R1W
+     - 4 x ``fakeregfile_32x46``
+
+The default build therefore has 68 macros. In the one-stream build the history (640 bits) is in flops,
+and in the small geometry all arrays except the buffers is in flops. The row FIFO depth follows
+``D0`` and is 512 bytes in all three Chien builds.
+
+Syndrome store
+--------------
+
+The store has two banks, each with a column syndrome array, a row syndrome array and a row erasure info
+array. Only the lanes below the parity count are stored. The flags of each entry are flops: a valid bit
+per column and per row entry, a valid bit per info entry, a nonzero bit per column and row entry, and a
+lost bit per row.
+
+A block binds a bank at its first beat, and the binding clears all valid and nonzero bits of that bank
+in one cycle. The lost bits are cleared at the same time. An entry that is not valid reads as zero,
+because the valid bit is registered alongside the RAM read and gates the returned word. Nothing in the
+store is ever swept, and the RAM contents after reset do not matter.
+
+The nonzero bit of an entry is rewritten with each write of that entry, so the scheduler can read the
+failure bitmaps of the decoding bank directly. The lost bit of a row is set by the ingest (one row per
+write, or every row from a given index on for missing rows) and is cleared for the whole decoding bank by
+the scheduler.
+
+.. list-table:: Store ports
+   :header-rows: 1
+
+   * - Side
+     - Client
+     - Accesses
+   * - Filling bank (named per access)
+     - Ingest
+     - Column read and write (accumulation), row syndrome and info write, lost marks
+   * - Decoding bank (``decode_bank_i``)
+     - Scheduler
+     - Column or row read per job, with the row's info
+   * - Decoding bank
+     - Corrector
+     - Cross read and write of the other dimension, zero write of the codeword's entry
+
+Each array has one read and one write port. The two sides are always in different banks, and within the
+decoding bank the scheduler reads the array of the pass kind while the corrector reads the other one, so
+no port is shared.
+
+Ingest front end
+----------------
+
+The ingest runs from the data and header ports to the buffer writes and the hand-off. It can hold two
+blocks at once, one still draining through its pipeline and the next arriving, and each item in it
+carries the bank of its block. Per-bank registers keep the captured buffer, mode, pass count and policy,
+the hand-off timer, and the kept and squash flags.
+
+``tready`` of both streams is the synchronized reset itself, so no beat is taken while the logic behind it
+is in reset.
+
+Header pairing
+~~~~~~~~~~~~~~
+
+``dnd_ingest_header`` keeps the newest accepted header in a holding register with a flag that records
+whether an older candidate was displaced. A header accepted in the cycle of a first beat is used directly
+by that beat. Each displaced header is signalled as stale, and the first beat of each framed block
+empties the register, whether the block is admitted or not. The rule itself is in the interface
+specification, section Header stream.
+
+Admission and hand-off
+~~~~~~~~~~~~~~~~~~~~~~
+
+Admission is decided in the cycle of the first beat from the active configuration, the header, the
+stream's slot count, the pool's free buffer and the two bank busy flags. An admitted block allocates the
+lowest free buffer and the lowest free bank, binds the bank one cycle later and sends its arrival context
+to the DMA. A block refused for want of a buffer or a bank sends a drop context instead.
+
+At ``tlast`` the bank's hand-off timer is loaded and the keep rule is applied. A block is kept if the
+scheduler reports its engine free (no block in decode, or its decode-complete in this cycle or the next)
+and no kept block of the other bank is still waiting for its hand-off. A block that fails the rule is
+squashed. Its entries still in the row FIFO are discarded, its pass-1 results are ignored and nothing more
+is written for it. The timer fires at ``T + D0 - 1`` and the hand-off (``handoff_valid_o`` with
+``fill_done_o`` or ``fill_drop_o``) is registered at ``T + D0``. A dropped block releases its bank there,
+and a kept block holds its bank until the scheduler releases it at decode-complete.
+
+Framer
+~~~~~~
+
+``dnd_ingest_framer`` registers each beat and then places it. It implements the row indexing of the
+interface specification, section Framing, with counters and compares only. Two distance records run
+beside the beat count, one from the last accepted mark and one from the held mark. Each record has a span
+that saturates at the acceptance distance (137), a phase counter modulo 182 that starts at 92, and a
+rounds counter that steps when the phase wraps. The rounds counter therefore holds ``d / 182`` rounded
+half up, and the new row index is the old one plus the larger of one and that count. The framer emits
+each placed byte with its row and column, and a row-end record when a row ends at an accepted mark or
+at ``tlast``. The record gives the bytes stored, the lost flag, the number of rows skipped after the row
+and whether the row is the block's last.
+
+Row syndromes and flags
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dnd_ingest_row_syndrome`` multiplies each byte by its per-lane weight and adds it into the row's
+syndromes. The weight of column 0 is ``alpha^(j*(COLS-1))``, and each byte steps it by a constant
+``alpha^-j``, so the per-byte logic is one variable multiply and one XOR per lane. The first ten flagged
+columns are kept as positions, and an eleventh sets the row's overflow bit. A mark on a ``tlast`` beat ends
+two rows in one cycle, so one row-end event waits in a slot register for the next cycle.
+
+First pass
+~~~~~~~~~~
+
+``dnd_ingest_first_pass`` turns each row-end event of a live (not squashed) block into store writes and,
+for an intact row, into a pass-1 job. The job carries the flag positions when pass 1 uses the FLAGS policy
+and the row did not overflow. The job waits in a two-entry queue, and the row's syndromes and info wait in
+a four-entry pending queue that pairs the results, which return in order.
+
+A lost row is written to the store when it ends. A pass-1 result of an intact row writes zero syndromes
+if the word was accepted and the raw syndromes if it failed. Because a lost row's write and a result can
+arrive in the same cycle on the one write port, the result waits one cycle in a holding register and lost
+rows go first. Each result goes into a four-entry fix FIFO toward the row FIFO, with its fixes if the
+word was accepted and with none if it failed.
+
+Lost rows and skipped rows are sent as row ranges to ``dnd_ingest_lost_walker``, which sets one lost bit
+per cycle. The rows after a block's last row are marked missing with one write that sets all lost bits
+from that index on.
+
+Row FIFO and fix merge
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dnd_ingest_row_fifo`` queues each placed byte in arrival order in a byte array of
+``2^ceil(log2(D0))`` entries, and each row-end event in an eight-entry descriptor FIFO. The row base
+address ``row * 182`` is formed by a constant multiply when the descriptor is pushed. The head row is
+released one byte per cycle, as follows:
+
+* A lost row is released at once, with no fix.
+* An intact row is released only when the head of the fix FIFO is its result. Its fixes, which arrive
+  in ascending position, are XORed into the matching bytes as they pass.
+* A row of a squashed block is discarded in one cycle by moving the read pointer past its bytes.
+
+Because an intact row waits for its result, a pause in ``tvalid`` cannot let a byte reach the buffer
+before its fix. Each released row also produces a row outcome (failed or not, and its skip count) for the
+tally.
+
+Column accumulator and writer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dnd_ingest_col_accum`` adds each released byte, with its fix applied, into the column syndromes of the
+filling bank. It has three stages (exponent ``j*(ROWS-1-r) mod 255`` by folding, ``alpha`` table lookup,
+and product) and reads the column entry during the product stage. The write follows one cycle after the
+read. Consecutive bytes can hit the same column only when a row holds a single byte, and such a read would
+return the old entry, so the last written entry is forwarded.
+
+``dnd_ingest_writer`` gathers released bytes into 16-byte words and writes a word when the address moves
+on or the block ends. Lanes that received no byte are written as zero, which matches the cleared buffer.
+In raw mode the writer stores the bytes as received, while the accumulator still adds the fixed bytes,
+so the syndromes and all counts are those of corrected mode.
+
+Tally and failure list
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dnd_ingest_tally`` keeps per bank the counts that go into the record (rows with first-pass errors,
+symbols corrected and erasures used in pass 1), the lost-rows and over-length flags, the rows received
+and the pass-1 failure list. The list takes each failed row in row order, followed one per cycle by the
+rows skipped after it, and keeps the first 16 positions and the total count. The hand-off copies all of it to the
+scheduler.
+
+Decode engine
+-------------
+
+The engine has two stages, the key-equation solver and the Chien search with Forney's formula. Both have
+an occupancy that depends only on the codeword kind and the build, never on the data. Pass-1 row jobs of
+the filling block and later-pass jobs of the decoding block share the stages.
+
+Key-equation solver
+~~~~~~~~~~~~~~~~~~~
+
+``dnd_kes`` is an inversionless reformulated Berlekamp-Massey array with 16 evaluator cells and 17
+locator cells. It runs one iteration per cycle, ``p`` iterations per codeword (``p`` the parity count).
+The first ``f`` iterations multiply in the erasure factors, with the erasure locator
+``alpha^(n-1-position)`` taken from a shifted position list. The remaining iterations are ordinary riBM
+steps. The evaluator is stored rotated by the iteration count, so cell 0 always holds the discrepancy
+and no summation is needed. The register length starts at ``f`` and follows the length rule offset by the
+erasures. The result carries the locator, the evaluator and the register length ``L_r``. The next job is
+accepted in the last iteration of the current one.
+
+Chien search and Forney
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dnd_chien_forney`` tests ``P`` positions per cycle (``CHIEN_LANES``). On loading a word it scales the
+locator and evaluator terms so that lane 0 of group 0 is position 0, and each later group steps the terms
+by a constant multiply. Lanes past the last valid position are masked in the final group. Behind the scan
+a five-stage pipeline evaluates both polynomials in every lane, detects the roots and looks up the inverse
+of the locator's odd part, forms the error values with one multiply, ranks the roots of each group and
+appends them to the fix list in position order. The acceptance rule of the interface
+specification, section Acceptance, is applied at the end, and a rejected or force-failed word leaves with
+no fixes.
+
+Occupancy and latency
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Occupancy per codeword, in cycles
+   :header-rows: 1
+
+   * - Stage
+     - Row, P = 4 / 8 / 16
+     - Column, P = 4 / 8 / 16
+     - Accept to result
+   * - Solver
+     - 10
+     - 16
+     - occupancy + 1
+   * - Chien and Forney
+     - 46 / 23 / 12
+     - 52 / 26 / 13
+     - occupancy + 5
+   * - Corrector
+     - 20
+     - 32
+     - occupancy + 4
+
+Note that a stage accepts its next word in the last cycle of the current one, so the occupancy is also the
+issue interval.
+
+Stage FIFOs and pass-1 priority
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Between the solver and the Chien stage there are two places, one entry for pass-1 words and two for
+later-pass words. The solver takes a pass-1 job whenever one is waiting and its place has room, counting
+words still in the solver, and takes a later job only when no pass-1 job is waiting. The Chien stage always
+takes a pass-1 word first, and takes a later word only with a place reserved in the two-entry result FIFO
+toward the corrector. Pass-1 results leave on a separate port and are not stalled. A stalled corrector
+therefore backs up the later-pass path only, and a pass-1 job waits at most one column codeword in each
+stage. The worst pass-1 decode time ``F`` in the interface specification, section Latency, is made of these
+two waits, the row's occupancies and the pipeline cycles.
+
+.. list-table:: Later-pass time per pass kind (default geometry)
+   :header-rows: 1
+
+   * - P
+     - Column pass (182 codewords)
+     - Bottleneck
+     - Later row pass (208 codewords)
+     - Bottleneck
+   * - 4
+     - 12,841
+     - Chien
+     - 12,973
+     - Chien
+   * - 8
+     - 5,949
+     - corrector
+     - 5,567
+     - Chien
+   * - 16
+     - 5,914
+     - corrector
+     - 4,243
+     - corrector
+
+These are the worst-case pass times of the latency formula, including the rows of the next block that
+take the engine during the pass.
+
+Pass scheduler and corrector
+----------------------------
+
+Passes and barriers
+~~~~~~~~~~~~~~~~~~~
+
+``dnd_pass_scheduler`` starts at the hand-off of a kept block with pass 2 and steps through the captured
+pass count. In a pass it issues one store read per codeword in index order and builds the job in the next
+cycle from the returned syndromes, so jobs can be issued every two cycles, far faster than any stage
+takes them. The job carries the erasures chosen by the pass policy.
+
+.. list-table:: Erasures of a later-pass job
+   :header-rows: 1
+
+   * - Pass
+     - Policy
+     - Erasures
+   * - Column
+     - FAILED
+     - The previous row pass's failure list if its count is at most ``COL_PARITY``, else none
+   * - Row
+     - FAILED
+     - The previous column pass's failure list if its count is at most ``ROW_PARITY``, else none
+   * - Row
+     - FLAGS
+     - The row's stored flag positions, none if the row overflowed
+   * - Any
+     - NONE
+     - None
+
+A pass is complete when all jobs have been issued, the corrector has reported all codewords and is
+idle. The scheduler then spends one barrier cycle, in which the current failure list becomes the previous
+one and the lost bits may be cleared, and starts the next pass. After the last pass a settle cycle
+captures the bitmaps (row nonzero or lost, column nonzero) from the store flags, and two pipelined stages
+count them in 16-bit groups. The ``+ 4`` term of the latency formula covers these cycles.
+
+Erasure lists
+~~~~~~~~~~~~~
+
+Failures are recorded as the corrector reports them. The first 16 failed indices of a pass are kept in
+order with a full count, so nothing is searched at the barrier. The list for pass 2 is the pass-1 list
+from the hand-off.
+
+Lost marks
+~~~~~~~~~~
+
+In a row pass a row whose lost bit is set gets a job with ``force_fail`` and no erasures. It passes
+through the engine like any row, is rejected, changes nothing and counts as failed. The lost bits of the
+decoding bank are cleared in the barrier cycle of a column pass that ended with at most ``ROW_PARITY``
+failed columns, so the first job of the next row pass and a final bitmap capture both see them cleared.
+
+Decode-complete timer
+~~~~~~~~~~~~~~~~~~~~~
+
+The timer is loaded at the hand-off with ``L - D0 - 1`` for the captured pass count, from a constant table
+computed at elaboration by ``decode_latency``, and fires at ``T + L``. The firing cycle raises
+decode-complete to the pool, sends the completion with the bitmaps, counts and timebase value to the DMA,
+and releases the bank to the ingest. The scheduler asserts that all passes and the counts have finished by
+then. The engine release to the ingest is high when no block is timed or the timer is within one cycle of
+firing.
+
+Corrector
+~~~~~~~~~
+
+``dnd_corrector`` accepts one later-pass result every ``2p`` cycles and processes it in a fixed window of
+``2p`` cycles, whatever the number of fixes. Three stages prepare the window:
+
+* Stage 0 marks the valid fixes, counts the nonzero ones and multiplies the row number by ``COLS`` (the
+  codeword index of a row, the fix position in a column).
+* Stage 1 adds the column offset to form byte addresses and folds the cross-syndrome exponents modulo 255.
+* Stage 2 splits addresses into word and lane, marks the first fix of each word as its leader and looks up
+  the cross multipliers.
+
+In the window, buffer accesses are paired as read, read, write, write for fixes ``2k`` and ``2k+1``, and
+only leaders access the buffer. The write mask of a leader merges all fixes of the codeword in the same
+word, because a second read of that word would return stale data. The write data is the registered read
+data XORed with the registered mask, which keeps the rate at two cycles per fix.
+
+Each fix also updates the other dimension. A row fix changes the syndromes of its column, and a column
+fix those of its row. The cross entry is read on even slots and written back two cycles later, and a read
+that meets the previous codeword's write of the same entry takes the forwarded value. An accepted word
+writes zero to its own entry in the first cycle of its window. A failed word changes nothing. In
+raw mode the buffer writes are suppressed and everything else is performed.
+
+Output DMA
+----------
+
+``dnd_dma`` serves blocks in arrival order from ``dnd_dma_queue``, a 16-entry queue with four places for
+blocks that hold a buffer and twelve for drop records. Decode-complete and drop-at-``tlast`` completions
+are stored per buffer, and the head is served once its buffer has completed, or at once for a drop record.
+
+The service state machine runs ring, check, data, build and record states. In the ring state
+``dnd_dma_ring`` applies a ring switch if the head block captured other ring fields than the stream's
+current ones. The check state tests the ring-full rule and computes the next slot and record address. The
+slot address is kept per stream and stepped by the stride, so no multiplier is needed.
+
+For a decoded block ``dnd_dma_fetch`` walks the data rows of the buffer (192 segments of 172 bytes, each
+starting at ``r * 182``) or the whole block in raw mode. It moves the used bytes of each word to lane 0 and
+passes them through a four-entry FIFO with read credits. ``dnd_dma_packer`` packs them into beats of the
+AXI width. ``dnd_dma_writer`` cuts the area into bursts that stop at 16 beats, at a 4 KB boundary and at the
+end of the area, presents AW from flops, and hands each accepted address to the W side through an
+eight-entry FIFO, so W does not lead AW and at most eight bursts are outstanding. W leaves through a
+register slice (``dnd_dma_skid``). When the last data response returns, the record is built from the queue
+entry, the completion and the drain time and written as one burst. Its response advances the producer
+index and releases the buffer to the pool's clear. The protocol rules are given in the interface
+specification, section Output.
+
+Registers, timebase and statistics
+----------------------------------
+
+``dnd_regs`` is an APB4 slave with zero wait states. The address is decoded in the setup phase, read data
+and the error response are registered there, and writes take effect at the end of the access phase.
+``dnd_regs_config`` holds the shadow and active copies of ``cfg_t``. It checks the shadow one cycle ahead,
+which is why a commit does not apply in the cycle after a shadow write, and copies it when no block is open.
+The ``LATENCY`` register reads a constant table from ``decode_latency``. Event counters, interrupt status
+and the per-stream live registers are flops. The register map is in the interface specification, section
+Register map.
+
+``dnd_timebase`` is a 64-bit counter. ``sync_i`` passes a two-flop ``dnd_sync`` and an edge detector, and
+the rising edge loads the programmed value.
+
+``dnd_stats`` takes each record of a decoded block into a three-stage pipeline. The first stage reads the
+history entry about to be replaced, the second updates the 20-bit window sums and the saturating 32-bit
+totals, and the third compares the sums with the thresholds. Each stream has a head pointer and a fill
+count (0 to 8) in reset flops, and an entry is subtracted only once the window is full, so the history
+RAM needs no initialization.
+
+Clocking and reset
+------------------
+
+The design has one clock, ``clk_i``, at 360 MHz (2,778 ps). There are no clock gates, generated clocks or
+multicycle paths. The two asynchronous inputs are ``rst_ni`` and ``sync_i``, and each enters a two-flop
+``dnd_sync``. The constraints in ``syn/`` declare false paths from these two ports only and budget 30 %
+of the period outside the other ports.
+
+``rst_ni`` is asserted asynchronously and released through ``dnd_reset_sync``. The synchronized reset
+(``rst_n``) drives the asynchronous reset of all control flops. Its release is timed as an
+ordinary path from the synchronizer, so you must build the reset tree to meet recovery and removal at
+360 MHz. RAM contents and data-path
+registers are not reset. The design does not depend on them, because the buffers are cleared after reset,
+the store has reset valid flags and the statistics have reset fill counts.
+
+Timing budget at 360 MHz
+------------------------
+
+Each pipeline stage is sized for one GF(2^8) variable multiply plus a few XOR levels. Multiplies by
+constants are XOR networks and are not counted against that budget. The paths below are the ones the
+structure was built around.
+
+.. list-table:: Pipelined paths
+   :header-rows: 1
+
+   * - Path
+     - How it is cut
+   * - Row syndromes
+     - One variable multiply and XOR per lane per byte, the next weight by a registered constant multiply
+   * - Row index
+     - Beat registered first, distance by counters and compares, no divide
+   * - Row base address
+     - ``row * COLS`` formed when the row descriptor is pushed, added to the column at release
+   * - Column accumulation
+     - Exponent, table lookup and product in three stages, then read-modify-write with forwarding
+   * - Solver iteration
+     - Discrepancy in a register (rotated evaluator), two multiplies and an XOR per cell
+   * - Chien and Forney
+     - Term stepping, lane evaluation, root and inverse, error value, rank and placement in separate stages
+   * - Corrector address and multipliers
+     - Multiply by ``COLS``, add and fold, split and lookup in three stages before the window
+   * - Corrector read-modify-write
+     - Macro output registered in the pool, then registered read data XOR registered mask to the macro
+   * - Bitmap counts
+     - 16-bit group counts, then their sum, each registered
+   * - Store reads
+     - Valid bit registered with the read, zero gating after the RAM output
+   * - DMA data
+     - Buffer read, lane shift, packing and W each registered, AW from flops
+   * - Statistics
+     - History read, sum update and threshold compare in separate stages
+
+The paths to watch in the first timing report are the 40-to-1 read select of 128 bits behind the buffer
+macros, the corrector's path from the pool's read register through the XOR to the macro input, the Chien
+lane evaluation at 16 lanes, the solver cell update with the swap decision, and the 64-bit timebase
+increment, which is done in one cycle.
+
+Assertions
+----------
+
+Each module ends with concurrent assertions and elaboration checks of its parameters. By kind they are:
+
+* Handshakes. Valid and payload hold while stalled on the job, result, beat, AW and W interfaces, and
+  all readies are low in reset.
+* FIFOs and queues. Counts stay in range, pointers agree with the count, a push always finds room where
+  the design relies on it, and the head is stable until popped.
+* Buffer ownership. State changes follow the lifecycle, each access comes from the owner of its
+  buffer, no two clients share a buffer, a clear runs for one macro depth and a buffer is freed
+  only after it.
+* Store. The two sides do not meet on one port, the scheduler and corrector do not read one array together,
+  writes stay inside the geometry and a nonzero entry is always valid.
+* Ingest. Admission has a free buffer and bank, all writes of a block have landed at its hand-off, no write
+  follows a hand-off, store writes go only to a bound bank, and framing keeps rows and columns in range
+  with the row index rising.
+* Engine. Solver and Chien occupancies are exact per kind, a pass-1 job waits within its bound and its
+  result returns within a fixed time, an accepted word has ``2e + f`` within the parity count, and a rejected or
+  force-failed word carries no fixes.
+* Scheduler and corrector. Results arrive in issue order, job erasures fit the parity count, fix positions
+  ascend inside the codeword, correction windows do not overlap, and all passes and count has finished when
+  decode-complete fires.
+* DMA. Bursts stay inside a 4 KB page and are beat aligned, outstanding bursts stay within eight, responses
+  are expected and carry ID 0, each buffer has one queue entry, and the slot address equals
+  ``base + producer * stride``.
+* Registers, timebase and statistics. APB phases follow the protocol, the active configuration changes
+  only by a commit between blocks, the interrupt equals status and enable, the timebase steps by one except
+  at a load, and window sums stay within range.
+
+Changes from the original plan
+------------------------------
+
+The built design departs from the original microarchitecture plan in the following places.
+
+The fixed delay line of the ingest became the row FIFO. A row's bytes used to come out a fixed ``D``
+cycles after they went in, so a pause in ``tvalid`` in mid-row could let a byte pass before its row's
+fixes had returned. An intact row now waits in the FIFO until its pass-1 result is at hand. ``D0`` is set
+by the worst pass-1 decode, one row's release and the tail of the writes. At ``P = 8`` it came out about
+40 cycles shorter than the plan's estimate, and ``L`` shrank by the same amount.
+
+The four-entry header queue became a holding register. Only the newest candidate is ever used, so the
+older ones need no storage and are counted as stale when they are displaced. The fallback to a header
+that arrives after the first beat was removed, and a block with no candidate at its first beat is dropped
+without a record.
+
+Store generations became valid bits in flops. The plan tagged each entry with a generation bit and
+compared it on each read. Clearing one bank's valid bits at the binding is a single cycle of flop writes
+and needs no tag in the RAM words. The nonzero and lost bits are flops beside them. The squash bit that
+the plan carried in each delay-line entry is now one flag per bank.
+
+The lost mark rule changed. In the plan a lost row stopped being reported failed once a later row pass
+accepted it. A lost row can hold misplaced bytes and zeros, so a row decode of it can accept a wrong
+word. The lost row now fails every row pass without decoding until a column pass, which takes it as an
+erasure, ends with at most ``ROW_PARITY`` failed columns.
+
+Acceptance now uses the solver's register length. The plan compared the root count with the locator
+degree. A locator whose degree or root count differs from ``L_r`` does not describe a correctable error
+pattern, and the check on ``L_r`` rejects it. The C model applies the same rule.
+
+An ignored row-start mark is now held. In the plan a mark less than 137 bytes after the last accepted one
+was simply dropped. A row cut to less than half its length and followed by a full row then put the next
+mark less than one and a half rows away, so all later rows moved up by one. The held mark is taken as the
+start of the next row when the following mark comes a full row after it.
+
+A ring switch now latches. The plan restarted the indices and reported the switch. The built DMA also
+keeps the old ring's final producer index, ignores consumer writes and refuses commits that change the
+stream's ring until software clears ``RING_SWITCH``. A consumer write meant for the old ring can therefore
+not free slots of the new one, and a second change cannot overwrite the old producer index before
+software has read it.
+
+The keep rule at ``tlast`` also checks that no kept block of the other bank still waits for its hand-off.
+The pass-1 failure list holds 16 positions and a count. The row syndromes and the row erasure info are two
+arrays instead of one wide word, because the corrector rewrites row syndromes without touching the info.
+The corrector window is ``2p`` cycles with no added constant, because its three preparation stages overlap
+the previous codeword's window.

@@ -1,0 +1,148 @@
+Design review findings
+======================
+
+The microarchitecture was reviewed before design work by reviewers who had only the requirements and the
+plan. They worked concrete cases through the plan and reported only faults they could show with a failing
+case. A second review of the plan added six more cases (S1 to S6). Every finding below was checked against
+the plan, and the plan was fixed as the table says. The last column names the tests that cover the case,
+by their names in ``make test`` (for example ``top_r1`` is the top-level test ``r1``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - R1
+     - With the decoder disabled after reset, headers queue up while blocks are discarded without
+       consuming them, so every later record carries a header several blocks old. A late header or a
+       lost ``tlast`` shifts the pairing the same way.
+     - high
+     - Blocks are framed by ``tlast`` at all times and every framed block consumes its header. A block
+       takes the newest header accepted since the previous block's first beat, older ones are stale
+       and counted, and a block with several candidates is flagged.
+     - ``top_r1`` (enable in mid-traffic, late and extra headers)
+   * - R2
+     - Block N+1 starts 65 cycles after block N ends and writes its row 0 syndromes into the bank that
+       still holds block N's, because the banks changed hands only at ``T + D0``.
+     - high
+     - Each block binds a syndrome bank at its first beat and every access carries it. Entries of an
+       older block read as zero. A block is kept at its ``tlast`` only if the previous decode-complete
+       has happened by ``T + 1``.
+     - ``top_r2``
+   * - R3
+     - A truncated block dropped at its ``tlast`` still has bytes in flight toward its buffer while the
+       buffer is being cleared, and its tail accumulates into the next block's bank.
+     - high
+     - The dropped block's remaining entries are squashed. Its buffer moves from filling to draining and
+       is cleared only after ``T + D0``.
+     - ``top_r3``
+   * - R4
+     - At four Chien lanes the Chien stage is the bottleneck in every pass, so a four-pass ``L`` exceeds
+       the block period.
+     - high for P = 4
+     - None to the engine. The latency and throughput targets belong to the default build. The
+       specification gives ``L`` and the largest sustained pass count for every build.
+     - ``scheduler_p4`` (exact ``L`` at four lanes), ``engine_p4``
+   * - R5
+     - Bitmaps taken from each dimension's last pass report 12 rows uncorrectable for a block that a
+       later column pass corrected fully.
+     - medium
+     - Bitmaps describe the delivered block, from nonzero flags kept on every store write and from the
+       rows' lost marks.
+     - ``top_r5``, ``scheduler_p8``
+   * - R6
+     - ``L`` counted too few pass-1 rows of the next block, so decode-complete could fire while the
+       corrector was still writing.
+     - medium
+     - ``L`` is a worst-case formula with every term, and the scheduler asserts that all passes have
+       finished by ``T + L``.
+     - ``scheduler_sweep`` (all 182 start phases, completion assertion on), ``top_r6``
+   * - R7
+     - A lost row's store write and a full row's pass-1 result meet on the one write port of the row
+       store, and one of them is lost.
+     - medium
+     - The pass-1 result waits in a holding register while a lost row's write takes the port.
+     - ``top_r7``, ``ingest`` (runs of one-byte rows)
+   * - R8
+     - The whole ``L`` budget assumes a two-cycle read-modify-write in the corrector. Two fixes of one row
+       codeword in the same 16-byte word would read the word twice and the second write would undo the
+       first.
+     - medium
+     - Reads and writes are paired with registered read data, and same-word fixes are merged.
+     - ``corrector`` (two and three fixes in one word)
+   * - L1
+     - A block truncated after row 203 leaves rows 204 to 207 unwritten. They read as zero, are taken as
+       good, and the column pass gets too few erasures.
+     - high
+     - The rows reached are latched at ``tlast``. Later rows are missing, marked lost and added to the
+       pass-1 failure list.
+     - ``top_l1``, ``ingest`` (truncated block)
+   * - L2
+     - When a block's ``tlast`` is lost, the following block takes another drive's header.
+     - high
+     - Folded into R1. The newest candidate wins and older headers are stale.
+     - ``top_l2``
+   * - L3
+     - A ring change at a block boundary writes past the end of the new, smaller ring. Raw mode switched
+       on with a stride sized for corrected blocks overruns the next slot.
+     - high
+     - Ring fields take effect when the DMA reaches the first block that captured them, with indices
+       restarted. The record sits at a fixed offset past the raw block, and a short stride is refused.
+     - ``top_l3``, ``dma_dvd_128``, ``regs`` (short stride refused)
+   * - L4
+     - The statistics window history is a RAM that holds random values after reset, so the first window
+       sums are offset for good.
+     - medium
+     - A per-stream fill count in reset flops, and unwritten entries read as zero.
+     - ``regs`` (window sums from a random start), ``top_errors``
+   * - L5
+     - One inserted byte or a false mark shifts every later row by one.
+     - medium
+     - Rows are indexed by their distance from the last accepted mark, rounded to whole rows.
+     - ``top_l5``, ``ingest`` (inserted and dropped byte, missing and false mark)
+   * - S1
+     - A lost header makes the next block take the header of the block after it, and the pairing never
+       recovers.
+     - high
+     - A header must be accepted no later than its block's first beat. A block without one is dropped
+       and consumes no later header.
+     - ``top_s1``
+   * - S2
+     - A pause of ``tvalid`` in mid-row lets a byte leave the fixed delay line before its row's pass-1
+       fix is known, so a wrong byte is stored and the row's syndromes are cleared.
+     - high
+     - The delay line is a row FIFO. A row leaves it only after its pass-1 result has returned.
+     - ``top_s2``, ``ingest`` (200-cycle pauses)
+   * - S3
+     - Lost rows full of zeros have zero syndromes, so a later row pass accepts them and they are
+       reported good. The column pass then loses them as erasures.
+     - high
+     - A lost row keeps a lost mark, fails every row pass and is reported failed until a column pass
+       ends with at most ten failed columns.
+     - ``top_s3``
+   * - S4
+     - Parity errors can give syndromes for which Berlekamp-Massey returns the locator 1 with register
+       length 1. No root is found, the degree check passes and the word is accepted with nonzero
+       syndromes.
+     - high
+     - The solver outputs its register length. A word is accepted only if the degree and the root count
+       both equal it and ``2 L_r - f`` is within the parity count.
+     - ``top_s4``, ``engine_p8`` (acceptance against the reference codec)
+   * - S5
+     - A row shorter than 91 bytes makes the next mark round to one row instead of two, so every later row
+       is stored one row early.
+     - high
+     - An ignored mark is held. When the next mark comes a row or more after it, the held mark counts as
+       the start of the next row.
+     - ``top_s5``, ``ingest`` (rows cut to 50 and 100 bytes)
+   * - S6
+     - After a ring change, software cannot tell which old slots were filled, and a consumer write meant
+       for the old ring is applied to the new one.
+     - medium
+     - The old ring's final producer index is latched with the switch bit. Until software clears the bit,
+       consumer writes for the stream are ignored and another ring change is refused.
+     - ``top_l3``, ``dma_dvd_128``, ``regs`` (ring change refused while switching)

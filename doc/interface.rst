@@ -1,0 +1,1421 @@
+Dandenong-ECC interface specification
+======================================
+
+Dandenong-ECC decodes DVD-geometry product codes. You stream ECC blocks of 208 rows by 182 bytes into it at
+up to one byte per cycle, each block preceded by a 64-bit header, and it writes the corrected 192 by 172
+data bytes of every block, followed by a status record, into a descriptor ring in system memory through an
+AXI4 write master. Software configures it through APB4 registers and is told of events by one interrupt.
+Everything runs in one clock domain.
+
+This document specifies what is visible at the ports and in the registers. It is the reference for
+verification. The microarchitecture is described in the design description.
+
+Codes
+-----
+
+Rows are RS(182,172) codewords and columns RS(208,192) codewords over GF(2^8) with field polynomial
+x^8+x^4+x^3+x^2+1 (0x11D), generator alpha = 2 and first consecutive root alpha^0. Byte ``c`` of a row is the
+coefficient of x^(181-c) and byte ``r`` of a column the coefficient of x^(207-r), so parity columns are 172 to
+181 and parity rows 192 to 207. This is the convention of the reedsolo package with ``prim=0x11D`` and
+``fcr=0``. The parity rows must arrive in matrix order, with the recorded interleave already undone.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``ROWS``, ``COLS``
+     - 208, 182
+     - up to 255
+     - Block geometry in bytes
+   * - ``ROW_PARITY``, ``COL_PARITY``
+     - 10, 16
+     - even, up to 16
+     - Parity symbols of the row and column codes
+   * - ``CHIEN_LANES``
+     - 8
+     - 4 to 16
+     - Positions tested per cycle by the Chien search (P)
+   * - ``STREAMS``
+     - 8
+     - 1 to 8
+     - Streams, each with its own ring
+   * - ``AXI_DATA_WIDTH``
+     - 128
+     - 64, 128, 256
+     - Write data width; ``axi_req_t`` and ``axi_rsp_t`` must match it
+
+The rest of this document uses the default geometry in its figures. Every figure that depends on the
+geometry is given as a formula too.
+
+Ports
+-----
+
+The request and response structs are type parameters of ``dnd_top``. Their default definitions are in
+``dnd_pkg``, and ``dnd_typedef.svh`` declares AXI structs for other data widths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - The one clock, 360 MHz in the reference flow
+   * - ``rst_ni``
+     - in
+     - logic
+     - Asynchronous active-low reset, released synchronously inside the block
+   * - ``data_req_i``
+     - in
+     - ``data_req_t``
+     - Data stream: ``tvalid``, ``tdata[7:0]``, ``tuser[1:0]``, ``tlast``
+   * - ``data_rsp_o``
+     - out
+     - ``stream_rsp_t``
+     - ``tready`` of the data stream
+   * - ``header_req_i``
+     - in
+     - ``header_req_t``
+     - Header stream: ``tvalid``, ``tdata[63:0]``
+   * - ``header_rsp_o``
+     - out
+     - ``stream_rsp_t``
+     - ``tready`` of the header stream
+   * - ``axi_req_o``
+     - out
+     - ``axi_req_t``
+     - AXI4 write master: AW, W and the B ready
+   * - ``axi_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - AW and W ready, B channel
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - APB4 requester signals
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - ``pready``, ``prdata``, ``pslverr``
+   * - ``irq_o``
+     - out
+     - logic
+     - Level interrupt, high while any enabled cause is pending
+   * - ``sync_i``
+     - in
+     - logic
+     - Asynchronous timebase sync pulse
+
+Data stream
+-----------
+
+Each beat carries one byte. ``tuser[0]`` is the demodulator's erasure flag for the byte and ``tuser[1]``
+marks the first byte of a row. ``tlast`` marks the last byte of a block. ``tready`` is high in every cycle
+outside reset, so a beat is taken whenever ``tvalid`` is high. You may drop ``tvalid`` at any time, also in
+mid-row, for any number of cycles.
+
+Framing
+~~~~~~~
+
+Blocks are framed by ``tlast`` at all times after reset, also while the decoder is disabled. A block starts
+with the first beat after a ``tlast`` or after reset and ends with its own ``tlast``. The cycle of the first
+beat is the block's arrival time and the cycle of its ``tlast`` beat is ``T``. A one-beat block is legal.
+
+Rows are indexed by position, so a slipped byte or a false mark costs one or two rows and never shifts the
+rest of the block:
+
+* The first beat opens row 0. Row 0 is intact only if the first beat carries the row-start mark.
+* Let ``A`` be the beat of the last accepted mark (the first beat counts as accepted) and ``rA`` its row.
+  A mark whose distance ``d`` from ``A`` is at least 137 bytes (three quarters of a row, rounded up) is
+  accepted. It opens row ``rA + max(1, round(d / 182))``, where rounding is half up.
+* A mark closer than 137 bytes to ``A`` is ignored, and the current row becomes lost. The ignored mark is
+  held. If the next mark comes at least 137 bytes after the held mark, the held mark is taken to have
+  opened row ``rA + 1``, and the new mark opens row ``rA + 1 + max(1, round(d' / 182))``, where ``d'`` is
+  its distance from the held mark. A later held mark replaces an earlier one, and an accepted mark clears it.
+* Bytes are stored in the current row at columns 0, 1, 2 and onward in arrival order. Bytes past column
+  181 are discarded until the next accepted mark.
+* A row is intact if it opened with an accepted mark, received exactly 182 bytes and saw no ignored mark.
+  Every other row that was opened is lost, and so is every row skipped by an index advance.
+* Rows from the last opened row plus one up to row 207 are missing when ``tlast`` arrives. Missing rows are
+  lost rows that hold zeros.
+* A byte that would fall in a row past 207 is discarded, and the block is flagged over-length. Bytes up to
+  ``tlast`` are still counted as part of the block.
+
+Each byte is stored at byte offset ``r * 182 + c`` of the block. Positions that received no byte hold
+zero. Lost rows therefore hold whatever bytes reached them and zeros elsewhere.
+
+Header stream
+-------------
+
+A header is one 64-bit beat. Bits 63 to 56 carry the stream tag, and the rest is passed to the record
+unchanged. ``tready`` is high in every cycle outside reset. A header presented while the block is in reset
+is accepted in the first cycle after reset.
+
+Headers identify blocks only by their order. A block's candidates are the headers accepted after the
+previous block's first beat and no later than its own first beat, where a header accepted in the same
+cycle as the first beat counts. The block takes the newest candidate. Every other candidate is stale. It is
+discarded and counted, and the block's record carries the multiple-header flag. A header accepted after a
+block's first beat belongs to the next block. A block with no candidate is dropped. A lost header therefore
+costs one block and never shifts the pairing of later blocks.
+
+The stream tag is valid if it is below ``STREAMS`` and the tagged stream's ring has a nonzero slot count in
+the configuration that the block captured.
+
+Admission and drops
+-------------------
+
+A block captures the active configuration at its first beat and keeps it until its record is written. At
+the first beat the block is admitted if the decoder is enabled, it has a header with a valid stream tag,
+a block buffer is free and a syndrome bank is free. A block that is admitted can still be dropped at its
+``tlast`` when the decoder is busy with the previous block. Only kept blocks count here: if the previous
+block was itself dropped, the rule looks at the last block that was kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Decided at
+     - Outcome
+   * - Decoder disabled
+     - first beat
+     - Discarded and counted, no record. The block still consumes its header.
+   * - No header
+     - first beat
+     - Dropped and counted, no record
+   * - Invalid stream tag
+     - first beat
+     - Dropped and counted, no record
+   * - No free buffer
+     - first beat
+     - Dropped and counted, record with reason ``NO_BUFFER``
+   * - No free syndrome bank
+     - first beat
+     - Dropped and counted, record with reason ``NO_BANK``
+   * - The last kept block's decode-complete not reached by ``T + 1``
+     - ``tlast``
+     - Dropped and counted, record with reason ``ENGINE_BUSY``
+   * - Record queue full when a drop record is due
+     - first beat
+     - Counted only
+   * - Ring full when the block's turn comes at the output
+     - output
+     - Discarded and counted, no record, the producer index does not move
+
+A block that keeps to the block period never meets the last four rows. A full-length block ends at least
+one block period after the previous one, which is far more than the decode latency of the default build
+at four passes. Only a block that follows a truncated block can be dropped for ``ENGINE_BUSY``.
+
+Decoding
+--------
+
+Passes
+~~~~~~
+
+A block is decoded in up to six alternating passes. Pass 1 is a row pass that runs while the block
+arrives. Passes 2, 4 and 6 are column passes and passes 3 and 5 are row passes. The configured pass count
+(1 to 6) is captured at the first beat. Every codeword of every pass is decoded in index order, also when
+its syndromes are already zero, so the decode time never depends on the data.
+
+Each codeword is decoded for errors and erasures. The erasures given to a codeword depend on the pass
+policy captured at the first beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Policy ``NONE``
+     - Policy ``FLAGS``
+     - Policy ``FAILED``
+   * - 1 (rows)
+     - errors only
+     - the row's first ten flagged positions, errors only if the row had more than ten
+     - not allowed
+   * - 2, 4, 6 (columns)
+     - errors only
+     - not allowed
+     - the failed rows of the previous row pass if there are at most 16, else errors only
+   * - 3, 5 (rows)
+     - errors only
+     - as in pass 1
+     - the failed columns of the previous column pass if there are at most 10, else errors only
+
+Pass 1 decodes intact rows only. Lost and missing rows fail pass 1.
+
+Acceptance
+~~~~~~~~~~
+
+A codeword with ``f`` erasures is decoded by Berlekamp-Massey with erasure initialization, which yields a
+locator Lambda and a register length ``L_r``. The word is accepted only if all of the following hold:
+
+* the degree of Lambda equals ``L_r``,
+* the Chien search finds exactly ``L_r`` roots among the codeword's valid positions,
+* ``2 * L_r - f`` does not exceed the parity count.
+
+The number of errors is ``e = L_r - f``. The fixes are computed by Forney's formula and applied only when
+the word is accepted. A fix may have the value zero at an erased position. A root that falls in the
+shortened part of the code is not among the valid positions, so the word fails the root count. A word that
+is not accepted is left unchanged.
+
+Lost rows
+~~~~~~~~~
+
+A lost or missing row keeps a lost mark until a column pass ends with at most 10 failed columns. While it
+carries the mark, the row fails every row pass without being decoded, counts as a failed row for the
+next column pass and is reported failed. Once the mark is cleared, the row is decoded like any other row.
+
+Bitmaps and counts
+~~~~~~~~~~~~~~~~~~
+
+The record describes the block as delivered:
+
+* A column is failed if its syndromes are not all zero after the last pass.
+* A row is failed if its syndromes are not all zero after the last pass or it still carries a lost mark.
+* ``rows_first_pass_errors`` counts the rows that were lost or missing or whose pass-1 syndromes were not
+  all zero.
+* ``rows_uncorrectable`` and ``cols_uncorrectable`` are the populations of the two bitmaps.
+* ``symbols_corrected`` counts the nonzero fixes of accepted codewords in all passes.
+* ``erasures_used`` sums the erasure count ``f`` over every codeword decoded in every pass, accepted or
+  not. A lost row that fails a row pass without decoding adds nothing.
+
+In raw mode every count and bitmap is the same as in corrected mode. Only the bytes written differ.
+
+Latency
+-------
+
+Decode-complete of every admitted block happens exactly ``L`` cycles after ``T``. ``L`` depends only on the
+build parameters and the block's captured pass count, never on the data, the errors or the stream. The
+record's decode time is the timebase value in that cycle.
+
+The hand-off delay ``D0`` is the time from ``T`` to the cycle in which the decoder takes the block over
+from the ingest, and every byte of the block has been written by then. With ``R = ROWS``, ``C = COLS``,
+``Pr = ROW_PARITY``, ``Pc = COL_PARITY``, ``P = CHIEN_LANES`` and ``ceil`` and ``floor`` the usual integer
+roundings:
+
+* ``F = Pc + ceil(R / P) + 1 + Pr + ceil(C / P) + 1 + 10`` is the worst pass-1 decode time of a row,
+* ``D0 = max(R + 8, F + C + 32)``.
+
+``L`` for a block with ``n`` passes is ``D0 + 4`` plus the time of each later pass ``k`` from 2 to ``n``.
+A column pass (``k`` even) has ``N = C`` codewords of length ``m = R`` with ``p = Pc`` parity symbols, and
+a row pass (``k`` odd) has ``N = R`` codewords of length ``m = C`` with ``p = Pr``. Each pass uses these
+figures:
+
+* the solver's time per codeword ``K = p``, the Chien search's ``H = ceil(m / P)`` and the corrector's
+  ``Q = 2 p``,
+* one codeword through the whole decoder ``S = K + H + Q + 17``,
+* the cost of a pass-1 row of the next block in the solver, ``cK = Pr``, and in the Chien search,
+  ``cH = ceil(C / P)``.
+
+The pass time is the largest of three bounds:
+
+* the corrector bound ``S + (N - 1) Q + 2 (cK + cH)``,
+* the solver bound ``W`` that solves ``W = S + (N - 1) K + (floor(W / C) + 2) cK``,
+* the Chien bound ``W`` that solves ``W = S + (N - 1) H + (floor(W / C) + 2) cH``.
+
+Each of the last two is found by starting from ``W = S + (N - 1) K`` (or ``H``) and applying the
+right-hand side until the value stops changing. The term ``floor(W / C) + 2`` counts the rows of the next
+block that can arrive during the pass, one more for the phase of their arrival and one left over from the
+barrier.
+
+The LATENCY register reads ``L`` for the active pass count. The values for the default geometry are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - ``D0``
+     - 1 pass
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - Passes sustained back to back
+   * - 4
+     - 350
+     - 354
+     - 13,195
+     - 26,168
+     - 39,009
+     - 51,982
+     - 64,823
+     - 3
+   * - 8
+     - 301
+     - 305
+     - 6,254
+     - 11,821
+     - 17,770
+     - 23,337
+     - 29,286
+     - 6
+   * - 16
+     - 277
+     - 281
+     - 6,195
+     - 10,438
+     - 16,352
+     - 20,595
+     - 26,509
+     - 6
+
+A pass count is sustained back to back if ``L`` is at most 37,921 cycles. Blocks that arrive with
+64-cycle gaps end 37,920 cycles apart, and the rule of the previous section keeps a block if the previous
+decode-complete happens no later than one cycle after its ``tlast``. The default build meets the
+requirement of at most 20,000 cycles at four passes. A build with four Chien lanes exceeds one block
+period at four passes, so it must run at three passes or fewer, or with longer gaps between blocks.
+
+Output
+------
+
+Every block that leaves a record is written into the descriptor ring of its stream. The output serves
+blocks one at a time, in the order in which they arrived, whether they were decoded or dropped. The records
+of a stream therefore appear in arrival order, and a block's record is never visible before its data.
+
+Rings and slots
+~~~~~~~~~~~~~~~
+
+Each stream has its own ring of ``slots`` slots, ``stride`` bytes apart, starting at ``base``. Slot ``k``
+starts at ``base + k * stride``. You set the three fields in the configuration, and the commit refuses
+a base or stride that is not a multiple of 256 and a stride smaller than the record offset plus 128.
+
+A slot holds the block's data area at offset 0 and its record at the record offset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Offset
+     - Length in bytes (default geometry)
+     - Contents
+   * - Data, corrected mode
+     - 0
+     - ``(ROWS - COL_PARITY) * (COLS - ROW_PARITY)`` (33,024)
+     - Byte ``c`` of data row ``r`` at offset ``r * (COLS - ROW_PARITY) + c``
+   * - Data, raw mode
+     - 0
+     - ``ROWS * COLS`` (37,856)
+     - Byte ``c`` of row ``r`` as received, at offset ``r * COLS + c``
+   * - Record
+     - ``ceil(ROWS * COLS / 256) * 256`` (37,888)
+     - 128
+     - See the record layout below
+
+In corrected mode the parity columns and parity rows are left out, so only the 192 by 172 data bytes are
+written. The record offset does not depend on the mode, so a raw block fits any slot that the commit
+accepts. Bytes of the slot outside these two areas are never written. The smallest stride of the default
+geometry is 38,016 bytes.
+
+Indices
+~~~~~~~
+
+Each stream has a producer index and a consumer index, both counting slots from 0 to ``slots - 1``. The
+producer index names the slot that the next block will use. It advances by one, wrapping to 0 after
+``slots - 1``, when the response to a block's record returns, so once you see the new producer index the
+block's data and record are in memory. You write the consumer index to say which slot you will read
+next, which frees every slot before it.
+
+The ring is full when ``(producer + 1) mod slots`` equals the consumer index, so a ring holds at most
+``slots - 1`` unread blocks. A ring of one slot is always full. When a block reaches the output and its
+ring is full, the block is discarded. It is counted (``discarded_ring_full``), it leaves no record, its
+buffer is released and the producer index does not move. The check is made once per block, when the
+block reaches the output, with the consumer index as it stands in that cycle.
+
+A consumer write is ignored if its value is ``slots`` or more, and while the stream's ``RING_SWITCH`` bit
+is set.
+
+Write order
+~~~~~~~~~~~
+
+For a decoded block the output reads the block buffer and writes the data area in ascending addresses.
+When the response to every data burst has returned, it writes the record. When the record's response has
+returned, it advances the producer index and releases the buffer. Then it takes the next block. A dropped
+block has no data, so its record is written at once.
+
+The record's drain time is the timebase value in the cycle in which the last data response is accepted.
+With the write channel ready half the time and responses returning within 256 cycles, a decoded block of
+the default build at 128 bits takes at most 5,200 cycles from its first buffer read to its record's
+response.
+
+Bursts
+~~~~~~
+
+The write master follows these rules:
+
+* Every burst is ``INCR`` with ID 0 and the full bus width as its size.
+* A burst has at most 16 beats and never crosses a 4 KB boundary. The data area is cut into bursts of 16
+  beats, shortened where a boundary or the end of the area falls. The record is one burst of
+  ``128 / (AXI_DATA_WIDTH / 8)`` beats.
+* At most eight bursts are outstanding, counted from the cycle their address is presented until their
+  response is accepted.
+* The beats of a burst are presented only after its address has been accepted, so W never leads AW.
+* Every strobe is set, except in the last beat of a data area whose length is not a multiple of the beat
+  width. There only the bytes of the data area are enabled.
+* ``aw_valid`` and ``w_valid`` stay high, and their payloads stay unchanged, until accepted.
+* ``b_ready`` is high in every cycle outside reset. Responses must return in order, as AXI requires for
+  one ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``id``
+     - 0
+   * - ``burst``
+     - ``INCR`` (1)
+   * - ``size``
+     - ``log2(AXI_DATA_WIDTH / 8)``
+   * - ``cache``
+     - 0011 (normal, non-cacheable, bufferable)
+   * - ``lock``, ``prot``, ``qos``
+     - 0
+
+Error responses
+~~~~~~~~~~~~~~~
+
+A response other than ``OKAY`` does not stop the block. If it answers a data burst, the record's write
+error flag is set. Every such response, to data or to a record, raises the write error event once, which
+is counted and can raise an interrupt. After an error on the record's own write the producer index still
+advances, so you must check the event to know that a record may be damaged.
+
+Record layout
+~~~~~~~~~~~~~
+
+The record is 128 bytes. Fields wider than a byte are little-endian. Bit ``i`` of a bitmap is row or
+column ``i``, held in byte ``i / 8`` of the field at bit ``i mod 8``. Bitmap bits at and above ``ROWS``
+or ``COLS`` are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Contents
+   * - 0 to 7
+     - ``header``
+     - The block's header as received
+   * - 8 to 15
+     - ``arrival_time``
+     - Timebase value in the cycle of the first beat
+   * - 16 to 23
+     - ``decode_time``
+     - Timebase value at decode-complete (``T + L``)
+   * - 24 to 31
+     - ``drain_time``
+     - Timebase value when the last data response was accepted
+   * - 32 to 63
+     - ``row_failed``
+     - Bitmap of failed rows
+   * - 64 to 95
+     - ``col_failed``
+     - Bitmap of failed columns
+   * - 96 to 97
+     - ``rows_first_pass_errors``
+     - Count, 16 bits
+   * - 98 to 99
+     - ``rows_uncorrectable``
+     - Count, 16 bits
+   * - 100 to 101
+     - ``cols_uncorrectable``
+     - Count, 16 bits
+   * - 102 to 103
+     - ``symbols_corrected``
+     - Count, 16 bits
+   * - 104 to 105
+     - ``erasures_used``
+     - Count, 16 bits
+   * - 106
+     - ``passes``
+     - Pass count captured at the first beat
+   * - 107
+     - ``mode``
+     - Bit 0 is raw mode, the other bits are zero
+   * - 108 to 109
+     - ``flags``
+     - See the next table
+   * - 110
+     - ``stream``
+     - Stream tag
+   * - 111
+     - ``rows_received``
+     - Rows opened before ``tlast``
+   * - 112 to 127
+     - reserved
+     - Zero
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag bits
+     - Name
+     - Set when
+   * - 0
+     - ``dropped``
+     - The block was dropped and has no data
+   * - 3 to 1
+     - ``drop_reason``
+     - 1 ``NO_BUFFER``, 2 ``NO_BANK``, 3 ``ENGINE_BUSY``, 0 for a decoded block
+   * - 4
+     - ``lost_rows``
+     - The block had lost or missing rows
+   * - 5
+     - ``over_length``
+     - Bytes fell past the last row
+   * - 6
+     - ``write_error``
+     - A data burst of this block got a response other than ``OKAY``
+   * - 7
+     - ``multi_header``
+     - The block had more than one header candidate
+   * - 8
+     - ``ring_switch``
+     - This is the first record written into a new ring
+   * - 15 to 9
+     - reserved
+     - Zero
+
+Dropped blocks
+~~~~~~~~~~~~~~
+
+A block dropped for want of a buffer or a syndrome bank, or dropped at its ``tlast`` because the decoder
+was busy, gets a drop record and no data. The record takes a slot like any other, so the ring-full rule
+and the producer index apply to it. It holds the header, the arrival time, the stream, the pass count, the
+mode and the flags ``dropped``, ``drop_reason``, ``multi_header`` and ``ring_switch``. Every other field,
+including the decode and drain times, is zero.
+
+Blocks wait for the output in one queue of 16 entries. A block that holds a buffer always finds room,
+because there are only four buffers. A drop record is refused when twelve drop records are already
+waiting. A waiting record counts until its own response has returned, and a drop that arrives in the same
+cycle as one leaves is still refused. A refused drop is counted (``dropped_queue_full``) and leaves no
+record.
+
+Ring change
+~~~~~~~~~~~
+
+Each block captures its stream's ring fields at its first beat. A committed change of a ring therefore
+takes effect when the output reaches the first block that captured the new fields, and blocks that
+arrived earlier are still written into the old ring. At that block the stream's producer and consumer
+indices restart at 0, the old ring's final producer index is kept in the stream's old producer register,
+and the stream's ``RING_SWITCH`` bit is set. The block's record, if the new ring has room for it, carries
+the ``ring_switch`` flag. A change of any of the three fields counts as a change.
+
+While ``RING_SWITCH`` is set, consumer writes for the stream are ignored and a commit that changes the
+stream's ring is refused. You clear the bit by writing one to it, after you have read what you need from
+the old ring. If a switch and a clear meet in the same cycle, the bit stays set. If a switch and a consumer
+write meet, the consumer index restarts at 0.
+
+After reset every ring is unconfigured. The first block of a stream adopts the ring it captured, and its
+indices start at 0, without setting ``RING_SWITCH`` and without the record flag.
+
+Reset
+~~~~~
+
+A reset empties the queue, forgets every ring and clears the indices, the old producer registers and the
+``RING_SWITCH`` bits. Bursts in flight are abandoned, so the memory interconnect must be reset with the
+block. While in reset, ``aw_valid``, ``w_valid`` and ``b_ready`` are low.
+
+Events
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Raised once per
+   * - ``dropped_queue_full``
+     - Drop record refused for want of queue room
+   * - ``discarded_ring_full``
+     - Block discarded because its ring was full
+   * - ``write_error``
+     - Response other than ``OKAY``
+
+Registers
+---------
+
+The decoder is controlled through an APB4 slave with a 12-bit byte address and 32-bit data. The
+register map is published for software as the C header ``sw/dnd_regs.h``. The header and the map
+used by the RTL are both generated from the description ``sw/dnd_regs.yaml`` by
+``scripts/gen_regs.py``, so you must edit the description and rerun the generator rather than edit
+either output. For every register the header defines ``DND_<REGISTER>_OFFSET``, for every field
+``DND_<REGISTER>_<FIELD>_SHIFT`` and ``DND_<REGISTER>_<FIELD>_MASK`` (the mask is in place), and
+``DND_<REGISTER>_RESET`` where the reset value does not depend on the build. Registers with one
+copy per stream or per count take the index as an argument, for example
+``DND_RING_SLOTS_OFFSET(stream)`` and ``DND_STAT_TOTAL_OFFSET(stream, count)``.
+
+Bus protocol
+~~~~~~~~~~~~
+
+Every transfer completes with zero wait states. PREADY is low while the decoder is in reset and in
+the first cycle after reset is released, and high from then on.
+
+- Read data and the error response are taken in the setup phase. A read returns the value the
+  register held in the setup cycle.
+- A write takes effect at the end of the access phase.
+- PSLVERR is asserted in the access phase of a read or write of an unmapped word and of a write to
+  a read-only register. A read of an unmapped word returns zero, and a failed write changes
+  nothing.
+- PSTRB and PPROT are ignored. Every write is a full-word write.
+- Registers that belong to a stream are mapped only for streams below the build's stream count.
+  The words of the other streams are unmapped.
+
+The access types are used as follows.
+
+.. list-table:: Access types
+   :header-rows: 1
+
+   * - Type
+     - Read
+     - Write
+   * - RW
+     - Last value written
+     - Stores the value
+   * - RO
+     - Current value
+     - Refused with PSLVERR
+   * - W1C
+     - Current status
+     - Each one clears its bit, zeros have no effect
+   * - W1S
+     - Request pending
+     - A one sets the request, zeros have no effect
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - CTRL
+     - RW
+     - 0x40
+     - Enable, mode and pass count.
+   * - 0x004
+     - POLICY
+     - RW
+     - 0xAA9
+     - Erasure policy of each pass.
+   * - 0x008
+     - COMMIT
+     - W1S
+     - 0x0
+     - Commit request. Reads one while a commit is pending.
+   * - 0x00C
+     - COMMIT_STATUS
+     - RO
+     - 0x0
+     - Reasons of the last refused commit, cleared when a commit takes effect.
+   * - 0x010
+     - ACTIVE_CTRL
+     - RO
+     - 0x40
+     - Active copy of CTRL.
+   * - 0x014
+     - ACTIVE_POLICY
+     - RO
+     - 0xAA9
+     - Active copy of POLICY.
+   * - 0x018
+     - LATENCY
+     - RO
+     - build
+     - Cycles from the last byte of a block to its decode-complete, for the active pass count.
+   * - 0x020
+     - INT_STATUS
+     - W1C
+     - 0x0
+     - Interrupt causes.
+   * - 0x024
+     - INT_ENABLE
+     - RW
+     - 0x0
+     - Interrupt enables, one per cause.
+   * - 0x030
+     - TIME_LO
+     - RO
+     - 0x0
+     - Timebase bits 31 to 0. A read latches bits 63 to 32 for TIME_HI.
+   * - 0x034
+     - TIME_HI
+     - RO
+     - 0x0
+     - Timebase bits 63 to 32 as latched by the last TIME_LO read.
+   * - 0x038
+     - TIME_LOAD_LO
+     - RW
+     - 0x0
+     - Value loaded by the sync pulse, bits 31 to 0.
+   * - 0x03C
+     - TIME_LOAD_HI
+     - RW
+     - 0x0
+     - Value loaded by the sync pulse, bits 63 to 32.
+   * - 0x040 + 0x4 x count
+     - THRESHOLD
+     - RW
+     - 0xFFFFF
+     - Window sum threshold of one count, indexed by the ``STAT_`` constants.
+   * - 0x060
+     - BUILD_GEOMETRY
+     - RO
+     - build
+     - Block geometry.
+   * - 0x064
+     - BUILD_CODE
+     - RO
+     - build
+     - Parity counts and Chien search lanes.
+   * - 0x068
+     - BUILD_PORTS
+     - RO
+     - build
+     - Stream count and AXI data width.
+   * - 0x06C
+     - RECORD_OFFSET
+     - RO
+     - build
+     - Byte offset of the status record in a ring slot.
+   * - 0x070
+     - MIN_SLOT_STRIDE
+     - RO
+     - build
+     - Smallest slot stride a commit accepts.
+   * - 0x080
+     - COUNT_DISCARDED_DISABLED
+     - RO
+     - 0x0
+     - Blocks discarded because the decoder was disabled at their first beat.
+   * - 0x084
+     - COUNT_DROPPED_NO_HEADER
+     - RO
+     - 0x0
+     - Blocks dropped without a header.
+   * - 0x088
+     - COUNT_DROPPED_BAD_STREAM
+     - RO
+     - 0x0
+     - Blocks dropped for an invalid stream tag (out of range, or a ring without slots).
+   * - 0x08C
+     - COUNT_DROPPED_NO_BUFFER
+     - RO
+     - 0x0
+     - Blocks dropped because no buffer was free.
+   * - 0x090
+     - COUNT_DROPPED_NO_BANK
+     - RO
+     - 0x0
+     - Blocks dropped because no syndrome bank was free.
+   * - 0x094
+     - COUNT_DROPPED_ENGINE_BUSY
+     - RO
+     - 0x0
+     - Blocks dropped because the engine was still busy.
+   * - 0x098
+     - COUNT_STALE_HEADER
+     - RO
+     - 0x0
+     - Headers discarded as stale.
+   * - 0x09C
+     - COUNT_OVER_LENGTH
+     - RO
+     - 0x0
+     - Blocks with rows past the last row.
+   * - 0x0A0
+     - COUNT_DROPPED_QUEUE_FULL
+     - RO
+     - 0x0
+     - Drops that found the DMA queue full.
+   * - 0x0A4
+     - COUNT_DISCARDED_RING_FULL
+     - RO
+     - 0x0
+     - Blocks discarded because their ring was full.
+   * - 0x0A8
+     - COUNT_WRITE_ERROR
+     - RO
+     - 0x0
+     - AXI write error responses.
+   * - 0x100 + 0x20 x stream
+     - RING_BASE_LO
+     - RW
+     - 0x0
+     - Ring base address, bits 31 to 0.
+   * - 0x104 + 0x20 x stream
+     - RING_BASE_HI
+     - RW
+     - 0x0
+     - Ring base address, bits 63 to 32.
+   * - 0x108 + 0x20 x stream
+     - RING_SLOTS
+     - RW
+     - 0x0
+     - Slots in the ring. Zero leaves the stream without a ring.
+   * - 0x10C + 0x20 x stream
+     - RING_STRIDE
+     - RW
+     - 0x0
+     - Bytes from one slot to the next.
+   * - 0x110 + 0x20 x stream
+     - CONSUMER
+     - RW
+     - 0x0
+     - Consumer index. A write is ignored while RING_SWITCH is set.
+   * - 0x114 + 0x20 x stream
+     - PRODUCER
+     - RO
+     - 0x0
+     - Producer index, advanced when a record has been written.
+   * - 0x118 + 0x20 x stream
+     - OLD_PRODUCER
+     - RO
+     - 0x0
+     - Final producer index of the ring before the last switch.
+   * - 0x11C + 0x20 x stream
+     - RING_STATUS
+     - W1C
+     - 0x0
+     - Ring switch status.
+   * - 0x200 + 0x40 x stream + 0x4 x count
+     - STAT_TOTAL
+     - RO
+     - 0x0
+     - Running total of one count over decoded blocks.
+   * - 0x214 + 0x40 x stream + 0x4 x count
+     - STAT_WINDOW
+     - RO
+     - 0x0
+     - Sum of one count over the last eight decoded blocks.
+   * - 0x228 + 0x40 x stream
+     - STAT_FILL
+     - RO
+     - 0x0
+     - Decoded blocks in the window.
+   * - 0x22C + 0x40 x stream
+     - STAT_CROSSED
+     - W1C
+     - 0x0
+     - Counts whose window sum rose above its threshold.
+
+.. list-table:: Fields
+   :header-rows: 1
+
+   * - Register
+     - Field
+     - Bits
+     - Reset
+     - Description
+   * - CTRL
+     - ENABLE
+     - 0
+     - 0x0
+     - Accept blocks
+   * - CTRL
+     - RAW_MODE
+     - 1
+     - 0x0
+     - Deliver the received block uncorrected
+   * - CTRL
+     - PASSES
+     - 6:4
+     - 0x4
+     - Decoding passes (1 to 6)
+   * - POLICY
+     - PASS1
+     - 1:0
+     - 0x1
+     - First row pass (NONE or FLAGS)
+   * - POLICY
+     - PASS2
+     - 3:2
+     - 0x2
+     - First column pass (NONE or FAILED)
+   * - POLICY
+     - PASS3
+     - 5:4
+     - 0x2
+     - Second row pass
+   * - POLICY
+     - PASS4
+     - 7:6
+     - 0x2
+     - Second column pass (NONE or FAILED)
+   * - POLICY
+     - PASS5
+     - 9:8
+     - 0x2
+     - Third row pass
+   * - POLICY
+     - PASS6
+     - 11:10
+     - 0x2
+     - Third column pass (NONE or FAILED)
+   * - COMMIT
+     - REQUEST
+     - 0
+     - 0x0
+     - Write one to commit the shadow registers
+   * - COMMIT_STATUS
+     - PASSES
+     - 0
+     - 0x0
+     - Pass count not 1 to 6
+   * - COMMIT_STATUS
+     - POLICY
+     - 1
+     - 0x0
+     - Policy not legal for its pass
+   * - COMMIT_STATUS
+     - RING_LAYOUT
+     - 15:8
+     - 0x0
+     - Streams with a bad base or stride
+   * - COMMIT_STATUS
+     - RING_SWITCH
+     - 23:16
+     - 0x0
+     - Streams whose ring changed while RING_SWITCH was set
+   * - ACTIVE_CTRL
+     - ENABLE
+     - 0
+     - 0x0
+     - Accept blocks
+   * - ACTIVE_CTRL
+     - RAW_MODE
+     - 1
+     - 0x0
+     - Deliver the received block uncorrected
+   * - ACTIVE_CTRL
+     - PASSES
+     - 6:4
+     - 0x4
+     - Decoding passes
+   * - ACTIVE_POLICY
+     - PASS1
+     - 1:0
+     - 0x1
+     - First row pass
+   * - ACTIVE_POLICY
+     - PASS2
+     - 3:2
+     - 0x2
+     - First column pass
+   * - ACTIVE_POLICY
+     - PASS3
+     - 5:4
+     - 0x2
+     - Second row pass
+   * - ACTIVE_POLICY
+     - PASS4
+     - 7:6
+     - 0x2
+     - Second column pass
+   * - ACTIVE_POLICY
+     - PASS5
+     - 9:8
+     - 0x2
+     - Third row pass
+   * - ACTIVE_POLICY
+     - PASS6
+     - 11:10
+     - 0x2
+     - Third column pass
+   * - INT_STATUS
+     - COMMIT_DONE
+     - 0
+     - 0x0
+     - A commit took effect
+   * - INT_STATUS
+     - COMMIT_ERROR
+     - 1
+     - 0x0
+     - A commit was refused
+   * - INT_STATUS
+     - PRODUCER
+     - 2
+     - 0x0
+     - A producer index changed
+   * - INT_STATUS
+     - RING_SWITCH
+     - 3
+     - 0x0
+     - A stream switched to its new ring
+   * - INT_STATUS
+     - THRESHOLD
+     - 4
+     - 0x0
+     - A window sum rose above its threshold
+   * - INT_STATUS
+     - WRITE_ERROR
+     - 5
+     - 0x0
+     - An AXI write returned an error
+   * - INT_STATUS
+     - DROP
+     - 6
+     - 0x0
+     - A block was dropped or discarded
+   * - INT_ENABLE
+     - COMMIT_DONE
+     - 0
+     - 0x0
+     - A commit took effect
+   * - INT_ENABLE
+     - COMMIT_ERROR
+     - 1
+     - 0x0
+     - A commit was refused
+   * - INT_ENABLE
+     - PRODUCER
+     - 2
+     - 0x0
+     - A producer index changed
+   * - INT_ENABLE
+     - RING_SWITCH
+     - 3
+     - 0x0
+     - A stream switched to its new ring
+   * - INT_ENABLE
+     - THRESHOLD
+     - 4
+     - 0x0
+     - A window sum rose above its threshold
+   * - INT_ENABLE
+     - WRITE_ERROR
+     - 5
+     - 0x0
+     - An AXI write returned an error
+   * - INT_ENABLE
+     - DROP
+     - 6
+     - 0x0
+     - A block was dropped or discarded
+   * - THRESHOLD
+     - VALUE
+     - 19:0
+     - 0xFFFFF
+     - Threshold
+   * - BUILD_GEOMETRY
+     - ROWS
+     - 8:0
+     - build
+     - Rows
+   * - BUILD_GEOMETRY
+     - COLS
+     - 24:16
+     - build
+     - Columns
+   * - BUILD_CODE
+     - ROW_PARITY
+     - 4:0
+     - build
+     - Parity bytes per row
+   * - BUILD_CODE
+     - COL_PARITY
+     - 12:8
+     - build
+     - Parity bytes per column
+   * - BUILD_CODE
+     - CHIEN_LANES
+     - 20:16
+     - build
+     - Positions tested per cycle
+   * - BUILD_PORTS
+     - STREAMS
+     - 3:0
+     - build
+     - Streams
+   * - BUILD_PORTS
+     - AXI_DATA_WIDTH
+     - 25:16
+     - build
+     - AXI data bits
+   * - RING_SLOTS
+     - COUNT
+     - 15:0
+     - 0x0
+     - Slots
+   * - CONSUMER
+     - INDEX
+     - 15:0
+     - 0x0
+     - Next slot software will read
+   * - PRODUCER
+     - INDEX
+     - 15:0
+     - 0x0
+     - Next slot the decoder will write
+   * - OLD_PRODUCER
+     - INDEX
+     - 15:0
+     - 0x0
+     - Producer index
+   * - RING_STATUS
+     - SWITCH
+     - 0
+     - 0x0
+     - The stream has moved to its new ring
+   * - STAT_WINDOW
+     - VALUE
+     - 19:0
+     - 0x0
+     - Window sum
+   * - STAT_FILL
+     - BLOCKS
+     - 3:0
+     - 0x0
+     - 0 to 8
+   * - STAT_CROSSED
+     - COUNTS
+     - 4:0
+     - 0x0
+     - One bit per count
+
+The count index used by THRESHOLD, STAT_TOTAL, STAT_WINDOW and STAT_CROSSED follows the order of
+the counts in the status record.
+
+.. list-table:: Count index
+   :header-rows: 1
+
+   * - Index
+     - Count
+   * - 0
+     - Rows with errors in the first pass
+   * - 1
+     - Rows left uncorrectable
+   * - 2
+     - Columns left uncorrectable
+   * - 3
+     - Symbols corrected
+   * - 4
+     - Erasures used
+
+Configuration and commit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The configuration is held twice. CTRL, POLICY, THRESHOLD and the ring registers RING_BASE_LO,
+RING_BASE_HI, RING_SLOTS and RING_STRIDE are the shadow copy, which you can write at any time
+without effect on the decoder. The active copy drives the decoder, and every block captures it at
+its first beat. ACTIVE_CTRL and ACTIVE_POLICY show the active copy of CTRL and POLICY.
+
+To apply the shadow copy, write one to COMMIT. The commit takes effect at the end of the first
+cycle, counted from the access phase of that write, in which no block is open. If no block is open
+during the access phase, the new configuration is therefore active in the next cycle. COMMIT reads
+one until the commit has taken effect or has been refused. A second request while one is pending
+is merged with it.
+
+Note that the commit is checked and copied in the cycle it takes effect. A write to a shadow
+register while a commit is pending is included if its access phase comes before that cycle. The
+commit never takes effect in the cycle directly after the access phase of a shadow write, because
+the check needs that cycle, and it waits one more cycle instead. To be sure which values are
+committed, wait until COMMIT reads zero before you write the shadow registers again.
+
+The commit is refused when any of the following holds. A refused commit leaves the active copy and
+the shadow copy unchanged, sets the COMMIT_ERROR interrupt cause and records the reasons in
+COMMIT_STATUS. A commit that takes effect sets COMMIT_DONE and clears COMMIT_STATUS.
+
+.. list-table:: Commit checks
+   :header-rows: 1
+
+   * - Check
+     - COMMIT_STATUS bit
+   * - PASSES is 0 or 7
+     - PASSES
+   * - A policy is not legal for its pass (pass 1 takes NONE or FLAGS, passes 2, 4 and 6 take NONE
+       or FAILED, passes 3 and 5 take NONE, FLAGS or FAILED, and the value 3 is never legal).
+       All six policies are checked, whatever the pass count.
+     - POLICY
+   * - A stream with a nonzero slot count has a base or a stride that is not a multiple of 256, or a
+       stride below MIN_SLOT_STRIDE
+     - RING_LAYOUT, one bit per stream
+   * - A stream whose RING_SWITCH status is set would change its base, slot count or stride
+     - RING_SWITCH, one bit per stream
+
+After reset both copies hold the reset configuration: decoder disabled, four passes, pass 1 with
+FLAGS and every later pass with FAILED, raw mode off, every ring zero (no slots) and every threshold
+all ones. LATENCY reads the decode latency L for the pass count of the active copy.
+
+Rings
+~~~~~
+
+The ring indices are kept by the output DMA, and the registers show them live. A write to CONSUMER
+is passed to the DMA in the cycle after the access phase (consumer_write_o and consumer_data_o).
+The DMA ignores it while the stream's RING_SWITCH status is set. RING_STATUS.SWITCH shows the
+DMA's ring switch status, and writing one to it clears the status in the cycle after the access
+phase (switch_clear_o). OLD_PRODUCER holds the final producer index of the ring the stream used
+before its last switch.
+
+Interrupts
+~~~~~~~~~~
+
+The interrupt output irq_o is high while any bit of INT_STATUS is set together with its bit in
+INT_ENABLE. Each cause sets its status bit in the cycle after the event. A cause that occurs in the
+access phase of a write that clears its bit leaves the bit set.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - COMMIT_DONE
+     - A commit took effect
+   * - 1
+     - COMMIT_ERROR
+     - A commit was refused
+   * - 2
+     - PRODUCER
+     - The producer index of any stream changed
+   * - 3
+     - RING_SWITCH
+     - The RING_SWITCH status of any stream rose
+   * - 4
+     - THRESHOLD
+     - A window sum rose above its threshold
+   * - 5
+     - WRITE_ERROR
+     - An AXI write response was an error
+   * - 6
+     - DROP
+     - A block was dropped (no header, bad stream, no buffer, no bank, engine busy or full drop
+       queue) or discarded because its ring was full
+
+Event counters
+~~~~~~~~~~~~~~
+
+The counters are 32 bits wide, stop at all ones and are cleared only by reset. Each counts one-cycle
+event pulses of the ingest or the output DMA.
+
+.. list-table:: Event counters
+   :header-rows: 1
+
+   * - Register
+     - Counts
+   * - COUNT_DISCARDED_DISABLED
+     - Blocks discarded because the decoder was disabled at their first beat
+   * - COUNT_DROPPED_NO_HEADER
+     - Blocks dropped without a header
+   * - COUNT_DROPPED_BAD_STREAM
+     - Blocks dropped for an invalid stream tag (at or above the stream count, or a ring without slots)
+   * - COUNT_DROPPED_NO_BUFFER
+     - Blocks dropped because no buffer was free
+   * - COUNT_DROPPED_NO_BANK
+     - Blocks dropped because no syndrome bank was free
+   * - COUNT_DROPPED_ENGINE_BUSY
+     - Blocks dropped by the engine-busy rule
+   * - COUNT_STALE_HEADER
+     - Headers discarded as stale
+   * - COUNT_OVER_LENGTH
+     - Blocks with rows past the last row
+   * - COUNT_DROPPED_QUEUE_FULL
+     - Drops that found the DMA queue full and left no record
+   * - COUNT_DISCARDED_RING_FULL
+     - Blocks discarded because their ring was full
+   * - COUNT_WRITE_ERROR
+     - AXI write error responses
+
+Timebase
+--------
+
+The timebase is a 64-bit count of clock cycles. It reads zero in the first cycle after reset is
+released and increases by one every cycle.
+
+The sync input sync_i is asynchronous and passes a two-flop synchronizer. Let E0 be the first
+rising clock edge at which sync_i is sampled high. The timebase reads the value of TIME_LOAD_HI and
+TIME_LOAD_LO in the cycle that follows edge E2, two edges after E0, and counts up by one from
+there. The load value is taken in the cycle before E2. Only a rising edge loads, so sync_i must go
+low and high again for the next load. A sync_i held high through reset loads once after reset.
+Because sync_i is asynchronous, an edge that comes too close to E0 can be sampled one edge later.
+
+A read of TIME_LO returns bits 31 to 0 of the count and copies bits 63 to 32 into a latch. A read
+of TIME_HI returns the latch, so you should read TIME_LO first and TIME_HI second to get one
+consistent 64-bit value.
+
+Statistics
+----------
+
+For every stream the statistics keep a running total of each count, and the sum of each count over
+the stream's last eight decoded blocks. Records of dropped blocks are ignored. STAT_FILL gives the
+number of decoded blocks in the window (0 to 8), and until the window is full the missing blocks
+count as zero. The totals are 32 bits wide and stop at all ones. They and the window sums are
+cleared only by reset.
+
+A record issued by the DMA in cycle t is added to the totals and window sums at the end of cycle
+t + 1. At the end of cycle t + 2 each window sum is compared with its threshold in the active
+configuration. If the sum before the block was at or below the threshold and the sum after it is
+above, the stream's STAT_CROSSED bit for that count is set and the THRESHOLD interrupt cause is
+raised, once for the block however many counts crossed. A sum that stays above its threshold
+raises nothing more until it has fallen to or below the threshold and risen above it again. Writing
+one to a STAT_CROSSED bit clears it one cycle after the access phase, and a crossing in the same
+cycle leaves it set.
+
+Reset
+-----
+
+``rst_ni`` resets every flop of the block's control state. It is asserted asynchronously and released
+synchronously through a two-flop synchronizer, so the logic leaves reset on the second rising edge of
+``clk_i`` after ``rst_ni`` rises. While the logic is in reset, ``data_rsp_o.tready``,
+``header_rsp_o.tready`` and ``apb_rsp_o.pready`` are low and ``axi_req_o`` has no valid request. No
+transfer is accepted on any port while in reset.
+
+After reset the decoder is disabled, both ``tready`` outputs are high, and every block is discarded and
+counted until software has configured the rings and enabled the decoder. Every block buffer is cleared
+after reset, which takes 256 cycles. A block that starts in that time is dropped for ``NO_BUFFER``, or is
+discarded because the decoder is still disabled. The source must resume at a block boundary after a reset,
+as a demodulator that shares the reset does. A header that is presented when reset ends is accepted in
+the first cycle and belongs to the next block. A data beat in the first cycle after reset is taken like
+any later beat. ``pready`` rises one cycle later, so a register access that starts in the first cycle
+after reset completes with one wait state.
+
+Meeting requests
+----------------
+
+Several requests can meet on one resource in the same cycle. The table gives the outcome of each case.
+Where a case is not listed, the two requests touch different state and their order does not matter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A header beat and a block's first beat
+     - The header is a candidate of that block
+   * - A commit and an open block
+     - The commit waits for the first cycle in which no block is open. The block keeps the
+       configuration it captured
+   * - A commit and a block's first beat in the same cycle
+     - The beat opens a block, so the commit waits for that block's ``tlast``
+   * - A block's ``tlast`` and the previous block's decode-complete at ``T`` or ``T + 1``
+     - The block is kept
+   * - A buffer's clear finishing and a block's first beat
+     - The buffer becomes free in the next cycle, so the block does not get it
+   * - A consumer index write and the ring-full check of a block
+     - The check uses the value before the write
+   * - A consumer index write and a ring switch of the stream
+     - The switch wins and the consumer index restarts at 0
+   * - A write of one to ``RING_SWITCH`` and a new switch of the stream
+     - The bit stays set
+   * - A write of one to an interrupt status bit and a new event of that cause
+     - The bit stays set
+   * - A write of one to a ``STAT_CROSSED`` bit and a new crossing
+     - The bit stays set
+   * - A counter read and an event that increments the counter
+     - The read returns the value before the increment
+   * - A ``TIME_LO`` read and a sync load
+     - The read returns the count of its setup cycle
+   * - A drop record leaving the queue and a new drop record when the queue holds twelve
+     - The new drop record is refused and counted
