@@ -15,7 +15,8 @@ ELAB_RUN = gatesyn lint --rules chip --no-latches --top dnd_top --ours syn/asap7
 	--empty-blackboxes $(addprefix --blackbox ,$(MACROS))
 
 # Synthesis of the full design at the slow corner
-SYNTH_RUN = gatesyn tools/synth.tcl
+SYNTH_TOP ?= dnd_top
+SYNTH_RUN = gatesyn tools/synth.tcl $(SYNTH_TOP) $(BUILD_DIR)/synth/$(SYNTH_TOP)
 
 # Equivalence of a netlist with its RTL
 EQUIV_RUN = eqcheck --config
