@@ -44,15 +44,16 @@ $(foreach lanes,4 8 16,$(eval $(call VL_TEST,scheduler_p$(lanes),tb_scheduler,dv
 $(eval $(call VL_TEST,scheduler_sweep,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),,+sweep=1 +sweep_passes=4))
 
 # Top level: one build, one run per test
-TOP_RUNS := smoke errors throughput latency r1 r2 r3 r5 r6 r7 s4 l1 l2 l3 l5 write_error ring_full \
-	no_buffer s1 s2 s3 s5 reset first_cycle sync
+TOP_RUNS := smoke errors throughput latency r1 r1_enable r2 r3 r4 r5 r6 r7 r8 s4 l1 l2 l3 l5 write_error ring_full \
+	no_buffer queue_full irq s1 s2 s3 s5 commit_refused raw_boundary reset reset_busy first_cycle sync
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
+TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
 
 .PHONY: build-top $(addprefix run-top_,$(TOP_RUNS)) $(addprefix test-top_,$(TOP_RUNS))
 build-top:
 	@mkdir -p $(BUILD_DIR)/test
 	@echo "[build] top"
-	$(VL_SIM) -f dv/top/top.f dv/top/top_dpi.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb -Mdir $(BUILD_DIR)/test/top \
+	$(VL_SIM) $(TOP_SOURCES) -Mdir $(BUILD_DIR)/test/top \
 	  -o sim > $(BUILD_DIR)/test/top.build.log 2>&1 || { tail -40 $(BUILD_DIR)/test/top.build.log; exit 1; }
 
 $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
@@ -60,3 +61,38 @@ $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 	$(BUILD_DIR)/test/top/sim $(VL_RUN_ARGS) +seed=$(SEED) +test=$*
 
 $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
+
+# Top-level build variants, each built once and run on its own tests
+TOP_VARIANTS := top_p4 top_axi64 top_axi256 top_streams1
+TOP_PARAMS_top_p4 := -GCHIEN_LANES=4
+TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
+TOP_PARAMS_top_axi256 := -GAXI_DATA_WIDTH=256
+TOP_PARAMS_top_streams1 := -GSTREAMS=1
+TOP_TESTS_top_p4 := smoke r4
+TOP_TESTS_top_axi64 := smoke throughput
+TOP_TESTS_top_axi256 := smoke throughput
+TOP_TESTS_top_streams1 := smoke latency
+
+.PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
+$(addprefix build-,$(TOP_VARIANTS)): build-%:
+	@mkdir -p $(BUILD_DIR)/test
+	@echo "[build] $*"
+	$(VL_SIM) $(TOP_SOURCES) $(TOP_PARAMS_$*) -Mdir $(BUILD_DIR)/test/$* \
+	  -o sim > $(BUILD_DIR)/test/$*.build.log 2>&1 || { tail -40 $(BUILD_DIR)/test/$*.build.log; exit 1; }
+
+$(addprefix run-,$(TOP_VARIANTS)): run-%:
+	@set -e; for test in $(TOP_TESTS_$*); do \
+	  echo "[run] $* $$test"; \
+	  $(BUILD_DIR)/test/$*/sim $(VL_RUN_ARGS) +seed=$(SEED) +test=$$test; \
+	done
+
+$(addprefix test-,$(TOP_VARIANTS)): test-%: build-%
+	@$(MAKE) --no-print-directory run-$*
+
+# Model self-test, including the latency table
+.PHONY: test-model
+test-model:
+	@mkdir -p $(BUILD_DIR)/test
+	@echo "[build] model self-test"
+	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/test_dnd_model dv/model/test_dnd_model.c $(MODEL_C)
+	$(BUILD_DIR)/test/test_dnd_model

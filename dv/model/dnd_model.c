@@ -31,6 +31,61 @@ uint64_t dnd_min_slot_stride(const dnd_geometry_t *geometry) {
   return dnd_record_offset(geometry) + DND_RECORD_BYTES;
 }
 
+/* Latency */
+
+static uint32_t ceil_div(uint32_t value, uint32_t divisor) {
+  return (value + divisor - 1) / divisor;
+}
+
+uint32_t dnd_handoff_delay(const dnd_geometry_t *geometry, int lanes) {
+  const uint32_t rows = (uint32_t)geometry->rows;
+  const uint32_t cols = (uint32_t)geometry->cols;
+  const uint32_t row_word = (uint32_t)geometry->col_parity + ceil_div(rows, (uint32_t)lanes) + 1 +
+                            (uint32_t)geometry->row_parity + ceil_div(cols, (uint32_t)lanes) + 1 + 10;
+  const uint32_t by_rows = rows + 8;
+  const uint32_t by_word = row_word + cols + 32;
+  return by_rows > by_word ? by_rows : by_word;
+}
+
+/* Iterate W = start + (floor(W / C) + 2) * cost until it settles */
+static uint32_t settle(uint32_t start, uint32_t cols, uint32_t cost) {
+  uint32_t value = start;
+  for (;;) {
+    uint32_t next = start + (value / cols + 2) * cost;
+    if (next == value) return value;
+    value = next;
+  }
+}
+
+/* Cycles of a later pass, the largest of the corrector, solver and Chien bounds */
+uint32_t dnd_pass_time(const dnd_geometry_t *geometry, int lanes, int pass) {
+  const int column_pass = pass % 2 == 0;
+  const uint32_t cols = (uint32_t)geometry->cols;
+  const uint32_t words = column_pass ? cols : (uint32_t)geometry->rows;
+  const uint32_t length = column_pass ? (uint32_t)geometry->rows : cols;
+  const uint32_t parity = (uint32_t)(column_pass ? geometry->col_parity : geometry->row_parity);
+
+  const uint32_t solver = parity;
+  const uint32_t chien = ceil_div(length, (uint32_t)lanes);
+  const uint32_t corrector = 2 * parity;
+  const uint32_t single = solver + chien + corrector + 17;
+  const uint32_t solver_cost = (uint32_t)geometry->row_parity;
+  const uint32_t chien_cost = ceil_div(cols, (uint32_t)lanes);
+
+  uint32_t time = single + (words - 1) * corrector + 2 * (solver_cost + chien_cost);
+  uint32_t bound = settle(single + (words - 1) * solver, cols, solver_cost);
+  if (bound > time) time = bound;
+  bound = settle(single + (words - 1) * chien, cols, chien_cost);
+  if (bound > time) time = bound;
+  return time;
+}
+
+uint32_t dnd_decode_latency(const dnd_geometry_t *geometry, int lanes, int passes) {
+  uint32_t latency = dnd_handoff_delay(geometry, lanes) + 4;
+  for (int pass = 2; pass <= passes; pass++) latency += dnd_pass_time(geometry, lanes, pass);
+  return latency;
+}
+
 void dnd_config_default(dnd_config_t *config) {
   memset(config, 0, sizeof(*config));
   config->passes = 4;
@@ -528,6 +583,7 @@ void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
   system->geometry = *geometry;
   for (int passes = 0; passes <= DND_MAX_PASSES; passes++) system->latency[passes] = latency[passes];
   system->handoff_delay = handoff_delay;
+  system->drop_return_cycle = UINT64_MAX;
   dnd_config_default(&system->active);
 }
 
@@ -558,6 +614,12 @@ void dnd_system_switch_clear(dnd_system_t *system, int stream) {
 /* A buffer returns to the pool once its record has landed and it has been cleared */
 void dnd_system_buffer_free(dnd_system_t *system, int buffer, uint64_t cycle) {
   if (buffer >= 0 && buffer < DND_BUFFERS) system->buffer_free_at[buffer] = cycle;
+}
+
+/* A drop record without a buffer leaves the output queue when its response returns */
+void dnd_system_drop_returned(dnd_system_t *system, uint64_t cycle) {
+  if (system->drops_waiting > 0) system->drops_waiting--;
+  system->drop_return_cycle = cycle;
 }
 
 static int ring_equal(const dnd_ring_t *a, const dnd_ring_t *b) {
@@ -675,6 +737,17 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
     system->buffer_free_at[expected->buffer] = UINT64_MAX;
     expected->outcome = DND_OUTCOME_DECODED;
     expected->open = 1;
+  }
+
+  // Refuse a drop record when twelve are waiting, counting one that leaves in this cycle
+  if (expected->outcome == DND_OUTCOME_DROP_RECORD) {
+    const int waiting = system->drops_waiting + (system->drop_return_cycle == arrival ? 1 : 0);
+    if (waiting >= DND_DROP_QUEUE) {
+      expected->outcome = DND_OUTCOME_DROPPED_QUEUE_FULL;
+      system->count_queue_full++;
+      return;
+    }
+    system->drops_waiting++;
   }
 
   // Switch to a new ring, then take a slot unless the ring is full

@@ -22,6 +22,7 @@ extern "C" {
 #define DND_MAX_EXPECTED 256
 #define DND_BUFFERS 4
 #define DND_CLEAR_CYCLES 256
+#define DND_DROP_QUEUE 12
 
 /* Geometry and build */
 typedef struct {
@@ -39,6 +40,11 @@ int dnd_data_cols(const dnd_geometry_t *geometry);
 int dnd_mark_accept_distance(const dnd_geometry_t *geometry);
 uint64_t dnd_record_offset(const dnd_geometry_t *geometry);
 uint64_t dnd_min_slot_stride(const dnd_geometry_t *geometry);
+
+/* Hand-off delay D0 and decode latency L for a Chien lane count */
+uint32_t dnd_handoff_delay(const dnd_geometry_t *geometry, int lanes);
+uint32_t dnd_pass_time(const dnd_geometry_t *geometry, int lanes, int pass);
+uint32_t dnd_decode_latency(const dnd_geometry_t *geometry, int lanes, int passes);
 
 /* Configuration */
 enum { DND_ERASE_NONE = 0, DND_ERASE_FLAGS = 1, DND_ERASE_FAILED = 2 };
@@ -201,7 +207,8 @@ enum {
   DND_OUTCOME_DROP_RECORD = 1,
   DND_OUTCOME_DISCARDED_DISABLED = 2,
   DND_OUTCOME_DROPPED_NO_HEADER = 3,
-  DND_OUTCOME_DROPPED_BAD_STREAM = 4
+  DND_OUTCOME_DROPPED_BAD_STREAM = 4,
+  DND_OUTCOME_DROPPED_QUEUE_FULL = 5
 };
 
 typedef struct {
@@ -258,6 +265,8 @@ typedef struct {
   uint64_t bank_free_at[2];
   uint64_t buffer_free_at[DND_BUFFERS];
   uint32_t near_calls;
+  int drops_waiting;
+  uint64_t drop_return_cycle;
 
   dnd_ring_state_t ring[DND_MODEL_STREAMS];
   dnd_stream_stats_t stats[DND_MODEL_STREAMS];
@@ -271,6 +280,7 @@ typedef struct {
   uint32_t count_stale_header;
   uint32_t count_over_length;
   uint32_t count_ring_full;
+  uint32_t count_queue_full;
   uint32_t blocks;
 } dnd_system_t;
 
@@ -281,6 +291,7 @@ void dnd_system_header(dnd_system_t *system, uint64_t cycle, uint64_t value);
 void dnd_system_consumer(dnd_system_t *system, int stream, uint32_t consumer);
 void dnd_system_switch_clear(dnd_system_t *system, int stream);
 void dnd_system_buffer_free(dnd_system_t *system, int buffer, uint64_t cycle);
+void dnd_system_drop_returned(dnd_system_t *system, uint64_t cycle);
 void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *expected);
 void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t tlast,
                     dnd_expected_t *expected);

@@ -636,12 +636,55 @@ static void test_system(void) {
   free(system);
 }
 
+/* Latency table of the default geometry */
+static void test_latency(void) {
+  static const struct {
+    int lanes;
+    uint32_t handoff;
+    uint32_t latency[DND_MAX_PASSES];
+    int sustained;
+  } table[] = {
+      {4, 350, {354, 13195, 26168, 39009, 51982, 64823}, 3},
+      {8, 301, {305, 6254, 11821, 17770, 23337, 29286}, 6},
+      {16, 277, {281, 6195, 10438, 16352, 20595, 26509}, 6},
+  };
+  const uint32_t block_spacing = (uint32_t)(geo->rows * geo->cols) + 64;
+  char name[96];
+
+  printf("latency: table of the default geometry\n");
+  for (size_t entry = 0; entry < sizeof(table) / sizeof(table[0]); entry++) {
+    const int lanes = table[entry].lanes;
+    int sustained = 0;
+    snprintf(name, sizeof(name), "D0 at P = %d", lanes);
+    check(dnd_handoff_delay(geo, lanes) == table[entry].handoff, name);
+    for (int passes = 1; passes <= DND_MAX_PASSES; passes++) {
+      const uint32_t latency = dnd_decode_latency(geo, lanes, passes);
+      snprintf(name, sizeof(name), "L at P = %d, %d passes (%u)", lanes, passes, latency);
+      check(latency == table[entry].latency[passes - 1], name);
+      if (latency <= block_spacing + 1) sustained = passes;
+    }
+    snprintf(name, sizeof(name), "passes sustained back to back at P = %d", lanes);
+    check(sustained == table[entry].sustained, name);
+  }
+
+  // Every lane count and pass count gives a latency that grows with the passes
+  for (int lanes = 4; lanes <= 16; lanes++) {
+    int ordered = dnd_decode_latency(geo, lanes, 1) == dnd_handoff_delay(geo, lanes) + 4;
+    for (int passes = 2; passes <= DND_MAX_PASSES; passes++) {
+      ordered &= dnd_decode_latency(geo, lanes, passes) > dnd_decode_latency(geo, lanes, passes - 1);
+    }
+    snprintf(name, sizeof(name), "latency rises with the pass count at P = %d", lanes);
+    check(ordered, name);
+  }
+}
+
 int main(void) {
   test_words();
   test_shortened_root();
   test_framing();
   test_schedule();
   test_system();
+  test_latency();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

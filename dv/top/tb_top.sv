@@ -1,11 +1,23 @@
 // Top-level testbench
 
-module tb;
+`include "dnd_typedef.svh"
+
+module tb #(
+    parameter int unsigned CHIEN_LANES = 8,
+    parameter int unsigned STREAMS = 8,
+    parameter int unsigned AXI_DATA_WIDTH = 128
+);
   import dnd_pkg::*;
   import tb_top_pkg::*;
 
-  localparam build_t BUILD = BUILD_DEFAULT;
-  localparam int unsigned AXI_DATA_WIDTH = 128;
+  localparam build_t BUILD = '{
+      rows: BUILD_DEFAULT.rows,
+      cols: BUILD_DEFAULT.cols,
+      row_parity: BUILD_DEFAULT.row_parity,
+      col_parity: BUILD_DEFAULT.col_parity,
+      chien_lanes: CHIEN_LANES,
+      streams: STREAMS
+  };
   localparam int unsigned RING_STRIDE = 32'h9600;
   localparam longint unsigned RING_REGION = 64'h1_0000_0000;
   localparam longint unsigned RING_SPACING = 64'h0100_0000;
@@ -25,8 +37,10 @@ module tb;
   stream_rsp_t data_rsp;
   header_req_t header_req;
   stream_rsp_t header_rsp;
-  axi_req_t axi_req;
-  axi_rsp_t axi_rsp;
+  `DND_AXI_TYPEDEF(axi_bus, AXI_DATA_WIDTH)
+
+  axi_bus_req_t axi_req;
+  axi_bus_rsp_t axi_rsp;
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
 
@@ -50,7 +64,9 @@ module tb;
       .COL_PARITY(BUILD.col_parity),
       .CHIEN_LANES(BUILD.chien_lanes),
       .STREAMS(BUILD.streams),
-      .AXI_DATA_WIDTH(AXI_DATA_WIDTH)
+      .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
+      .axi_req_t(axi_bus_req_t),
+      .axi_rsp_t(axi_bus_rsp_t)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -77,7 +93,9 @@ module tb;
   );
 
   tb_axi_memory #(
-      .DATA_W(AXI_DATA_WIDTH)
+      .DATA_W(AXI_DATA_WIDTH),
+      .axi_req_t(axi_bus_req_t),
+      .axi_rsp_t(axi_bus_rsp_t)
   ) memory (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -96,11 +114,22 @@ module tb;
 
   // Reset and configuration
 
+  // Move rst_ni only at falling edges, away from the edges that sample it
+  task automatic reset_assert();
+    @(negedge clk);
+    rst_n = 1'b0;
+  endtask
+
+  task automatic reset_release();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
   task automatic apply_reset(input int cycles);
-    rst_n <= 1'b0;
+    reset_assert();
     repeat (cycles) @(posedge clk);
     tb_model_reset();
-    rst_n <= 1'b1;
+    reset_release();
     repeat (2) @(posedge clk);
   endtask
 
@@ -117,7 +146,7 @@ module tb;
   endtask
 
   // Program the shadow copy, commit, and wait for it to become active
-  task automatic commit_config(input bit expect_refused = 1'b0);
+  task automatic commit_config(input bit expect_refused = 1'b0, input int max_tries = 32);
     int address;
     int data;
     int active;
@@ -131,7 +160,7 @@ module tb;
     do begin
       reg_read(REG_COMMIT, 0, 0, data);
       tries++;
-    end while (data[0] && tries < 32);
+    end while (data[0] && tries < max_tries);
     tb_check(!data[0], "commit leaves the pending state");
     reg_read(REG_ACTIVE_CTRL, 0, 0, active);
     if (expect_refused) begin
@@ -194,7 +223,7 @@ module tb;
   endtask
 
   function automatic int latency_of(input int passes);
-    return int'(decode_latency(BUILD, passes));
+    return tb_model_latency(passes);
   endfunction
 
   task automatic check_counter(input reg_select_e which, input string name);
@@ -219,6 +248,7 @@ module tb;
     check_counter(REG_COUNT_OVER_LENGTH, "over-length counter");
     check_counter(REG_COUNT_RING_FULL, "ring-full counter");
     check_counter(REG_COUNT_WRITE_ERROR, "write-error counter");
+    check_counter(REG_COUNT_QUEUE_FULL, "queue-full counter");
   endtask
 
   task automatic check_producers(input int streams);
@@ -303,13 +333,14 @@ module tb;
     check_statistics(4);
   endtask
 
-  task automatic test_throughput(input int blocks);
+  task automatic test_throughput(input int blocks, input int passes = 4);
     longint start;
-    $display("[test] back-to-back: %0d blocks at 64-cycle gaps, write channel stalled half the time", blocks);
+    $display("[test] back-to-back: %0d blocks at %0d passes and 64-cycle gaps, write channel stalled half the time",
+             blocks, passes);
     memory.aw_stall_percent = 50;
     memory.w_stall_percent = 50;
     memory.b_delay_max = 256;
-    default_config(4, 4);
+    default_config(4, passes);
     start = now;
     for (int index = 0; index < blocks; index++) begin
       int id;
@@ -318,7 +349,7 @@ module tb;
       send(id, index % 4, 63);
       $display("[test] block %0d sent at %0d", index + 1, now);
     end
-    wait_records(longint'(latency_of(4)) + 4 * BLOCK_PERIOD);
+    wait_records(longint'(latency_of(passes)) + 4 * BLOCK_PERIOD);
     $display("[result] blocks in %0d, records %0d, drop records %0d, cycles %0d", tb_blocks_in(), tb_records(),
              tb_drops(), now - start);
     tb_check(tb_drops() == 0, "no block dropped at back-to-back arrival");
@@ -455,40 +486,56 @@ module tb;
     wait_records(longint'(latency_of(4)) + 20_000);
   endtask
 
-  // Load the timebase through the sync input, across the 32-bit carry
-  task automatic test_sync();
-    longint load;
-    longint edges;
-    int low;
-    int high;
-    $display("[test] sync pulse loads the timebase");
-    default_config(1, 2);
-    load = 64'h1_0000_0000 - 40_000;
+  // Pulse sync_i and move the testbench count to the load cycle
+  task automatic sync_load(input longint load, input int high_cycles);
+    longint load_cycle;
     reg_write(REG_TIME_LOAD_LO, 0, int'(load[31:0]));
     reg_write(REG_TIME_LOAD_HI, 0, int'(load[63:32]));
     idle(10);
 
-    // Raise sync in mid-cycle so that the next edge is the first to sample it
+    // Change sync_i only at falling edges to keep it apart from the sampling edge
     @(negedge clk);
-    edges = edges_since_release;
     sync = 1'b1;
-    idle(3);
-    time_offset = load - edges + 1;
-    idle(2);
+    load_cycle = now + 3;
+    repeat (3) @(posedge clk);
     @(negedge clk);
+    time_offset += load - load_cycle;
+    repeat (high_cycles - 3) @(negedge clk);
     sync = 1'b0;
-    $display("[test] timebase rebased to %0d", now);
+    $display("[test] sync raised for %0d cycles, timebase loaded with %0d", high_cycles, load);
+  endtask
 
+  task automatic check_time(input string name);
+    int low;
+    int high;
+    longint setup;
     reg_read(REG_TIME_LO, 0, 0, low);
+    setup = apb.last_setup;
     reg_read(REG_TIME_HI, 0, 0, high);
-    $display("[test] timebase read %h_%h at %0d", high, low, now);
-    tb_check(high == int'(load[63:32]), "high word latched by the low-word read");
-    tb_check(low - int'(load[31:0]) > 0 && low - int'(load[31:0]) < 64, "low word counts on from the load value");
+    $display("[test] timebase read %h_%h, set up in cycle %0d", high, low, setup);
+    tb_check(low == int'(setup[31:0]), {name, ": low word is the count of the setup cycle"});
+    tb_check(high == int'(setup[63:32]), {name, ": high word latched by the low-word read"});
+  endtask
+
+  // Load the timebase through the sync input, across the 32-bit carry
+  task automatic test_sync();
+    $display("[test] sync pulse loads the timebase");
+    default_config(1, 2);
+    check_time("before the load");
+    sync_load(64'h1_0000_0000 - 40_000, 5);
+    check_time("after the load");
     send(tb_block_new(), 0, 64);
     wait_records(longint'(latency_of(2)) + 20_000);
-    reg_read(REG_TIME_LO, 0, 0, low);
-    reg_read(REG_TIME_HI, 0, 0, high);
-    tb_check(high == 1, "timebase carried into the high word");
+    check_time("after the carry");
+    tb_check(now > 64'h1_0000_0000, "timebase carried into the high word");
+
+    $display("[test] second pulse, held high for 40 cycles");
+    sync_load(64'h0123_4567_89ab_0000, 40);
+    check_time("after the second load");
+    idle(50);
+    check_time("with sync low again");
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
   endtask
 
   // Errors-only passes 2 and 3, then pass 4 corrects the whole block
@@ -630,7 +677,7 @@ module tb;
     memory.error_address = slot_base + 64'h1000;
     send(tb_block_new(), 0, 64);
     wait_records(longint'(latency_of(2)) + 20_000);
-    memory.error_address = slot_base + RING_STRIDE + longint'(record_offset(BUILD));
+    memory.error_address = slot_base + RING_STRIDE + tb_record_offset();
     send(tb_block_new(), 0, 64);
     wait_records(longint'(latency_of(2)) + 20_000);
     memory.error_address = -1;
@@ -753,12 +800,12 @@ module tb;
         idle(64 + 20_000);
         demod.send_header(header_for(1, 7777));
         idle(100);
-        rst_n <= 1'b0;
+        reset_assert();
         idle(2);
         demod.hold_header(header_for(1, next));
         idle(3);
         tb_model_reset();
-        rst_n <= 1'b1;
+        reset_release();
       end
     join
     demod.wait_header_taken();
@@ -774,13 +821,13 @@ module tb;
     int id;
     int value;
     $display("[test] access on every port in the first cycle after reset");
-    rst_n <= 1'b0;
+    reset_assert();
     idle(4);
     tb_model_reset();
     id = tb_block_new();
     tb_block_truncate(id, 500);
     demod.hold_header(header_for(0, id));
-    rst_n <= 1'b1;
+    reset_release();
     idle(1);
     @(negedge clk);
     fork
@@ -797,6 +844,375 @@ module tb;
     tb_check(value == 32'h1234, "register write in the first cycle took effect");
     idle(100);
     check_counter(REG_COUNT_DISABLED, "block in the first cycle discarded while disabled");
+  endtask
+
+
+  // Enable in mid-traffic with a header queued, then a late and an extra header
+  task automatic test_r1_enable();
+    int ids[6];
+    $display("[test] R1 enable: decoder enabled while a block is open");
+    tb_cfg_enable(0);
+    tb_cfg_passes(2);
+    for (int stream = 0; stream < 2; stream++) tb_cfg_ring(stream, ring_base(stream), RING_SLOTS, RING_STRIDE);
+    commit_config();
+    for (int index = 0; index < 6; index++) begin
+      ids[index] = tb_block_new();
+      tb_block_errors(ids[index], 200, 10);
+    end
+
+    $display("[test] R1 enable: block 1 takes a header queued during block 0, both discarded");
+    idle(64);
+    demod.send_header(header_for(0, ids[0]));
+    fork
+      demod.send_block(ids[0]);
+      begin
+        idle(5_000);
+        demod.send_header(header_for(0, ids[1]));
+      end
+    join
+
+    $display("[test] R1 enable: commit and the next header during block 1");
+    idle(64);
+    fork
+      demod.send_block(ids[1]);
+      begin
+        idle(5_000);
+        tb_cfg_enable(1);
+        commit_config(1'b0, 20_000);
+        $display("[test] R1 enable: enable took effect at %0d", now);
+      end
+      begin
+        idle(10_000);
+        demod.send_header(header_for(1, ids[2]));
+      end
+    join
+    idle(64);
+    demod.send_block(ids[2]);
+
+    $display("[test] R1 enable: header one cycle late, then an extra header");
+    idle(64);
+    fork
+      demod.send_block(ids[3]);
+      begin
+        int seen;
+        seen = demod.beats_seen;
+        wait (demod.beats_seen > seen);
+        demod.send_header(header_for(0, ids[3]));
+      end
+    join
+    idle(64);
+    demod.send_header(header_for(1, 999));
+    send(ids[4], 1, 5);
+    send(ids[5], 0, 64);
+    wait_records(longint'(latency_of(2)) + 3 * BLOCK_PERIOD);
+    tb_check(tb_reg_expected(REG_COUNT_DISABLED, 0, 0) == 2, "two blocks discarded before the enable");
+    tb_check(tb_reg_expected(REG_COUNT_NO_HEADER, 0, 0) == 1, "block with a late header dropped");
+    tb_check(tb_reg_expected(REG_COUNT_STALE_HEADER, 0, 0) == 2, "late and extra headers stale");
+    check_counters();
+    check_producers(2);
+  endtask
+
+  // Two and three fixes in one 16-byte buffer word in the second row pass
+  task automatic test_r8();
+    int id;
+    int rows[17];
+    $display("[test] R8: 17 rows fail pass 1, columns 0 to 2 fail pass 2, pass 3 fixes them with erasures");
+    default_config(1, 4);
+    id = tb_block_new();
+
+    // Rows 10 to 170 in steps of 10 all start at most 12 bytes into a buffer word, so columns 0 to 2 share it
+    for (int index = 0; index < 17; index++) begin
+      rows[index] = 10 * (index + 1);
+      if (index < 9) tb_block_row_errors(id, rows[index], 0, 3, 1, 0);
+      else tb_block_row_errors(id, rows[index], 0, 2, 1, 0);
+      tb_block_row_errors(id, rows[index], 30 + 8 * index, index < 9 ? 3 : 4, 1, 0);
+    end
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+  endtask
+
+  task automatic check_irq(input bit expected, input string name);
+    idle(3);
+    if (irq !== expected) $display("ERROR irq_o is %b, expected %b: %s", irq, expected, name);
+    tb_check(irq === expected, name);
+  endtask
+
+  task automatic check_cause(input int cause, input string name);
+    int value;
+    reg_read(REG_INT_STATUS, 0, 0, value);
+    if (!value[cause]) $display("ERROR INT_STATUS reads %h, bit %0d expected: %s", value, cause, name);
+    tb_check(value[cause] == 1'b1, name);
+  endtask
+
+  task automatic clear_causes(input int bits);
+    int value;
+    reg_write(REG_INT_STATUS, 0, bits);
+    reg_read(REG_INT_STATUS, 0, 0, value);
+    tb_check((value & bits) == 0, "written ones clear their interrupt causes");
+  endtask
+
+  // Each enabled cause raises irq_o until it is written back
+  task automatic test_irq();
+    int id;
+    int value;
+    $display("[test] interrupts: COMMIT_DONE, PRODUCER, DROP and COMMIT_ERROR");
+    default_config(1, 1);
+    check_cause(INT_COMMIT_DONE, "commit sets COMMIT_DONE");
+    check_irq(0, "irq_o low while every cause is disabled");
+    reg_write(REG_INT_ENABLE, 0, 1 << INT_COMMIT_DONE);
+    check_irq(1, "enabled COMMIT_DONE raises irq_o");
+    clear_causes(1 << INT_COMMIT_DONE);
+    check_irq(0, "irq_o falls after COMMIT_DONE is cleared");
+
+    $display("[test] interrupts: producer index change");
+    reg_write(REG_INT_ENABLE, 0, 1 << INT_PRODUCER);
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(1)) + 20_000);
+    check_cause(INT_PRODUCER, "record sets PRODUCER");
+    check_irq(1, "producer change raises irq_o");
+    reg_write(REG_INT_ENABLE, 0, 0);
+    check_irq(0, "irq_o falls when the cause is disabled");
+    reg_write(REG_INT_ENABLE, 0, 1 << INT_PRODUCER);
+    check_irq(1, "pending cause raises irq_o again when enabled");
+    clear_causes(1 << INT_PRODUCER);
+    check_irq(0, "irq_o falls after PRODUCER is cleared");
+
+    $display("[test] interrupts: block without a header");
+    reg_write(REG_INT_ENABLE, 0, 1 << INT_DROP);
+    id = tb_block_new();
+    tb_block_truncate(id, 300);
+    idle(64);
+    demod.send_block(id);
+    check_irq(1, "dropped block raises irq_o");
+    check_cause(INT_DROP, "dropped block sets DROP");
+    clear_causes(1 << INT_DROP);
+    check_irq(0, "irq_o falls after DROP is cleared");
+
+    $display("[test] interrupts: refused commit");
+    reg_write(REG_INT_ENABLE, 0, 1 << INT_COMMIT_ERROR);
+    tb_cfg_passes(0);
+    commit_config(1'b1);
+    reg_read(REG_COMMIT_STATUS, 0, 0, value);
+    tb_check(value == 1 << COMMIT_STATUS_PASSES, "zero passes refused with the PASSES reason");
+    check_irq(1, "refused commit raises irq_o");
+    clear_causes(1 << INT_COMMIT_ERROR);
+    check_irq(0, "irq_o falls after COMMIT_ERROR is cleared");
+    tb_cfg_passes(1);
+    commit_config();
+    check_irq(0, "COMMIT_DONE stays masked");
+    check_cause(INT_COMMIT_DONE, "masked COMMIT_DONE still recorded");
+    reg_write(REG_INT_ENABLE, 0, 0);
+    check_counters();
+  endtask
+
+  // Twelve drop records wait behind four stalled buffers, so two more drops are refused
+  task automatic test_queue_full();
+    int value;
+    $display("[test] drop queue: four blocks hold the buffers, then fourteen drops");
+    default_config(2, 1);
+    reg_write(REG_INT_ENABLE, 0, 1 << INT_DROP);
+    memory.aw_stall_percent = 100;
+    for (int index = 0; index < 4; index++) begin
+      int id;
+      id = tb_block_new();
+      tb_block_truncate(id, 400);
+      send(id, index % 2, 64);
+    end
+    check_irq(0, "no drop while the buffers last");
+    for (int index = 0; index < 14; index++) begin
+      int id;
+      id = tb_block_new();
+      tb_block_truncate(id, 20);
+      send(id, index % 2, 64);
+    end
+    idle(20);
+    reg_read(REG_COUNT_QUEUE_FULL, 0, 0, value);
+    $display("[test] drop queue: queue-full counter reads %0d", value);
+    tb_check(value == 2, "two drops found twelve drop records waiting");
+    check_irq(1, "drops raise irq_o");
+    memory.aw_stall_percent = 0;
+    wait_records(4 * BLOCK_PERIOD);
+    reg_write(REG_INT_ENABLE, 0, 0);
+    check_counters();
+    check_producers(2);
+  endtask
+
+  // Reset alone while data, header, AXI and APB are busy, then every port in the first cycle
+  task automatic test_reset_busy();
+    int first;
+    int second;
+    int next;
+    int late;
+    int value;
+    bit error;
+    $display("[test] reset with every port busy");
+    memory.aw_stall_percent = 50;
+    memory.w_stall_percent = 50;
+    memory.b_delay_max = 200;
+    default_config(2, 1);
+    first = tb_block_new();
+    second = tb_block_new();
+    next = tb_block_new();
+    tb_block_truncate(next, 500);
+    late = tb_block_new();
+    tb_block_errors(late, 300, 10);
+    fork
+      begin
+        send(first, 0, 64);
+        send(second, 1, 64);
+      end
+      begin
+        wait (demod.blocks_sent > 0);
+        idle(latency_of(1) + 1_500);
+        $display("[test] reset at %0d: block open, %0d bursts outstanding", now, memory.outstanding);
+        tb_check(memory.outstanding > 0, "write bursts outstanding at reset");
+        tb_check(demod.in_block, "a block is open at reset");
+        @(negedge clk);
+        fork
+          apb.transfer(1'b0, tb_reg(REG_COUNT_DISABLED, 0, 0), 0, value, error);
+        join_none
+        @(negedge clk);
+        tb_check(apb_req.psel == 1'b1, "register access on the bus at reset");
+        rst_n = 1'b0;
+        idle(2);
+        demod.hold_header(header_for(1, next));
+        idle(3);
+        tb_model_reset();
+        memory.aw_stall_percent = 0;
+        memory.w_stall_percent = 0;
+        memory.b_delay_max = 0;
+        reset_release();
+      end
+    join
+
+    $display("[test] access on every port in the first cycle after reset");
+    idle(1);
+    @(negedge clk);
+    fork
+      apb.write(threshold_address(), 32'h2345);
+      demod.send_block(next);
+      demod.wait_header_taken();
+    join
+    $display("[test] first cycle: setup at %0d, header at %0d, beat at %0d", apb.last_setup, demod.last_header,
+             demod.last_arrival);
+    tb_check(apb.last_setup == 0, "register access set up in the first cycle");
+    tb_check(demod.last_header == 0, "header taken in the first cycle");
+    tb_check(demod.last_arrival == 0, "data beat taken in the first cycle");
+    apb.read(threshold_address(), value);
+    tb_check(value == 32'h2345, "register write in the first cycle took effect");
+    idle(100);
+    check_counter(REG_COUNT_DISABLED, "block in the first cycle discarded while disabled");
+
+    $display("[test] a clean start after the reset");
+    default_config(2, 1);
+    idle(CLEAR_CYCLES + 20);
+    send(late, 1, 64);
+    wait_records(longint'(latency_of(1)) + 20_000);
+    check_counters();
+    check_producers(2);
+  endtask
+
+  task automatic refused_commit(input int status, input string name);
+    int value;
+    int active;
+    int shadow;
+    reg_read(REG_ACTIVE_CTRL, 0, 0, active);
+    commit_config(1'b1);
+    reg_read(REG_COMMIT_STATUS, 0, 0, value);
+    if (value != status) $display("ERROR COMMIT_STATUS reads %h, expected %h: %s", value, status, name);
+    tb_check(value == status, name);
+    reg_read(REG_ACTIVE_CTRL, 0, 0, value);
+    tb_check(value == active, "refused commit leaves the active copy");
+    reg_read(REG_CTRL, 0, 0, shadow);
+    tb_check(shadow == tb_cfg_ctrl_value(), "refused commit leaves the shadow copy");
+    check_cause(INT_COMMIT_ERROR, "refused commit sets COMMIT_ERROR");
+    clear_causes(1 << INT_COMMIT_ERROR);
+  endtask
+
+  // Ring layouts the commit must refuse, and a ring change while RING_SWITCH is set
+  task automatic test_commit_refused();
+    int value;
+    int stride;
+    longint moved;
+    $display("[test] refused commits: ring layout of stream 1");
+    default_config(2, 1);
+    stride = int'(tb_record_offset());
+    tb_cfg_passes(3);
+    tb_cfg_ring(1, ring_base(1), 4, stride);
+    refused_commit(1 << (COMMIT_STATUS_LAYOUT_LSB + 1), "stride below the smallest slot stride refused");
+    tb_cfg_ring(1, ring_base(1), 4, RING_STRIDE + 16);
+    refused_commit(1 << (COMMIT_STATUS_LAYOUT_LSB + 1), "stride off the 256-byte grid refused");
+    tb_cfg_ring(1, ring_base(1) + 128, 4, RING_STRIDE);
+    refused_commit(1 << (COMMIT_STATUS_LAYOUT_LSB + 1), "base off the 256-byte grid refused");
+
+    $display("[test] refused commits: a stream without slots is not checked");
+    tb_cfg_passes(1);
+    tb_cfg_ring(1, ring_base(1), RING_SLOTS, RING_STRIDE);
+    tb_cfg_ring(2, ring_base(2) + 16, 0, 16);
+    commit_config();
+    reg_read(REG_COMMIT_STATUS, 0, 0, value);
+    tb_check(value == 0, "a commit that takes effect clears COMMIT_STATUS");
+    tb_cfg_ring(2, ring_base(2), 0, RING_STRIDE);
+
+    $display("[test] refused commits: ring change while RING_SWITCH is set");
+    send(tb_block_new(), 0, 64);
+    moved = ring_base(0) + 64'h0080_0000;
+    tb_cfg_ring(0, moved, 4, RING_STRIDE);
+    commit_config();
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(1)) + 20_000);
+    reg_read(REG_RING_STATUS, 0, 0, value);
+    tb_check(value[0] == 1'b1, "stream 0 switched to its new ring");
+    tb_cfg_passes(2);
+    tb_cfg_ring(0, moved + 64'h0010_0000, 4, RING_STRIDE);
+    refused_commit(1 << COMMIT_STATUS_SWITCH_LSB, "ring change refused while RING_SWITCH is set");
+    tb_cfg_ring(0, moved, 8, RING_STRIDE);
+    refused_commit(1 << COMMIT_STATUS_SWITCH_LSB, "slot count change refused while RING_SWITCH is set");
+
+    $display("[test] refused commits: other changes go through while RING_SWITCH is set");
+    tb_cfg_ring(0, moved, 4, RING_STRIDE);
+    commit_config();
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+
+    $display("[test] refused commits: the change is taken once RING_SWITCH is cleared");
+    reg_write(REG_RING_STATUS, 0, 1);
+    tb_switch_cleared(0);
+    tb_cfg_ring(0, moved + 64'h0010_0000, 4, RING_STRIDE);
+    commit_config();
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+    reg_read(REG_RING_STATUS, 0, 0, value);
+    tb_check(value[0] == 1'b1, "stream 0 switched again");
+    check_producers(2);
+    check_counters();
+  endtask
+
+  // Raw mode on and off by commits made in mid-block, back to back
+  task automatic test_raw_boundary();
+    int ids[4];
+    int base;
+    $display("[test] raw mode switched at block boundaries in back-to-back traffic");
+    default_config(1, 2);
+    for (int index = 0; index < 4; index++) begin
+      ids[index] = tb_block_new();
+      tb_block_errors(ids[index], 300, 10);
+    end
+    base = demod.beats_seen;
+    fork
+      for (int index = 0; index < 4; index++) send(ids[index], 0, 64);
+      begin
+        wait (demod.beats_seen >= base + 10_000);
+        tb_cfg_raw(1);
+        commit_config(1'b0, 20_000);
+        $display("[test] raw mode on at %0d", now);
+        wait (demod.beats_seen >= base + 2 * int'(BUILD.rows * BUILD.cols) + 10_000);
+        tb_cfg_raw(0);
+        commit_config(1'b0, 20_000);
+        $display("[test] raw mode off at %0d", now);
+      end
+    join
+    wait_records(longint'(latency_of(2)) + 2 * BLOCK_PERIOD);
   endtask
 
   function automatic int threshold_address();
@@ -838,10 +1254,11 @@ module tb;
     time_offset = 0;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 1;
     void'($urandom(seed));
-    tb_init(int'(handoff_delay(BUILD)), seed);
+    tb_init(int'(BUILD.rows), int'(BUILD.cols), int'(BUILD.row_parity), int'(BUILD.col_parity), CHIEN_LANES, STREAMS,
+            seed);
     tb_set_verbose(verbose);
-    for (int passes = 1; passes <= MAX_PASSES; passes++) tb_set_latency(passes, latency_of(passes));
-    $display("[test] %s, seed %0d", test, seed);
+    $display("[test] %s, seed %0d, P = %0d, %0d streams, AXI %0d bits, D0 %0d, L %0d to %0d", test, seed, CHIEN_LANES,
+             STREAMS, AXI_DATA_WIDTH, tb_model_handoff(), latency_of(1), latency_of(MAX_PASSES));
 
     apply_reset(8);
     if (test != "first_cycle") idle(CLEAR_CYCLES + 20);
@@ -849,6 +1266,14 @@ module tb;
       "smoke": test_smoke();
       "errors", "l4": test_errors(blocks);
       "throughput": test_throughput(blocks * 2);
+      "r4": test_throughput(blocks, 3);
+      "r1_enable": test_r1_enable();
+      "r8": test_r8();
+      "irq": test_irq();
+      "queue_full": test_queue_full();
+      "reset_busy": test_reset_busy();
+      "commit_refused", "s6": test_commit_refused();
+      "raw_boundary": test_raw_boundary();
       "latency": test_latency();
       "r1": test_r1();
       "r2": test_r2();
@@ -859,7 +1284,7 @@ module tb;
       "s4": test_s4();
       "l1": test_l1();
       "l2": test_l2();
-      "l3", "s6", "ring_change": test_l3();
+      "l3", "ring_change": test_l3();
       "l5": test_l5();
       "write_error": test_write_error();
       "ring_full": test_ring_full();

@@ -3,11 +3,14 @@
 package tb_top_pkg;
 
   // Model set-up
-  import "DPI-C" function void tb_init(input int handoff_delay, input int seed);
-  import "DPI-C" function void tb_set_latency(input int passes, input int cycles);
+  import "DPI-C" function void tb_init(input int rows, input int cols, input int row_parity, input int col_parity,
+                                       input int lanes, input int streams, input int seed);
+  import "DPI-C" function int tb_model_latency(input int passes);
+  import "DPI-C" function int tb_model_handoff();
   import "DPI-C" function void tb_set_verbose(input int on);
   import "DPI-C" function void tb_consumer_follow(input int on);
   import "DPI-C" function void tb_model_reset();
+  import "DPI-C" function longint tb_record_offset();
 
   // Blocks and their faults
   import "DPI-C" function int tb_block_new();
@@ -95,12 +98,30 @@ package tb_top_pkg;
     REG_STAT_CROSSED,
     REG_COUNT_WRITE_ERROR,
     REG_TIME_LOAD_LO,
-    REG_TIME_LOAD_HI
+    REG_TIME_LOAD_HI,
+    REG_INT_ENABLE,
+    REG_COUNT_QUEUE_FULL,
+    REG_CTRL
   } reg_select_e;
 
   // Model outcomes
   localparam int OUTCOME_DECODED = 0;
   localparam int OUTCOME_DROP_RECORD = 1;
+
+  // Interrupt causes
+  localparam int INT_COMMIT_DONE = 0;
+  localparam int INT_COMMIT_ERROR = 1;
+  localparam int INT_PRODUCER = 2;
+  localparam int INT_RING_SWITCH = 3;
+  localparam int INT_THRESHOLD = 4;
+  localparam int INT_WRITE_ERROR = 5;
+  localparam int INT_DROP = 6;
+
+  // COMMIT_STATUS fields
+  localparam int COMMIT_STATUS_PASSES = 0;
+  localparam int COMMIT_STATUS_POLICY = 1;
+  localparam int COMMIT_STATUS_LAYOUT_LSB = 8;
+  localparam int COMMIT_STATUS_SWITCH_LSB = 16;
 
   localparam int POLICY_NONE = 0;
   localparam int POLICY_FLAGS = 1;

@@ -57,7 +57,8 @@ static void memory_clear(void) {
 
 /* Testbench state */
 
-static const dnd_geometry_t *geometry = &dnd_geometry_default;
+static dnd_geometry_t build_geometry;
+static const dnd_geometry_t *geometry = &build_geometry;
 static dnd_system_t system_model;
 static dnd_config_t config;
 static uint32_t latency[DND_MAX_PASSES + 1];
@@ -119,16 +120,30 @@ extern "C" {
 
 /* Set-up */
 
-void tb_init(int handoff_delay, int seed) {
-  handoff = (uint32_t)handoff_delay;
+void tb_init(int rows, int cols, int row_parity, int col_parity, int lanes, int streams, int seed) {
+  build_geometry.rows = rows;
+  build_geometry.cols = cols;
+  build_geometry.row_parity = row_parity;
+  build_geometry.col_parity = col_parity;
+  build_geometry.streams = streams;
+  handoff = dnd_handoff_delay(geometry, lanes);
+  for (int passes = 1; passes <= DND_MAX_PASSES; passes++) latency[passes] = dnd_decode_latency(geometry, lanes, passes);
   seed_state = 0x5eedull + (uint64_t)seed * 0x9e3779b97f4a7c15ull;
   dnd_config_default(&config);
   dnd_system_init(&system_model, geometry, latency, handoff);
 }
 
-void tb_set_latency(int passes, int cycles) {
-  latency[passes] = (uint32_t)cycles;
-  system_model.latency[passes] = (uint32_t)cycles;
+/* Decode latency L and hand-off delay D0 as the model computes them */
+int tb_model_latency(int passes) {
+  return passes >= 1 && passes <= DND_MAX_PASSES ? (int)latency[passes] : -1;
+}
+
+int tb_model_handoff(void) {
+  return (int)handoff;
+}
+
+long long tb_record_offset(void) {
+  return (long long)dnd_record_offset(geometry);
 }
 
 void tb_set_verbose(int on) {
@@ -401,7 +416,10 @@ enum {
   REG_STAT_CROSSED,
   REG_COUNT_WRITE_ERROR,
   REG_TIME_LOAD_LO,
-  REG_TIME_LOAD_HI
+  REG_TIME_LOAD_HI,
+  REG_INT_ENABLE,
+  REG_COUNT_QUEUE_FULL,
+  REG_CTRL
 };
 
 int tb_reg(int which, int stream, int count) {
@@ -435,6 +453,9 @@ int tb_reg(int which, int stream, int count) {
     case REG_COUNT_WRITE_ERROR: return DND_COUNT_WRITE_ERROR_OFFSET;
     case REG_TIME_LOAD_LO: return DND_TIME_LOAD_LO_OFFSET;
     case REG_TIME_LOAD_HI: return DND_TIME_LOAD_HI_OFFSET;
+    case REG_INT_ENABLE: return DND_INT_ENABLE_OFFSET;
+    case REG_COUNT_QUEUE_FULL: return DND_COUNT_DROPPED_QUEUE_FULL_OFFSET;
+    case REG_CTRL: return DND_CTRL_OFFSET;
     default: return -1;
   }
 }
@@ -454,6 +475,7 @@ long long tb_reg_expected(int which, int stream, int count) {
     case REG_COUNT_STALE_HEADER: return model->count_stale_header;
     case REG_COUNT_OVER_LENGTH: return model->count_over_length;
     case REG_COUNT_RING_FULL: return model->count_ring_full;
+    case REG_COUNT_QUEUE_FULL: return model->count_queue_full;
     case REG_STAT_TOTAL: return (long long)(uint32_t)model->stats[stream].total[count];
     case REG_STAT_WINDOW: return model->stats[stream].window[count] & 0xfffffu;
     case REG_STAT_FILL: return model->stats[stream].fill;
@@ -484,6 +506,7 @@ static const char *outcome_name(int outcome) {
     case DND_OUTCOME_DISCARDED_DISABLED: return "discarded, disabled";
     case DND_OUTCOME_DROPPED_NO_HEADER: return "dropped, no header";
     case DND_OUTCOME_DROPPED_BAD_STREAM: return "dropped, bad stream";
+    case DND_OUTCOME_DROPPED_QUEUE_FULL: return "dropped, drop queue full";
     default: return "discarded, ring full";
   }
 }
@@ -737,6 +760,7 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
     }
   } else {
     drops_seen++;
+    if (item->buffer < 0) dnd_system_drop_returned(&system_model, time);
     if (slot->data_responses) fail("block %d: drop record with %d data bursts", item->id, slot->data_responses);
   }
 
