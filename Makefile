@@ -26,10 +26,11 @@ VL_SIM := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lin
 	--x-assign unique --x-initial unique -Irtl -CFLAGS -O1
 VL_RUN_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-UNIT_TESTS = codec engine_p4 engine_p8 engine_p16 storage ingest corrector scheduler_p4 scheduler_p8 \
+UNIT_TESTS = codec model engine_p4 engine_p8 engine_p16 storage ingest corrector scheduler_p4 scheduler_p8 \
 	scheduler_p16 scheduler_sweep dma_dvd_128 dma_dvd_256 dma_small_64 regs
-TOP_TESTS = $(addprefix top_,$(TOP_RUNS))
-TESTS ?= $(UNIT_TESTS) $(TOP_TESTS)
+TOP_TESTS = $(addprefix top_,$(TOP_RUNS)) $(TOP_VARIANTS)
+SIM_TESTS = sim_engine_p8 sim_top_smoke sim_top_errors sim_top_r2 sim_top_s3 sim_top_reset_busy sim_top_sync
+TESTS ?= $(UNIT_TESTS) $(TOP_TESTS) $(SIM_TESTS)
 
 .PHONY: all lint elab test $(addprefix lint-,$(BUILDS)) mutants synth clean
 
@@ -55,9 +56,13 @@ test:
 
 include dv/tests.mk
 
-# Planted faults, one copy of the tree each
+# Planted faults, one copy of the committed tree each. Waived survivors and their reasons:
+# M05 widens a loop over the locator terms by one, and the extra write falls outside the array,
+# which the language discards. M26 sets the data field of a read request, which the buffer pool never
+# reads for the drain port.
+MUTANT_WAIVE := M05,M26
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs 4 --waive $(MUTANT_WAIVE)
 
 synth:
 	$(SYNTH_RUN)

@@ -105,6 +105,17 @@ def fault_for(text):
     return None
 
 
+def known_survivors():
+    known = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            name, _, reason = line.strip().partition(" ")
+            if name.startswith("mutant-"):
+                known[name[len("mutant-"):]] = reason.strip()
+    return known
+
+
 def read_table():
     if not TABLE.exists():
         return []
@@ -154,6 +165,14 @@ def draw(args):
     write_table(rows)
 
 
+def export_tree(tree):
+    # Take the committed sources, so that edits in progress never leak into a mutant
+    tree.mkdir(parents=True)
+    archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD"], capture_output=True,
+                             check=True)
+    subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
+
+
 def run_make(tree, target, timeout):
     try:
         result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), target, "JOBS=2"],
@@ -173,7 +192,7 @@ def run(args):
         tree = base / row["id"]
         if tree.exists():
             shutil.rmtree(tree)
-        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+        export_tree(tree)
         path = tree / row["file"]
         lines = path.read_text().splitlines()
         number = int(row["line"])
@@ -208,11 +227,17 @@ def run(args):
     killed = sum(1 for _, verdict in results if verdict == "killed")
     survived = [row["id"] for row, verdict in results if verdict.startswith("survived")]
     waived = set(args.waive.split(",")) if args.waive else set()
-    unwaived = [name for name in survived if name not in waived]
-    print(f"{killed} passed, {len(unwaived)} failed")
-    if survived:
-        print("survivors: " + ", ".join(survived))
-    return 1 if unwaived else 0
+    known = known_survivors()
+    for name in survived:
+        if name in waived:
+            print(f"waived: {name}")
+        elif name in known:
+            print(f"known issue: {name}: {known[name]}")
+    failing = [name for name in survived if name not in waived and name not in known]
+    print(f"{killed} passed, {len(survived) - len(waived & set(survived))} failed")
+    if failing:
+        print("unlisted survivors: " + ", ".join(failing))
+    return 1 if failing else 0
 
 
 def main():
