@@ -1,13 +1,20 @@
 # Team EDA tool commands, included by the Makefile
 
-# Simulator: compile and run a testbench in one step
-SIM_RUN = poppy sim --check on
-SIM_SEED = --seed
-SIM_TOP = --top
-SIM_FILELIST = -f
-SIM_DEFINE = -D
-SIM_PARAM = -G
-SIM_RANDOM_STATE = -initreg random:$(1)
+# Simulator: compile and run a testbench in one step, from a random start state
+SIM_RUN = poppy sim --threads 1
+SIM_START = --seed $(SEED) -initreg random:$(SEED) +seed=$(SEED)
+
+# Top-level tests in the simulator, as test-sim_top_NAME
+SIM_TOP_ARGS = -Irtl -Idv/model -Isw -f dv/top/top.f dv/top/top_dpi.c $(MODEL_C) --top tb
+test-sim_top_%:
+	@echo "[sim] top $*"
+	$(SIM_RUN) $(SIM_TOP_ARGS) $(SIM_START) +test=$*
+
+# Engine testbench in the simulator, as test-sim_engine_pLANES
+test-sim_engine_p%:
+	@echo "[sim] engine, $* lanes"
+	$(SIM_RUN) -Irtl -f dv/engine/engine.f dv/engine/engine_dpi.c $(CODEC_C) --top tb_engine \
+	  -G CHIEN_LANES=$* $(SIM_START)
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
 MACROS := fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
