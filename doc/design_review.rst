@@ -24,7 +24,7 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - Blocks are framed by ``tlast`` at all times and every framed block consumes its header. A block
        takes the newest header accepted since the previous block's first beat, older ones are stale
        and counted, and a block with several candidates is flagged.
-     - ``top_r1`` (enable in mid-traffic, late and extra headers)
+     - ``top_r1``, ``top_r1_enable`` (enable in mid-traffic with headers queued, a late header, an extra header)
    * - R2
      - Block N+1 starts 65 cycles after block N ends and writes its row 0 syndromes into the bank that
        still holds block N's, because the banks changed hands only at ``T + D0``.
@@ -46,7 +46,7 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - high for P = 4
      - None to the engine. The latency and throughput targets belong to the default build. The
        specification gives ``L`` and the largest sustained pass count for every build.
-     - ``scheduler_p4`` (exact ``L`` at four lanes), ``engine_p4``
+     - ``top_p4`` (back-to-back blocks at three passes with exact ``L``), ``scheduler_p4``, ``engine_p4``
    * - R5
      - Bitmaps taken from each dimension's last pass report 12 rows uncorrectable for a block that a
        later column pass corrected fully.
@@ -73,7 +73,7 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
        first.
      - medium
      - Reads and writes are paired with registered read data, and same-word fixes are merged.
-     - ``corrector`` (two and three fixes in one word)
+     - ``top_r8``, ``corrector`` (two and three fixes in one word)
    * - L1
      - A block truncated after row 203 leaves rows 204 to 207 unwritten. They read as zero, are taken as
        good, and the column pass gets too few erasures.
@@ -92,7 +92,7 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - high
      - Ring fields take effect when the DMA reaches the first block that captured them, with indices
        restarted. The record sits at a fixed offset past the raw block, and a short stride is refused.
-     - ``top_l3``, ``dma_dvd_128``, ``regs`` (short stride refused)
+     - ``top_l3``, ``top_raw_boundary``, ``top_commit_refused`` (short stride refused), ``dma_dvd_128``
    * - L4
      - The statistics window history is a RAM that holds random values after reset, so the first window
        sums are offset for good.
@@ -145,4 +145,4 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - medium
      - The old ring's final producer index is latched with the switch bit. Until software clears the bit,
        consumer writes for the stream are ignored and another ring change is refused.
-     - ``top_l3``, ``dma_dvd_128``, ``regs`` (ring change refused while switching)
+     - ``top_commit_refused``, ``top_l3``, ``dma_dvd_128``, ``regs`` (ring change refused while switching)

@@ -596,7 +596,7 @@ Blocks wait for the output in one queue of 16 entries. A block that holds a buff
 because there are only four buffers. A drop record is refused when twelve drop records are already
 waiting. A waiting record counts until its own response has returned, and a drop that arrives in the same
 cycle as one leaves is still refused. A refused drop is counted (``dropped_queue_full``) and leaves no
-record.
+record. It is also counted under its drop reason, like every drop.
 
 Ring change
 ~~~~~~~~~~~

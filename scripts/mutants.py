@@ -16,6 +16,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+TABLE_NOTE = ("# Planted faults: deliberate test bugs, each applied by scripts/mutants.py to a copy of the\n"
+              "# tree and run against the named test. They never change the product's RTL.\n")
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -120,11 +122,13 @@ def read_table():
     if not TABLE.exists():
         return []
     with TABLE.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
     with TABLE.open("w", newline="") as handle:
+        handle.write(TABLE_NOTE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
