@@ -169,6 +169,14 @@ def draw(args):
     write_table(rows)
 
 
+def locate(lines, number, old):
+    # A line that only moved, for example by formatting, is found again by its unique text
+    if number <= len(lines) and lines[number - 1].strip() == old:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
+    return matches[0] if len(matches) == 1 else None
+
+
 def export_tree(tree):
     # Take the committed sources, so that edits in progress never leak into a mutant
     tree.mkdir(parents=True)
@@ -199,8 +207,8 @@ def run(args):
         export_tree(tree)
         path = tree / row["file"]
         lines = path.read_text().splitlines()
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        number = locate(lines, int(row["line"]), row["old"])
+        if number is None:
             return row, "line gone"
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"]
