@@ -50,7 +50,9 @@ module dnd_dma #(
   localparam int unsigned RAW_BYTES = block_bytes(BUILD);
   localparam int unsigned DATA_BEATS = (DATA_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
   localparam int unsigned RAW_BEATS = (RAW_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
-  localparam logic [AXI_ADDR_W-1:0] RECORD_OFFSET = AXI_ADDR_W'(record_offset(BUILD));
+  localparam int unsigned LOW_W = AXI_ADDR_W / 2;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
+  localparam logic [LOW_W:0] RECORD_OFFSET = (LOW_W + 1)'(record_offset(BUILD));
 
   typedef enum logic [2:0] {
     STATE_IDLE   = 3'd0,
@@ -82,14 +84,24 @@ module dnd_dma #(
   logic                                    record_start;
   ring_cfg_t                               current_ring;
   logic         [                    15:0] current_producer;
-  logic         [                    15:0] current_consumer;
+  logic         [                    15:0] current_consumer_next;
   logic         [          AXI_ADDR_W-1:0] current_slot;
+  logic                                    head_stream_built;
+  ring_cfg_t                               service_ring_q;
+  logic         [                    15:0] service_producer_q;
+  logic         [                    15:0] service_consumer_q;
+  logic         [          AXI_ADDR_W-1:0] service_slot_q;
   logic                                    wraps;
   logic         [                    15:0] next_producer;
   logic                                    ring_full;
   logic         [                    15:0] next_producer_q;
-  logic         [          AXI_ADDR_W-1:0] next_slot_q;
-  logic         [          AXI_ADDR_W-1:0] record_addr_q;
+  logic                                    wraps_q;
+  logic         [               LOW_W-1:0] next_low_q;
+  logic                                    next_carry_q;
+  logic         [          AXI_ADDR_W-1:0] next_slot;
+  logic         [               LOW_W-1:0] record_low_q;
+  logic                                    record_carry_q;
+  logic         [          AXI_ADDR_W-1:0] record_addr;
   logic                                    switched_q;
   time_t                                   drain_time_q;
   logic                                    write_error_q;
@@ -152,13 +164,13 @@ module dnd_dma #(
       .stream_i          (head.stream),
       .ring_o            (current_ring),
       .producer_o        (current_producer),
-      .consumer_o        (current_consumer),
+      .consumer_next_o   (current_consumer_next),
       .slot_o            (current_slot),
       .switch_i          (ring_switch),
       .switch_ring_i     (head.ring),
       .advance_i         (ring_advance),
       .advance_producer_i(next_producer_q),
-      .advance_slot_i    (next_slot_q),
+      .advance_slot_i    (next_slot),
       .consumer_write_i  (consumer_write_i),
       .consumer_data_i   (consumer_data_i),
       .switch_clear_i    (switch_clear_i),
@@ -168,10 +180,36 @@ module dnd_dma #(
       .old_producers_o   (old_producer_o)
   );
 
+  // Capture the ring of the head block
+  // The copy is taken in STATE_RING as the ring will be after that cycle, with a switch or a
+  // software consumer write applied. STATE_CHECK then starts from flops.
+  assign head_stream_built = 32'(head.stream) < BUILD.streams;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      service_ring_q     <= '0;
+      service_producer_q <= '0;
+      service_consumer_q <= '0;
+      service_slot_q     <= '0;
+    end else if (state_q == STATE_RING) begin
+      if (ring_switch && head_stream_built) begin
+        service_ring_q     <= head.ring;
+        service_producer_q <= '0;
+        service_consumer_q <= '0;
+        service_slot_q     <= head.ring.base;
+      end else begin
+        service_ring_q     <= current_ring;
+        service_producer_q <= current_producer;
+        service_consumer_q <= current_consumer_next;
+        service_slot_q     <= current_slot;
+      end
+    end
+  end
+
   // Find the next slot, counting an unconfigured ring as full
-  assign wraps = current_producer + 1'b1 == current_ring.slots;
-  assign next_producer = wraps ? '0 : current_producer + 1'b1;
-  assign ring_full = current_ring.slots == '0 || next_producer == current_consumer;
+  assign wraps = service_producer_q + 1'b1 == service_ring_q.slots;
+  assign next_producer = wraps ? '0 : service_producer_q + 1'b1;
+  assign ring_full = service_ring_q.slots == '0 || next_producer == service_consumer_q;
 
   // Serve the head block
   always_comb begin
@@ -231,8 +269,11 @@ module dnd_dma #(
     if (!rst_ni) begin
       state_q         <= STATE_IDLE;
       next_producer_q <= '0;
-      next_slot_q     <= '0;
-      record_addr_q   <= '0;
+      wraps_q         <= 1'b0;
+      next_low_q      <= '0;
+      next_carry_q    <= 1'b0;
+      record_low_q    <= '0;
+      record_carry_q  <= 1'b0;
       switched_q      <= 1'b0;
       drain_time_q    <= '0;
       write_error_q   <= 1'b0;
@@ -247,8 +288,10 @@ module dnd_dma #(
 
       if (state_q == STATE_CHECK) begin
         next_producer_q <= next_producer;
-        next_slot_q <= wraps ? current_ring.base : current_slot + AXI_ADDR_W'(current_ring.stride);
-        record_addr_q <= current_slot + RECORD_OFFSET;
+        wraps_q <= wraps;
+        {next_carry_q, next_low_q} <= {1'b0, service_slot_q[LOW_W-1:0]}
+            + (LOW_W + 1)'(service_ring_q.stride);
+        {record_carry_q, record_low_q} <= {1'b0, service_slot_q[LOW_W-1:0]} + RECORD_OFFSET;
       end
 
       if (state_q == STATE_DATA && data_done) begin
@@ -257,6 +300,13 @@ module dnd_dma #(
       end
     end
   end
+
+  // Finish the slot sums from the registered low halves
+  // A 64-bit add does not fit in one cycle, so the low half is added in STATE_CHECK and the carry
+  // goes into the high half here. Both operands hold still until the block is finished.
+  assign next_slot = wraps_q ? service_ring_q.base
+      : {service_slot_q[AXI_ADDR_W-1:LOW_W] + HIGH_W'(next_carry_q), next_low_q};
+  assign record_addr = {service_slot_q[AXI_ADDR_W-1:LOW_W] + HIGH_W'(record_carry_q), record_low_q};
 
   // Read the buffer and pack its bytes into beats
   dnd_dma_fetch #(
@@ -307,7 +357,7 @@ module dnd_dma #(
       .rst_ni        (rst_ni),
       .data_start_i  (data_start),
       .record_start_i(record_start),
-      .start_addr_i  (record_start ? record_addr_q : current_slot),
+      .start_addr_i  (record_start ? record_addr : service_slot_q),
       .data_beats_i  (head.raw_mode ? 16'(RAW_BEATS) : 16'(DATA_BEATS)),
       .beat_valid_i  (beat_valid),
       .beat_ready_o  (beat_ready),
@@ -389,6 +439,11 @@ module dnd_dma #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_valid_o |=> !record_valid_o);
   a_head_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != STATE_IDLE |-> head_valid);
+  a_service_ring_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == STATE_CHECK |-> service_ring_q == current_ring
+          && service_producer_q == current_producer && service_slot_q == current_slot
+          && service_consumer_q == consumer_o[head.stream]);
   a_drain_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done_o |=> !drain_done_o);
 `endif

@@ -69,7 +69,9 @@ module dnd_dma_queue #(
   logic        [  LEVEL_W-1:0] level_q;
   logic        [  LEVEL_W-1:0] drop_level_q;
   entry_t                      arrival_entry;
-  entry_t                      head;
+  entry_t                      head_q;
+  entry_t                      head_d;
+  logic        [POINTER_W-1:0] read_following;
   logic                        arrival_is_drop;
   logic                        head_is_drop;
   logic                        push;
@@ -159,24 +161,40 @@ module dnd_dma_queue #(
     end
   end
 
+  // Register the head entry
+  // The copy tracks entries_q[read_q] through pops and through a push into the head slot. The DMA
+  // selects the ring and computes the next slot from the head, which keeps the array mux out of it.
+  assign read_following = read_q == LAST ? '0 : read_q + 1'b1;
+
+  always_comb begin
+    if (pop_i) begin
+      head_d = push && write_q == read_following ? arrival_entry : entries_q[read_following];
+    end else begin
+      head_d = push && write_q == read_q ? arrival_entry : head_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_d;
+  end
+
   // Present the head
-  assign head = entries_q[read_q];
-  assign head_is_drop = head.drop_reason != DROP_NONE;
-  assign head_valid_o = level_q != '0 && (head_is_drop || done_q[head.buffer]);
-  assign head_completion_o = completions_q[head.buffer];
-  assign head_fill_dropped_o = fill_dropped_q[head.buffer];
+  assign head_is_drop = head_q.drop_reason != DROP_NONE;
+  assign head_valid_o = level_q != '0 && (head_is_drop || done_q[head_q.buffer]);
+  assign head_completion_o = completions_q[head_q.buffer];
+  assign head_fill_dropped_o = fill_dropped_q[head_q.buffer];
 
   always_comb begin
     head_o              = '0;
-    head_o.header       = head.header;
-    head_o.stream       = head.stream;
-    head_o.arrival_time = head.arrival_time;
-    head_o.buffer       = head.buffer;
-    head_o.raw_mode     = head.raw_mode;
-    head_o.passes       = head.passes;
-    head_o.ring         = head.ring;
-    head_o.multi_header = head.multi_header;
-    head_o.drop_reason  = head.drop_reason;
+    head_o.header       = head_q.header;
+    head_o.stream       = head_q.stream;
+    head_o.arrival_time = head_q.arrival_time;
+    head_o.buffer       = head_q.buffer;
+    head_o.raw_mode     = head_q.raw_mode;
+    head_o.passes       = head_q.passes;
+    head_o.ring         = head_q.ring;
+    head_o.multi_header = head_q.multi_header;
+    head_o.drop_reason  = head_q.drop_reason;
   end
 
 `ifndef SYNTHESIS
@@ -221,6 +239,9 @@ module dnd_dma_queue #(
   a_release_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_i |-> done_q[release_buffer_i] && owned_q[release_buffer_i]);
+  a_head_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      level_q != '0 |-> head_q == entries_q[read_q]);
   a_arrival_has_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrival_valid_i |-> arrival_i.ring.slots != '0 && int'(arrival_i.stream) < BUILD.streams);

@@ -9,7 +9,7 @@ module dnd_dma_ring #(
     input  logic               [   dnd_pkg::STREAM_W-1:0]       stream_i,
     output dnd_pkg::ring_cfg_t                                  ring_o,
     output logic               [                    15:0]       producer_o,
-    output logic               [                    15:0]       consumer_o,
+    output logic               [                    15:0]       consumer_next_o,
     output logic               [ dnd_pkg::AXI_ADDR_W-1:0]       slot_o,
     input  logic                                                switch_i,
     input  dnd_pkg::ring_cfg_t                                  switch_ring_i,
@@ -32,6 +32,7 @@ module dnd_dma_ring #(
 
   ring_cfg_t [MAX_STREAMS-1:0]                 rings;
   logic      [MAX_STREAMS-1:0][AXI_ADDR_W-1:0] slots;
+  logic      [MAX_STREAMS-1:0][          15:0] consumer_nexts;
 
   for (genvar stream = 0; stream < MAX_STREAMS; stream++) begin : g_stream
     if (stream < BUILD.streams) begin : g_used
@@ -42,8 +43,10 @@ module dnd_dma_ring #(
       logic                       switch_q;
       logic      [          15:0] old_producer_q;
       logic                       selected;
+      logic                       consumer_taken;
 
       assign selected = stream_i == STREAM_W'(stream);
+      assign consumer_taken = consumer_write_i[stream] && !switch_q && consumer_data_i < ring_q.slots;
 
       // A switch restarts the indices and wins over software in the same cycle
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -69,7 +72,7 @@ module dnd_dma_ring #(
             producer_q <= advance_producer_i;
             slot_q     <= advance_slot_i;
           end
-          if (consumer_write_i[stream] && !switch_q && consumer_data_i < ring_q.slots) begin
+          if (consumer_taken) begin
             consumer_q <= consumer_data_i;
           end
           if (switch_clear_i[stream]) begin
@@ -82,6 +85,7 @@ module dnd_dma_ring #(
       assign slots[stream]           = slot_q;
       assign producers_o[stream]     = producer_q;
       assign consumers_o[stream]     = consumer_q;
+      assign consumer_nexts[stream]  = consumer_taken ? consumer_data_i : consumer_q;
       assign ring_switch_o[stream]   = switch_q;
       assign old_producers_o[stream] = old_producer_q;
 
@@ -98,16 +102,19 @@ module dnd_dma_ring #(
       assign slots[stream]           = '0;
       assign producers_o[stream]     = '0;
       assign consumers_o[stream]     = '0;
+      assign consumer_nexts[stream]  = '0;
       assign ring_switch_o[stream]   = 1'b0;
       assign old_producers_o[stream] = '0;
     end
   end
 
   // Select the stream in service
-  assign ring_o     = rings[stream_i];
-  assign producer_o = producers_o[stream_i];
-  assign consumer_o = consumers_o[stream_i];
-  assign slot_o     = slots[stream_i];
+  // The consumer index is given as it will be after a software write in this cycle, because the
+  // DMA captures it for the next cycle's ring-full check.
+  assign ring_o          = rings[stream_i];
+  assign producer_o      = producers_o[stream_i];
+  assign consumer_next_o = consumer_nexts[stream_i];
+  assign slot_o          = slots[stream_i];
 
 `ifndef SYNTHESIS
   a_stream_exists :

@@ -37,6 +37,8 @@ module dnd_dma_writer #(
   localparam int unsigned RECORD_BEATS = RECORD_BYTES / BEAT_BYTES;
   localparam int unsigned RECORD_INDEX_W = $clog2(RECORD_BEATS);
   localparam int unsigned PAGE_W = 12;
+  localparam int unsigned LOW_W = AXI_ADDR_W / 2;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
   localparam int unsigned LEN_W = $clog2(AXI_BURST_BEATS + 1);
   localparam int unsigned PENDING_W = $clog2(AXI_MAX_OUTSTANDING + 1);
   localparam int unsigned W_WIDTH = AXI_DATA_WIDTH + AXI_DATA_WIDTH / 8 + 1;
@@ -54,7 +56,10 @@ module dnd_dma_writer #(
 
   logic                                           busy_q;
   logic                                           record_q;
-  logic    [  AXI_ADDR_W-1:0]                     addr_q;
+  logic    [       LOW_W-1:0]                     addr_low_q;
+  logic    [      HIGH_W-1:0]                     addr_high_q;
+  logic                                           addr_carry_q;
+  logic    [  AXI_ADDR_W-1:0]                     addr;
   logic    [            15:0]                     beats_q;
   logic                                           plan_valid_q;
   logic    [       LEN_W-1:0]                     plan_beats_q;
@@ -85,8 +90,13 @@ module dnd_dma_writer #(
   beat_t                                          w_out;
   logic                                           w_valid;
 
+  // Join the address halves
+  // A burst advances the low half, and its carry reaches the high half one cycle later. No burst is
+  // planned in that cycle, so a 64-bit add never has to fit in one cycle.
+  assign addr = {addr_high_q, addr_low_q};
+
   // Cut each burst at 16 beats, at the end of the job and at a 4 KB page
-  assign page_room  = (PAGE_W + 1)'(1 << PAGE_W) - {1'b0, addr_q[PAGE_W-1:0]};
+  assign page_room = (PAGE_W + 1)'(1 << PAGE_W) - {1'b0, addr[PAGE_W-1:0]};
   assign page_beats = 16'(page_room >> BEAT_SHIFT);
 
   always_comb begin
@@ -109,7 +119,9 @@ module dnd_dma_writer #(
     if (!rst_ni) begin
       busy_q       <= 1'b0;
       record_q     <= 1'b0;
-      addr_q       <= '0;
+      addr_low_q   <= '0;
+      addr_high_q  <= '0;
+      addr_carry_q <= 1'b0;
       beats_q      <= '0;
       plan_valid_q <= 1'b0;
       plan_beats_q <= '0;
@@ -120,15 +132,23 @@ module dnd_dma_writer #(
     end else begin
       b_ready_q <= 1'b1;
 
+      if (addr_carry_q) begin
+        addr_high_q  <= addr_high_q + 1'b1;
+        addr_carry_q <= 1'b0;
+      end
+
       if (data_start_i || record_start_i) begin
-        busy_q   <= 1'b1;
-        record_q <= record_start_i;
-        addr_q   <= start_addr_i;
-        beats_q  <= record_start_i ? 16'(RECORD_BEATS) : data_beats_i;
-        error_q  <= 1'b0;
+        busy_q       <= 1'b1;
+        record_q     <= record_start_i;
+        addr_low_q   <= start_addr_i[LOW_W-1:0];
+        addr_high_q  <= start_addr_i[AXI_ADDR_W-1:LOW_W];
+        addr_carry_q <= 1'b0;
+        beats_q      <= record_start_i ? 16'(RECORD_BEATS) : data_beats_i;
+        error_q      <= 1'b0;
       end else if (aw_load) begin
-        addr_q       <= addr_q + (AXI_ADDR_W'(plan_beats_q) << BEAT_SHIFT);
-        beats_q      <= beats_q - 16'(plan_beats_q);
+        {addr_carry_q, addr_low_q} <= {1'b0, addr_low_q}
+            + ((LOW_W + 1)'(plan_beats_q) << BEAT_SHIFT);
+        beats_q <= beats_q - 16'(plan_beats_q);
         plan_valid_q <= 1'b0;
       end else if (!plan_valid_q && beats_q != '0) begin
         plan_valid_q <= 1'b1;
@@ -156,7 +176,7 @@ module dnd_dma_writer #(
     if (aw_load) begin
       aw_q              <= '0;
       aw_q.id           <= '0;
-      aw_q.addr         <= addr_q;
+      aw_q.addr         <= addr;
       aw_q.len          <= 8'(plan_beats_q - 1'b1);
       aw_q.size         <= 3'(BEAT_SHIFT);
       aw_q.burst        <= AXI_BURST_INCR;
@@ -269,6 +289,8 @@ module dnd_dma_writer #(
       axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
       axi_req_o.w
   ));
+  a_address_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> !addr_carry_q);
   a_within_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_req_o.aw_valid |-> int'(axi_req_o.aw.addr[PAGE_W-1:0])

@@ -22,7 +22,7 @@ module dnd_fifo #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [POINTER_W-1:0] LAST = POINTER_W'(DEPTH - 1);
 
-  data_t                 storage [DEPTH];
+  data_t                 storage [2**POINTER_W];
   logic  [POINTER_W-1:0] write_q;
   logic  [POINTER_W-1:0] read_q;
   logic  [  COUNT_W-1:0] count_q;
@@ -73,6 +73,9 @@ module dnd_fifo #(
   // Count and pointers agree
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_q) <= DEPTH);
+  a_pointers_in_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(write_q) < DEPTH && int'(read_q) < DEPTH);
   a_pointers_meet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (count_q == '0 || count_q == COUNT_W'(DEPTH)) == (write_q == read_q));

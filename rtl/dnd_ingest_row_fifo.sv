@@ -41,6 +41,7 @@ module dnd_ingest_row_fifo #(
   localparam int unsigned COUNT_W = dnd_ingest_pkg::COUNT_ROW_W;
   localparam int unsigned ADDR_W = dnd_ingest_pkg::BYTE_ADDR_W;
   localparam int unsigned FIX_W = dnd_pkg::COUNT_W;
+  localparam int unsigned FIX_SLOT_W = $clog2(dnd_pkg::MAX_PARITY);
   localparam int unsigned POINTER_W = $clog2(DEPTH);
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
 
@@ -57,6 +58,7 @@ module dnd_ingest_row_fifo #(
 
   logic      [       COUNT_W-1:0]                  col_q;
   logic      [         FIX_W-1:0]                  fix_index_q;
+  logic      [    FIX_SLOT_W-1:0]                  fix_slot;
   logic                                            squashed;
   logic                                            fix_match;
   logic                                            release_byte;
@@ -123,9 +125,11 @@ module dnd_ingest_row_fifo #(
   assign fix_pop_o = head_pop && !head.lost && fix_match;
 
   // Merge the next fix of the row
+  // The slot drops the top bit of the index, which is set only once every fix has been merged.
+  assign fix_slot = fix_index_q[FIX_SLOT_W-1:0];
   assign fix_hit = !head.lost && fix_index_q < fix_i.fix_count
-                && fix_i.fix_pos[fix_index_q] == INDEX_W'(col_q);
-  assign fix_value = fix_hit ? fix_i.fix_value[fix_index_q] : '0;
+                && fix_i.fix_pos[fix_slot] == INDEX_W'(col_q);
+  assign fix_value = fix_hit ? fix_i.fix_value[fix_slot] : '0;
 
   assign read_step = discard ? POINTER_W'(remaining) : POINTER_W'(release_byte);
   assign fill_d = fill_q + (POINTER_W + 1)'(placed_valid_i) - (POINTER_W + 1)'(read_step);

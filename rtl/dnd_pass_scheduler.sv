@@ -57,15 +57,19 @@ module dnd_pass_scheduler #(
   localparam int unsigned BITMAP_COUNT_W = $clog2(MAX_DIM + 1);
   localparam int unsigned D0 = handoff_delay(BUILD);
 
+  localparam int unsigned PASS_SLOTS = 2 ** PASS_W;
+
   // Load the timer so that decode-complete falls on T + L
-  localparam int unsigned TIMER_LOAD[MAX_PASSES+1] = '{
+  // The last entry only pads the table to the range of the pass count field.
+  localparam int unsigned TIMER_LOAD[PASS_SLOTS] = '{
       0,
       decode_latency(BUILD, 1) - D0 - 1,
       decode_latency(BUILD, 2) - D0 - 1,
       decode_latency(BUILD, 3) - D0 - 1,
       decode_latency(BUILD, 4) - D0 - 1,
       decode_latency(BUILD, 5) - D0 - 1,
-      decode_latency(BUILD, 6) - D0 - 1
+      decode_latency(BUILD, 6) - D0 - 1,
+      0
   };
 
   typedef logic [COUNTER_W-1:0] counter_t;
@@ -119,6 +123,16 @@ module dnd_pass_scheduler #(
     end
   end
 
+  // Pad the policies to the range of the pass counter
+  erasure_policy_e [PASS_SLOTS-1:0] policy_slots;
+
+  always_comb begin
+    for (int slot = 0; slot < PASS_SLOTS; slot++) begin
+      policy_slots[slot] = ERASE_NONE;
+    end
+    policy_slots[MAX_PASSES-1:0] = policy_q;
+  end
+
   // Derive the pass kind and size
   cw_kind_e        kind;
   counter_t        codewords;
@@ -127,7 +141,7 @@ module dnd_pass_scheduler #(
 
   assign kind        = pass_q[0] ? CW_ROW : CW_COL;
   assign codewords   = counter_t'(kind == CW_ROW ? BUILD.rows : BUILD.cols);
-  assign policy      = policy_q[pass_q-1'b1];
+  assign policy      = policy_slots[pass_q-1'b1];
   assign kind_parity = kind == CW_ROW ? BUILD.row_parity : BUILD.col_parity;
 
   // Keep the previous pass's failures for erasures and build the current pass's

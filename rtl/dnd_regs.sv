@@ -52,9 +52,16 @@ module dnd_regs #(
   localparam int unsigned CAUSE_COUNT = 7;
   localparam int unsigned PASS_COUNTS = 2 ** PASS_W;
   localparam int unsigned COUNT_INDEX_W = $clog2(STAT_COUNT);
+  localparam int unsigned STATS_SLOTS = 2 ** COUNT_INDEX_W;
+  localparam int unsigned AREA_WORDS = 64;
+  localparam int unsigned STATS_WORDS = 128;
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [ADDR_W-1:0] address_t;
+
+  localparam address_t RING_AREA = RING_BASE_LO_OFFSET;
+  localparam address_t STATS_AREA = STAT_TOTAL_OFFSET;
+  localparam address_t STATS_END = STATS_AREA + address_t'(STATS_WORDS * 4);
   typedef logic [PASS_COUNTS-1:0][WORD_W-1:0] latency_table_t;
 
   typedef enum logic [1:0] {
@@ -62,6 +69,13 @@ module dnd_regs #(
     STATS_WINDOW = 2'd1,
     STATS_FILL   = 2'd2
   } stats_kind_e;
+
+  typedef enum logic [1:0] {
+    AREA_NONE   = 2'd0,
+    AREA_GLOBAL = 2'd1,
+    AREA_RING   = 2'd2,
+    AREA_STATS  = 2'd3
+  } read_area_e;
 
   // Latency per pass count
   function automatic latency_table_t latency_table();
@@ -99,7 +113,6 @@ module dnd_regs #(
   // Address decode
   logic                                            hit;
   logic                                            read_only;
-  word_t                                           read_value;
   logic                                            stats_read;
   stats_kind_e                                     stats_kind;
   logic        [COUNT_INDEX_W-1:0]                 stats_index;
@@ -121,8 +134,20 @@ module dnd_regs #(
   logic        [  MAX_STREAMS-1:0]                 target_ring_status;
   logic        [  MAX_STREAMS-1:0]                 target_crossed;
 
+  // Read words by area
+  word_t       [   AREA_WORDS-1:0]                 global_words;
+  word_t       [   AREA_WORDS-1:0]                 ring_words;
+  word_t       [  STATS_WORDS-1:0]                 stats_words;
+  read_area_e                                      read_area;
+
   // Read response
-  word_t                                           read_data_q;
+  read_area_e                                      read_area_q;
+  word_t                                           global_read_q;
+  word_t                                           ring_read_q;
+  word_t                                           stats_read_word_q;
+  word_t                                           read_data;
+  word_t       [  STATS_SLOTS-1:0]                 stats_totals;
+  word_t       [  STATS_SLOTS-1:0]                 stats_windows;
   logic                                            error_q;
   logic                                            stats_read_q;
   stats_kind_e                                     stats_kind_q;
@@ -154,6 +179,11 @@ module dnd_regs #(
   logic        [             15:0]                 consumer_data_q;
   logic        [  MAX_STREAMS-1:0]                 switch_clear_q;
   logic        [  MAX_STREAMS-1:0][STAT_COUNT-1:0] crossed_clear_q;
+
+  // Word index of an offset within its area
+  function automatic int unsigned word_of(address_t offset, address_t area_base);
+    return (int'(offset) - int'(area_base)) >> 2;
+  endfunction
 
   // Field views of the configuration
   function automatic word_t ctrl_word(logic enable, logic raw_mode, logic [PASS_W-1:0] passes);
@@ -196,7 +226,6 @@ module dnd_regs #(
   always_comb begin
     hit                = 1'b0;
     read_only          = 1'b0;
-    read_value         = '0;
     stats_read         = 1'b0;
     stats_kind         = STATS_TOTAL;
     stats_index        = '0;
@@ -223,107 +252,75 @@ module dnd_regs #(
       CTRL_OFFSET: begin
         hit = 1'b1;
         target_ctrl = 1'b1;
-        read_value = ctrl_word(shadow.enable, shadow.raw_mode, shadow.passes);
       end
       POLICY_OFFSET: begin
         hit = 1'b1;
         target_policy = 1'b1;
-        read_value = policy_word(shadow.policy);
       end
       COMMIT_OFFSET: begin
         hit = 1'b1;
         target_commit = 1'b1;
-        read_value[COMMIT_REQUEST_LSB] = commit_pending;
       end
       COMMIT_STATUS_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value[COMMIT_STATUS_PASSES_LSB] = reason_passes;
-        read_value[COMMIT_STATUS_POLICY_LSB] = reason_policy;
-        read_value[COMMIT_STATUS_RING_LAYOUT_LSB+:MAX_STREAMS] = reason_layout;
-        read_value[COMMIT_STATUS_RING_SWITCH_LSB+:MAX_STREAMS] = reason_switch;
       end
       ACTIVE_CTRL_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value = ctrl_word(active.enable, active.raw_mode, active.passes);
       end
       ACTIVE_POLICY_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value = policy_word(active.policy);
       end
       LATENCY_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value = LATENCY_TABLE[active.passes];
       end
       INT_STATUS_OFFSET: begin
         hit = 1'b1;
         target_int_status = 1'b1;
-        read_value[CAUSE_COUNT-1:0] = int_status_q;
       end
       INT_ENABLE_OFFSET: begin
         hit = 1'b1;
         target_int_enable = 1'b1;
-        read_value[CAUSE_COUNT-1:0] = int_enable_q;
       end
       TIME_LO_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
         target_time_lo = 1'b1;
-        read_value = now_i[WORD_W-1:0];
       end
       TIME_HI_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value = time_high_q;
       end
       TIME_LOAD_LO_OFFSET: begin
         hit = 1'b1;
         target_load_lo = 1'b1;
-        read_value = load_value_q[WORD_W-1:0];
       end
       TIME_LOAD_HI_OFFSET: begin
         hit = 1'b1;
         target_load_hi = 1'b1;
-        read_value = load_value_q[TIME_W-1:WORD_W];
       end
       BUILD_GEOMETRY_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value[BUILD_GEOMETRY_ROWS_LSB+:BUILD_GEOMETRY_ROWS_WIDTH] =
-            BUILD_GEOMETRY_ROWS_WIDTH'(BUILD.rows);
-        read_value[BUILD_GEOMETRY_COLS_LSB+:BUILD_GEOMETRY_COLS_WIDTH] =
-            BUILD_GEOMETRY_COLS_WIDTH'(BUILD.cols);
       end
       BUILD_CODE_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value[BUILD_CODE_ROW_PARITY_LSB+:BUILD_CODE_ROW_PARITY_WIDTH] =
-            BUILD_CODE_ROW_PARITY_WIDTH'(BUILD.row_parity);
-        read_value[BUILD_CODE_COL_PARITY_LSB+:BUILD_CODE_COL_PARITY_WIDTH] =
-            BUILD_CODE_COL_PARITY_WIDTH'(BUILD.col_parity);
-        read_value[BUILD_CODE_CHIEN_LANES_LSB+:BUILD_CODE_CHIEN_LANES_WIDTH] =
-            BUILD_CODE_CHIEN_LANES_WIDTH'(BUILD.chien_lanes);
       end
       BUILD_PORTS_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value[BUILD_PORTS_STREAMS_LSB+:BUILD_PORTS_STREAMS_WIDTH] =
-            BUILD_PORTS_STREAMS_WIDTH'(BUILD.streams);
-        read_value[BUILD_PORTS_AXI_DATA_WIDTH_LSB+:BUILD_PORTS_AXI_DATA_WIDTH_WIDTH] =
-            BUILD_PORTS_AXI_DATA_WIDTH_WIDTH'(AXI_DATA_WIDTH);
       end
       RECORD_OFFSET_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value = WORD_W'(record_offset(BUILD));
       end
       MIN_SLOT_STRIDE_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value = WORD_W'(MIN_STRIDE);
       end
       default: ;
     endcase
@@ -333,7 +330,6 @@ module dnd_regs #(
       if (address == THRESHOLD_OFFSET + address_t'(k) * THRESHOLD_STRIDE0) begin
         hit = 1'b1;
         target_threshold[k] = 1'b1;
-        read_value[THRESHOLD_VALUE_LSB+:THRESHOLD_VALUE_WIDTH] = shadow.threshold[k];
       end
     end
 
@@ -342,7 +338,6 @@ module dnd_regs #(
       if (address == COUNTER_OFFSET[index]) begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value = counter_q[index];
       end
     end
 
@@ -351,42 +346,34 @@ module dnd_regs #(
       if (address == RING_BASE_LO_OFFSET + address_t'(s) * RING_BASE_LO_STRIDE0) begin
         hit = 1'b1;
         target_base_lo[s] = 1'b1;
-        read_value = shadow.ring[s].base[WORD_W-1:0];
       end
       if (address == RING_BASE_HI_OFFSET + address_t'(s) * RING_BASE_HI_STRIDE0) begin
         hit = 1'b1;
         target_base_hi[s] = 1'b1;
-        read_value = shadow.ring[s].base[AXI_ADDR_W-1:WORD_W];
       end
       if (address == RING_SLOTS_OFFSET + address_t'(s) * RING_SLOTS_STRIDE0) begin
         hit = 1'b1;
         target_slots[s] = 1'b1;
-        read_value[RING_SLOTS_COUNT_LSB+:RING_SLOTS_COUNT_WIDTH] = shadow.ring[s].slots;
       end
       if (address == RING_STRIDE_OFFSET + address_t'(s) * RING_STRIDE_STRIDE0) begin
         hit = 1'b1;
         target_stride[s] = 1'b1;
-        read_value = shadow.ring[s].stride;
       end
       if (address == CONSUMER_OFFSET + address_t'(s) * CONSUMER_STRIDE0) begin
         hit = 1'b1;
         target_consumer[s] = 1'b1;
-        read_value[CONSUMER_INDEX_LSB+:CONSUMER_INDEX_WIDTH] = consumer_i[s];
       end
       if (address == PRODUCER_OFFSET + address_t'(s) * PRODUCER_STRIDE0) begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value[PRODUCER_INDEX_LSB+:PRODUCER_INDEX_WIDTH] = producer_i[s];
       end
       if (address == OLD_PRODUCER_OFFSET + address_t'(s) * OLD_PRODUCER_STRIDE0) begin
         hit = 1'b1;
         read_only = 1'b1;
-        read_value[OLD_PRODUCER_INDEX_LSB+:OLD_PRODUCER_INDEX_WIDTH] = old_producer_i[s];
       end
       if (address == RING_STATUS_OFFSET + address_t'(s) * RING_STATUS_STRIDE0) begin
         hit = 1'b1;
         target_ring_status[s] = 1'b1;
-        read_value[RING_STATUS_SWITCH_LSB] = ring_switch_i[s];
       end
     end
 
@@ -422,48 +409,188 @@ module dnd_regs #(
       if (address == STAT_CROSSED_OFFSET + address_t'(s) * STAT_CROSSED_STRIDE0) begin
         hit = 1'b1;
         target_crossed[s] = 1'b1;
-        read_value[STAT_CROSSED_COUNTS_LSB+:STAT_CROSSED_COUNTS_WIDTH] = stats_crossed_i[s];
       end
     end
   end
 
   assign stats_stream_o = stats_stream;
 
+  // Gather the global words
+  always_comb begin
+    int unsigned word;
+    global_words = '0;
+
+    global_words[word_of(CTRL_OFFSET, '0)] =
+        ctrl_word(shadow.enable, shadow.raw_mode, shadow.passes);
+    global_words[word_of(POLICY_OFFSET, '0)] = policy_word(shadow.policy);
+    global_words[word_of(COMMIT_OFFSET, '0)][COMMIT_REQUEST_LSB] = commit_pending;
+
+    word = word_of(COMMIT_STATUS_OFFSET, '0);
+    global_words[word][COMMIT_STATUS_PASSES_LSB] = reason_passes;
+    global_words[word][COMMIT_STATUS_POLICY_LSB] = reason_policy;
+    global_words[word][COMMIT_STATUS_RING_LAYOUT_LSB+:MAX_STREAMS] = reason_layout;
+    global_words[word][COMMIT_STATUS_RING_SWITCH_LSB+:MAX_STREAMS] = reason_switch;
+
+    global_words[word_of(ACTIVE_CTRL_OFFSET, '0)] =
+        ctrl_word(active.enable, active.raw_mode, active.passes);
+    global_words[word_of(ACTIVE_POLICY_OFFSET, '0)] = policy_word(active.policy);
+    global_words[word_of(LATENCY_OFFSET, '0)] = LATENCY_TABLE[active.passes];
+    global_words[word_of(INT_STATUS_OFFSET, '0)][CAUSE_COUNT-1:0] = int_status_q;
+    global_words[word_of(INT_ENABLE_OFFSET, '0)][CAUSE_COUNT-1:0] = int_enable_q;
+    global_words[word_of(TIME_LO_OFFSET, '0)] = now_i[WORD_W-1:0];
+    global_words[word_of(TIME_HI_OFFSET, '0)] = time_high_q;
+    global_words[word_of(TIME_LOAD_LO_OFFSET, '0)] = load_value_q[WORD_W-1:0];
+    global_words[word_of(TIME_LOAD_HI_OFFSET, '0)] = load_value_q[TIME_W-1:WORD_W];
+
+    word = word_of(BUILD_GEOMETRY_OFFSET, '0);
+    global_words[word][BUILD_GEOMETRY_ROWS_LSB+:BUILD_GEOMETRY_ROWS_WIDTH] =
+        BUILD_GEOMETRY_ROWS_WIDTH'(BUILD.rows);
+    global_words[word][BUILD_GEOMETRY_COLS_LSB+:BUILD_GEOMETRY_COLS_WIDTH] =
+        BUILD_GEOMETRY_COLS_WIDTH'(BUILD.cols);
+
+    word = word_of(BUILD_CODE_OFFSET, '0);
+    global_words[word][BUILD_CODE_ROW_PARITY_LSB+:BUILD_CODE_ROW_PARITY_WIDTH] =
+        BUILD_CODE_ROW_PARITY_WIDTH'(BUILD.row_parity);
+    global_words[word][BUILD_CODE_COL_PARITY_LSB+:BUILD_CODE_COL_PARITY_WIDTH] =
+        BUILD_CODE_COL_PARITY_WIDTH'(BUILD.col_parity);
+    global_words[word][BUILD_CODE_CHIEN_LANES_LSB+:BUILD_CODE_CHIEN_LANES_WIDTH] =
+        BUILD_CODE_CHIEN_LANES_WIDTH'(BUILD.chien_lanes);
+
+    word = word_of(BUILD_PORTS_OFFSET, '0);
+    global_words[word][BUILD_PORTS_STREAMS_LSB+:BUILD_PORTS_STREAMS_WIDTH] =
+        BUILD_PORTS_STREAMS_WIDTH'(BUILD.streams);
+    global_words[word][BUILD_PORTS_AXI_DATA_WIDTH_LSB+:BUILD_PORTS_AXI_DATA_WIDTH_WIDTH] =
+        BUILD_PORTS_AXI_DATA_WIDTH_WIDTH'(AXI_DATA_WIDTH);
+
+    global_words[word_of(RECORD_OFFSET_OFFSET, '0)] = WORD_W'(record_offset(BUILD));
+    global_words[word_of(MIN_SLOT_STRIDE_OFFSET, '0)] = WORD_W'(MIN_STRIDE);
+
+    for (int k = 0; k < STAT_COUNT; k++) begin
+      word = word_of(THRESHOLD_OFFSET + address_t'(k) * THRESHOLD_STRIDE0, '0);
+      global_words[word][THRESHOLD_VALUE_LSB+:THRESHOLD_VALUE_WIDTH] = shadow.threshold[k];
+    end
+
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      global_words[word_of(COUNTER_OFFSET[index], '0)] = counter_q[index];
+    end
+  end
+
+  // Gather the ring words of the built streams
+  always_comb begin
+    int unsigned word;
+    ring_words = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      word = word_of(RING_BASE_LO_OFFSET + address_t'(s) * RING_BASE_LO_STRIDE0, RING_AREA);
+      ring_words[word] = shadow.ring[s].base[WORD_W-1:0];
+
+      word = word_of(RING_BASE_HI_OFFSET + address_t'(s) * RING_BASE_HI_STRIDE0, RING_AREA);
+      ring_words[word] = shadow.ring[s].base[AXI_ADDR_W-1:WORD_W];
+
+      word = word_of(RING_SLOTS_OFFSET + address_t'(s) * RING_SLOTS_STRIDE0, RING_AREA);
+      ring_words[word][RING_SLOTS_COUNT_LSB+:RING_SLOTS_COUNT_WIDTH] = shadow.ring[s].slots;
+
+      word = word_of(RING_STRIDE_OFFSET + address_t'(s) * RING_STRIDE_STRIDE0, RING_AREA);
+      ring_words[word] = shadow.ring[s].stride;
+
+      word = word_of(CONSUMER_OFFSET + address_t'(s) * CONSUMER_STRIDE0, RING_AREA);
+      ring_words[word][CONSUMER_INDEX_LSB+:CONSUMER_INDEX_WIDTH] = consumer_i[s];
+
+      word = word_of(PRODUCER_OFFSET + address_t'(s) * PRODUCER_STRIDE0, RING_AREA);
+      ring_words[word][PRODUCER_INDEX_LSB+:PRODUCER_INDEX_WIDTH] = producer_i[s];
+
+      word = word_of(OLD_PRODUCER_OFFSET + address_t'(s) * OLD_PRODUCER_STRIDE0, RING_AREA);
+      ring_words[word][OLD_PRODUCER_INDEX_LSB+:OLD_PRODUCER_INDEX_WIDTH] = old_producer_i[s];
+
+      word = word_of(RING_STATUS_OFFSET + address_t'(s) * RING_STATUS_STRIDE0, RING_AREA);
+      ring_words[word][RING_STATUS_SWITCH_LSB] = ring_switch_i[s];
+    end
+  end
+
+  // Gather the crossing words, the only statistics words held here
+  always_comb begin
+    int unsigned word;
+    stats_words = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      word = word_of(STAT_CROSSED_OFFSET + address_t'(s) * STAT_CROSSED_STRIDE0, STATS_AREA);
+      stats_words[word][STAT_CROSSED_COUNTS_LSB+:STAT_CROSSED_COUNTS_WIDTH] = stats_crossed_i[s];
+    end
+  end
+
+  // Pick the area from the upper address bits
+  always_comb begin
+    read_area = AREA_NONE;
+    if (address[1:0] == '0) begin
+      if (address < RING_AREA) begin
+        read_area = AREA_GLOBAL;
+      end else if (address < STATS_AREA) begin
+        read_area = AREA_RING;
+      end else if (address < STATS_END) begin
+        read_area = AREA_STATS;
+      end
+    end
+  end
+
   // Sample read data and errors in the setup phase
+  // Each area's word is registered on its own and the area is picked in the access phase. The
+  // paddr input delay leaves too little of the setup cycle for the whole map in one mux.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_data_q   <= '0;
-      error_q       <= 1'b0;
-      stats_read_q  <= 1'b0;
-      stats_kind_q  <= STATS_TOTAL;
-      stats_index_q <= '0;
-      time_high_q   <= '0;
+      read_area_q       <= AREA_NONE;
+      global_read_q     <= '0;
+      ring_read_q       <= '0;
+      stats_read_word_q <= '0;
+      error_q           <= 1'b0;
+      stats_read_q      <= 1'b0;
+      stats_kind_q      <= STATS_TOTAL;
+      stats_index_q     <= '0;
+      time_high_q       <= '0;
     end else if (setup) begin
-      read_data_q   <= apb_req_i.pwrite ? '0 : read_value;
-      error_q       <= !hit || (apb_req_i.pwrite && read_only);
-      stats_read_q  <= stats_read && !apb_req_i.pwrite;
-      stats_kind_q  <= stats_kind;
-      stats_index_q <= stats_index;
+      read_area_q       <= apb_req_i.pwrite ? AREA_NONE : read_area;
+      global_read_q     <= global_words[address[7:2]];
+      ring_read_q       <= ring_words[address[7:2]];
+      stats_read_word_q <= stats_words[address[8:2]];
+      error_q           <= !hit || (apb_req_i.pwrite && read_only);
+      stats_read_q      <= stats_read && !apb_req_i.pwrite;
+      stats_kind_q      <= stats_kind;
+      stats_index_q     <= stats_index;
       if (target_time_lo && !apb_req_i.pwrite) begin
         time_high_q <= now_i[TIME_W-1:WORD_W];
       end
     end
   end
 
+  // Pad the statistics words to the index range
+  always_comb begin
+    stats_totals = '0;
+    stats_windows = '0;
+    stats_totals[STAT_COUNT-1:0] = stats_total_i;
+    stats_windows[STAT_COUNT-1:0] = stats_window_i;
+  end
+
   // Pick the statistics word, which arrives in the access phase
   always_comb begin
     stats_value = '0;
     unique case (stats_kind_q)
-      STATS_TOTAL: stats_value = stats_total_i[stats_index_q];
-      STATS_WINDOW: stats_value = stats_window_i[stats_index_q];
+      STATS_TOTAL: stats_value = stats_totals[stats_index_q];
+      STATS_WINDOW: stats_value = stats_windows[stats_index_q];
       default: stats_value[STAT_FILL_BLOCKS_LSB+:STAT_FILL_BLOCKS_WIDTH] = stats_fill_i;
+    endcase
+  end
+
+  // Pick the area word
+  always_comb begin
+    unique case (read_area_q)
+      AREA_GLOBAL: read_data = global_read_q;
+      AREA_RING: read_data = ring_read_q;
+      AREA_STATS: read_data = stats_read_word_q;
+      default: read_data = '0;
     endcase
   end
 
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = pready_q;
-    apb_rsp_o.prdata  = stats_read_q ? stats_value : read_data_q;
+    apb_rsp_o.prdata  = stats_read_q ? stats_value : read_data;
     apb_rsp_o.pslverr = access && error_q;
   end
 

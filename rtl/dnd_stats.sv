@@ -56,6 +56,9 @@ module dnd_stats #(
   logic    [HISTORY_ADDR_W-1:0]                 update_address_q;
   logic                                         update_evict_q;
   counts_t                                      update_counts_q;
+  sums_t                                        update_sums_q;
+  totals_t                                      update_totals_q;
+  logic                                         forward;
   counts_t                                      history_data;
   counts_t                                      evicted;
   sums_t                                        old_sums;
@@ -103,6 +106,10 @@ module dnd_stats #(
   end
 
   // Carry the block to the update stage
+  // The stream's sums and totals are selected here so that the adds start from flops. A block of
+  // the same stream in the update stage is forwarded, because its write-back lands too late.
+  assign forward = update_valid_q && update_stream_q == stream;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_valid_q   <= 1'b0;
@@ -110,6 +117,8 @@ module dnd_stats #(
       update_address_q <= '0;
       update_evict_q   <= 1'b0;
       update_counts_q  <= '0;
+      update_sums_q    <= '0;
+      update_totals_q  <= '0;
     end else begin
       update_valid_q <= take;
       if (take) begin
@@ -117,13 +126,15 @@ module dnd_stats #(
         update_address_q <= read_address;
         update_evict_q   <= fill_q[stream] == FILL_W'(WINDOW);
         update_counts_q  <= record_i.stats;
+        update_sums_q    <= forward ? new_sums : window_q[stream];
+        update_totals_q  <= forward ? new_totals : total_q[stream];
       end
     end
   end
 
   // Replace the oldest entry in the window sums
   assign evicted  = update_evict_q ? history_data : '0;
-  assign old_sums = window_q[update_stream_q];
+  assign old_sums = update_sums_q;
 
   always_comb begin
     for (int k = 0; k < STAT_COUNT; k++) begin
@@ -134,7 +145,7 @@ module dnd_stats #(
   // Add to the totals, saturating
   always_comb begin
     for (int k = 0; k < STAT_COUNT; k++) begin
-      total_sum[k]  = {1'b0, total_q[update_stream_q][k]} + (TOTAL_W + 1)'(update_counts_q[k]);
+      total_sum[k]  = {1'b0, update_totals_q[k]} + (TOTAL_W + 1)'(update_counts_q[k]);
       new_totals[k] = total_sum[k][TOTAL_W] ? '1 : total_sum[k][TOTAL_W-1:0];
     end
   end
@@ -231,6 +242,11 @@ module dnd_stats #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         update_valid_q |-> old_sums[k] >= SUM_W'(evicted[k]));
   end
+
+  selected_sums_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_q |-> update_sums_q == window_q[update_stream_q]
+          && update_totals_q == total_q[update_stream_q]);
 
   crossing_needs_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) threshold_irq_o |-> $past(
