@@ -86,47 +86,47 @@ module dnd_chien_forney #(
   endfunction
 
   // Scan state
-  logic               running_q;
-  logic               busy_q;
-  group_t             group_q;
-  logic [INDEX_W-1:0] base_q;
-  context_t           context_q;
-  symbol_t            lambda_q [LAMBDA_TERMS];
-  symbol_t            omega_q [OMEGA_TERMS];
-  group_t             last_group;
-  logic               final_group;
-  logic               accept;
+  logic                      running_q;
+  logic                      busy_q;
+  group_t                    group_q;
+  logic        [INDEX_W-1:0] base_q;
+  context_t                  context_q;
+  symbol_t                   lambda_q       [LAMBDA_TERMS];
+  symbol_t                   omega_q        [ OMEGA_TERMS];
+  group_t                    last_group;
+  logic                      final_group;
+  logic                      accept;
 
   // Lane pipeline
-  logic               eval_valid_q;
-  group_info_t        eval_info_q;
-  symbol_t            even_q [LANES];
-  symbol_t            odd_q [LANES];
-  symbol_t            omega_value_q [LANES];
-  logic [LANES-1:0]   lane_valid_q;
+  logic                      eval_valid_q;
+  group_info_t               eval_info_q;
+  symbol_t                   even_q         [       LANES];
+  symbol_t                   odd_q          [       LANES];
+  symbol_t                   omega_value_q  [       LANES];
+  logic        [  LANES-1:0] lane_valid_q;
 
-  logic               invert_valid_q;
-  group_info_t        invert_info_q;
-  logic [LANES-1:0]   root_q;
-  symbol_t            inverse_q [LANES];
-  symbol_t            omega_pass_q [LANES];
+  logic                      invert_valid_q;
+  group_info_t               invert_info_q;
+  logic        [  LANES-1:0] root_q;
+  symbol_t                   inverse_q      [       LANES];
+  symbol_t                   omega_pass_q   [       LANES];
 
-  logic               value_valid_q;
-  group_info_t        value_info_q;
-  logic [LANES-1:0]   value_root_q;
-  symbol_t            value_q [LANES];
-  rank_t              rank_q [LANES];
-  rank_t              group_roots_q;
+  logic                      value_valid_q;
+  group_info_t               value_info_q;
+  logic        [  LANES-1:0] value_root_q;
+  symbol_t                   value_q        [       LANES];
+  rank_t                     rank_q         [       LANES];
+  rank_t                     group_roots_q;
 
   // Fix list
-  logic               collect_done_q;
-  context_t           collect_word_q;
-  count_t             root_count_q;
-  positions_t         fix_pos_q;
-  syndromes_t         fix_value_q;
+  logic                      collect_done_q;
+  context_t                  collect_word_q;
+  count_t                    root_count_q;
+  positions_t                fix_pos_q;
+  syndromes_t                fix_value_q;
 
-  logic               result_valid_q;
-  result_t            result_q;
+  logic                      result_valid_q;
+  result_t                   result_q;
 
   assign last_group = context_q.kind == CW_ROW ? ROW_LAST_GROUP : COL_LAST_GROUP;
   assign final_group = busy_q && group_q == last_group;
@@ -164,12 +164,12 @@ module dnd_chien_forney #(
       context_q.reg_length    <= word_i.reg_length;
       context_q.degree        <= degree_of(word_i.lambda);
       for (int term = 0; term < LAMBDA_TERMS; term++) begin
-        lambda_q[term] <= gf_mul(word_i.lambda[term],
-                                 word_i.kind == CW_ROW ? ROW_START[term] : COL_START[term]);
+        lambda_q[term] <=
+            gf_mul(word_i.lambda[term], word_i.kind == CW_ROW ? ROW_START[term] : COL_START[term]);
       end
       for (int term = 0; term < OMEGA_TERMS; term++) begin
-        omega_q[term] <= gf_mul(word_i.omega[term],
-                                word_i.kind == CW_ROW ? ROW_START[term] : COL_START[term]);
+        omega_q[term] <=
+            gf_mul(word_i.omega[term], word_i.kind == CW_ROW ? ROW_START[term] : COL_START[term]);
       end
     end else if (busy_q) begin
       base_q <= base_q + INDEX_W'(LANES);
@@ -183,10 +183,10 @@ module dnd_chien_forney #(
   end
 
   // Evaluate both polynomials in every lane
-  symbol_t          even_d [LANES];
-  symbol_t          odd_d [LANES];
-  symbol_t          omega_value_d [LANES];
-  logic [LANES-1:0] lane_valid_d;
+  symbol_t             even_d       [LANES];
+  symbol_t             odd_d        [LANES];
+  symbol_t             omega_value_d[LANES];
+  logic    [LANES-1:0] lane_valid_d;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -213,14 +213,14 @@ module dnd_chien_forney #(
       eval_valid_q   <= 1'b0;
       invert_valid_q <= 1'b0;
       value_valid_q  <= 1'b0;
-      collect_done_q      <= 1'b0;
-      result_valid_q      <= 1'b0;
+      collect_done_q <= 1'b0;
+      result_valid_q <= 1'b0;
     end else begin
       eval_valid_q   <= busy_q;
       invert_valid_q <= eval_valid_q;
       value_valid_q  <= invert_valid_q;
-      collect_done_q      <= value_valid_q && value_info_q.last;
-      result_valid_q      <= collect_done_q;
+      collect_done_q <= value_valid_q && value_info_q.last;
+      result_valid_q <= collect_done_q;
     end
   end
 
@@ -249,7 +249,7 @@ module dnd_chien_forney #(
   end
 
   // Form the error values and rank the roots within the group
-  rank_t rank_d [LANES];
+  rank_t rank_d[LANES];
   rank_t group_roots_d;
 
   always_comb begin
@@ -275,7 +275,7 @@ module dnd_chien_forney #(
 
   // Append the group's roots to the fix list in position order
   count_t count_base;
-  logic   slot_hit [MAX_PARITY][LANES];
+  logic slot_hit[MAX_PARITY][LANES];
 
   assign count_base = value_info_q.first ? '0 : root_count_q;
 
@@ -316,21 +316,23 @@ module dnd_chien_forney #(
       && collect_word_q.degree == collect_word_q.reg_length
       && root_count_q == collect_word_q.reg_length
       && sum_t'({collect_word_q.reg_length, 1'b0}) <= sum_t'(collect_word_q.erasure_count)
-          + sum_t'(parity_of(collect_word_q.kind));
+          + sum_t'(parity_of(
+      collect_word_q.kind
+  ));
 
   always_ff @(posedge clk_i) begin
     if (collect_done_q) begin
-      result_q.kind          <= collect_word_q.kind;
-      result_q.first_pass    <= collect_word_q.first_pass;
-      result_q.force_fail    <= collect_word_q.force_fail;
-      result_q.index         <= collect_word_q.index;
-      result_q.accept        <= accept_word;
+      result_q.kind <= collect_word_q.kind;
+      result_q.first_pass <= collect_word_q.first_pass;
+      result_q.force_fail <= collect_word_q.force_fail;
+      result_q.index <= collect_word_q.index;
+      result_q.accept <= accept_word;
       result_q.erasure_count <= collect_word_q.erasure_count;
       result_q.error_count   <= accept_word ?
           collect_word_q.reg_length - collect_word_q.erasure_count : '0;
-      result_q.fix_count     <= accept_word ? root_count_q : '0;
-      result_q.fix_pos       <= accept_word ? fix_pos_q : '0;
-      result_q.fix_value     <= accept_word ? fix_value_q : '0;
+      result_q.fix_count <= accept_word ? root_count_q : '0;
+      result_q.fix_pos <= accept_word ? fix_pos_q : '0;
+      result_q.fix_value <= accept_word ? fix_value_q : '0;
     end
   end
 
@@ -347,8 +349,7 @@ module dnd_chien_forney #(
   end
 
   a_group_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_q |-> group_q <= last_group);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> group_q <= last_group);
 
   a_row_occupancy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -366,7 +367,9 @@ module dnd_chien_forney #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       result_valid_o && result_o.accept |->
       2 * int'(result_o.error_count) + int'(result_o.erasure_count)
-          <= int'(parity_of(result_o.kind)));
+          <= int'(parity_of(
+      result_o.kind
+  )));
 
   a_rejected_word_is_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

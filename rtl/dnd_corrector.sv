@@ -7,31 +7,31 @@ module dnd_corrector #(
     parameter type syndromes_t = dnd_pkg::syndromes_t,
     parameter type cw_done_t = dnd_pkg::cw_done_t
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic [dnd_pkg::BUF_ID_W-1:0] buffer_i,
-    input  logic                         raw_mode_i,
-    input  logic                         result_valid_i,
-    output logic                         result_ready_o,
-    input  result_t                      result_i,
-    output logic                         buf_valid_o,
-    output buf_access_t                  buf_o,
-    input  logic [dnd_pkg::BUF_WORD_W-1:0] buf_rdata_i,        // 2 cycles after a read
-    output logic                         col_rd_valid_o,
-    output logic [dnd_pkg::INDEX_W-1:0]  col_rd_index_o,
-    input  syndromes_t                   col_rd_data_i,       // next cycle
-    output logic                         col_wr_valid_o,
-    output logic [dnd_pkg::INDEX_W-1:0]  col_wr_index_o,
-    output syndromes_t                   col_wr_data_o,
-    output logic                         row_rd_valid_o,
-    output logic [dnd_pkg::INDEX_W-1:0]  row_rd_index_o,
-    input  syndromes_t                   row_rd_syndrome_i,   // next cycle
-    output logic                         row_wr_valid_o,
-    output logic [dnd_pkg::INDEX_W-1:0]  row_wr_index_o,
-    output syndromes_t                   row_wr_syndrome_o,
-    output logic                         done_valid_o,
-    output cw_done_t                     done_o,
-    output logic                         idle_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic        [  dnd_pkg::BUF_ID_W-1:0] buffer_i,
+    input  logic                                  raw_mode_i,
+    input  logic                                  result_valid_i,
+    output logic                                  result_ready_o,
+    input  result_t                               result_i,
+    output logic                                  buf_valid_o,
+    output buf_access_t                           buf_o,
+    input  logic        [dnd_pkg::BUF_WORD_W-1:0] buf_rdata_i,        // 2 cycles after a read
+    output logic                                  col_rd_valid_o,
+    output logic        [   dnd_pkg::INDEX_W-1:0] col_rd_index_o,
+    input  syndromes_t                            col_rd_data_i,      // next cycle
+    output logic                                  col_wr_valid_o,
+    output logic        [   dnd_pkg::INDEX_W-1:0] col_wr_index_o,
+    output syndromes_t                            col_wr_data_o,
+    output logic                                  row_rd_valid_o,
+    output logic        [   dnd_pkg::INDEX_W-1:0] row_rd_index_o,
+    input  syndromes_t                            row_rd_syndrome_i,  // next cycle
+    output logic                                  row_wr_valid_o,
+    output logic        [   dnd_pkg::INDEX_W-1:0] row_wr_index_o,
+    output syndromes_t                            row_wr_syndrome_o,
+    output logic                                  done_valid_o,
+    output cw_done_t                              done_o,
+    output logic                                  idle_o
 );
 
   import dnd_pkg::*;
@@ -81,13 +81,13 @@ module dnd_corrector #(
   end
 
   // Capture the result
-  logic                s0_valid_q;
+  logic                   s0_valid_q;
   // The error count, pass marker and forced-fail bit are not needed after the engine
   /* verilator lint_off UNUSEDSIGNAL */
-  result_t             s0_result_q;
+  result_t                s0_result_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                s0_raw_q;
-  logic [BUF_ID_W-1:0] s0_buffer_q;
+  logic                   s0_raw_q;
+  logic    [BUF_ID_W-1:0] s0_buffer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,24 +106,24 @@ module dnd_corrector #(
   end
 
   // Mark valid fixes and count the nonzero ones
-  logic                                s1_valid_q;
-  cw_kind_e                            s1_kind_q;
-  logic     [         INDEX_W-1:0]     s1_index_q;
-  logic                                s1_accept_q;
-  logic     [         COUNT_W-1:0]     s1_erasures_q;
-  logic                                s1_raw_q;
-  logic     [        BUF_ID_W-1:0]     s1_buffer_q;
-  fix_mask_t                           s1_fix_valid_q;
-  symbols_t                            s1_value_q;
-  positions_t                          s1_pos_q;
-  byte_addr_t [      MAX_PARITY-1:0]   s1_product_q;
-  symbol_t                             s1_distance_q;
-  logic     [         COUNT_W-1:0]     s1_corrected_q;
+  logic                        s1_valid_q;
+  cw_kind_e                    s1_kind_q;
+  logic       [   INDEX_W-1:0] s1_index_q;
+  logic                        s1_accept_q;
+  logic       [   COUNT_W-1:0] s1_erasures_q;
+  logic                        s1_raw_q;
+  logic       [  BUF_ID_W-1:0] s1_buffer_q;
+  fix_mask_t                   s1_fix_valid_q;
+  symbols_t                    s1_value_q;
+  positions_t                  s1_pos_q;
+  byte_addr_t [MAX_PARITY-1:0] s1_product_q;
+  symbol_t                     s1_distance_q;
+  logic       [   COUNT_W-1:0] s1_corrected_q;
 
-  fix_mask_t                           s0_fix_valid;
-  logic     [         COUNT_W-1:0]     s0_corrected;
-  byte_addr_t [      MAX_PARITY-1:0]   s0_product;
-  symbol_t                             s0_distance;
+  fix_mask_t                   s0_fix_valid;
+  logic       [   COUNT_W-1:0] s0_corrected;
+  byte_addr_t [MAX_PARITY-1:0] s0_product;
+  symbol_t                     s0_distance;
 
   always_comb begin
     s0_corrected = '0;
@@ -177,22 +177,22 @@ module dnd_corrector #(
   end
 
   // Add the address offsets and fold the multiplier exponents
-  logic                              s2_valid_q;
-  cw_kind_e                          s2_kind_q;
-  logic       [       INDEX_W-1:0]   s2_index_q;
-  logic                              s2_accept_q;
-  logic       [       COUNT_W-1:0]   s2_erasures_q;
-  logic                              s2_raw_q;
-  logic       [      BUF_ID_W-1:0]   s2_buffer_q;
-  fix_mask_t                         s2_fix_valid_q;
-  symbols_t                          s2_value_q;
-  positions_t                        s2_pos_q;
-  byte_addr_t [    MAX_PARITY-1:0]   s2_address_q;
-  symbols_t                          s2_exponent_q;
-  logic       [       COUNT_W-1:0]   s2_corrected_q;
+  logic                        s2_valid_q;
+  cw_kind_e                    s2_kind_q;
+  logic       [   INDEX_W-1:0] s2_index_q;
+  logic                        s2_accept_q;
+  logic       [   COUNT_W-1:0] s2_erasures_q;
+  logic                        s2_raw_q;
+  logic       [  BUF_ID_W-1:0] s2_buffer_q;
+  fix_mask_t                   s2_fix_valid_q;
+  symbols_t                    s2_value_q;
+  positions_t                  s2_pos_q;
+  byte_addr_t [MAX_PARITY-1:0] s2_address_q;
+  symbols_t                    s2_exponent_q;
+  logic       [   COUNT_W-1:0] s2_corrected_q;
 
-  byte_addr_t [    MAX_PARITY-1:0]   s1_address;
-  symbols_t                          s1_exponent;
+  byte_addr_t [MAX_PARITY-1:0] s1_address;
+  symbols_t                    s1_exponent;
 
   always_comb begin
     for (int fix = 0; fix < MAX_PARITY; fix++) begin
@@ -233,11 +233,11 @@ module dnd_corrector #(
   end
 
   // Split addresses, find word leaders and look up the cross multipliers
-  word_addr_t [MAX_PARITY-1:0] s2_word;
-  lane_t      [MAX_PARITY-1:0] s2_lane;
-  fix_mask_t                   s2_leader;
-  symbols_t                    s2_multiplier;
-  int unsigned                 s2_cross_parity;
+  word_addr_t  [MAX_PARITY-1:0] s2_word;
+  lane_t       [MAX_PARITY-1:0] s2_lane;
+  fix_mask_t                    s2_leader;
+  symbols_t                     s2_multiplier;
+  int unsigned                  s2_cross_parity;
 
   assign s2_cross_parity = s2_kind_q == CW_ROW ? BUILD.col_parity : BUILD.row_parity;
 
@@ -260,24 +260,24 @@ module dnd_corrector #(
   end
 
   // Hold the active codeword for two cycles per parity symbol
-  logic                              active_q;
-  slot_t                             slot_q;
-  slot_t                             last_slot_q;
-  cw_kind_e                          active_kind_q;
-  logic       [       INDEX_W-1:0]   active_index_q;
-  logic                              active_accept_q;
-  logic       [       COUNT_W-1:0]   active_erasures_q;
-  logic                              active_raw_q;
-  logic       [      BUF_ID_W-1:0]   active_buffer_q;
-  fix_mask_t                         active_fix_valid_q;
-  fix_mask_t                         active_leader_q;
-  word_addr_t [    MAX_PARITY-1:0]   active_word_q;
-  lane_t      [    MAX_PARITY-1:0]   active_lane_q;
-  symbols_t                          active_value_q;
-  positions_t                        active_pos_q;
-  symbols_t                          active_multiplier_q;
-  logic       [       COUNT_W-1:0]   active_corrected_q;
-  logic                              active_last;
+  logic                        active_q;
+  slot_t                       slot_q;
+  slot_t                       last_slot_q;
+  cw_kind_e                    active_kind_q;
+  logic       [   INDEX_W-1:0] active_index_q;
+  logic                        active_accept_q;
+  logic       [   COUNT_W-1:0] active_erasures_q;
+  logic                        active_raw_q;
+  logic       [  BUF_ID_W-1:0] active_buffer_q;
+  fix_mask_t                   active_fix_valid_q;
+  fix_mask_t                   active_leader_q;
+  word_addr_t [MAX_PARITY-1:0] active_word_q;
+  lane_t      [MAX_PARITY-1:0] active_lane_q;
+  symbols_t                    active_value_q;
+  positions_t                  active_pos_q;
+  symbols_t                    active_multiplier_q;
+  logic       [   COUNT_W-1:0] active_corrected_q;
+  logic                        active_last;
 
   assign active_last = active_q && slot_q == last_slot_q;
 
@@ -316,9 +316,9 @@ module dnd_corrector #(
   end
 
   // Zero the own syndromes of an accepted word
-  logic                 own_write_q;
-  cw_kind_e             own_kind_q;
-  logic [INDEX_W-1:0]   own_index_q;
+  logic                   own_write_q;
+  cw_kind_e               own_kind_q;
+  logic     [INDEX_W-1:0] own_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,10 +374,10 @@ module dnd_corrector #(
   end
 
   // Read a cross entry on every even slot and write it back two cycles later
-  fix_t               cross_fix;
-  logic               cross_read;
-  logic [INDEX_W-1:0] cross_index;
-  syndromes_t         cross_term;
+  fix_t                     cross_fix;
+  logic                     cross_read;
+  logic       [INDEX_W-1:0] cross_index;
+  syndromes_t               cross_term;
 
   assign cross_fix   = slot_q[SLOT_W-1:1];
   assign cross_read  = active_q && !slot_q[0] && active_fix_valid_q[cross_fix];
@@ -390,18 +390,18 @@ module dnd_corrector #(
     end
   end
 
-  logic               pending_q;
-  cw_kind_e           pending_kind_q;
-  logic [INDEX_W-1:0] pending_index_q;
-  syndromes_t         pending_term_q;
-  logic               forward_q;
-  syndromes_t         forward_data_q;
-  logic               cross_write_q;
-  cw_kind_e           cross_write_kind_q;
-  logic [INDEX_W-1:0] cross_write_index_q;
-  syndromes_t         cross_write_data_q;
-  syndromes_t         cross_read_data;
-  syndromes_t         cross_base;
+  logic                     pending_q;
+  cw_kind_e                 pending_kind_q;
+  logic       [INDEX_W-1:0] pending_index_q;
+  syndromes_t               pending_term_q;
+  logic                     forward_q;
+  syndromes_t               forward_data_q;
+  logic                     cross_write_q;
+  cw_kind_e                 cross_write_kind_q;
+  logic       [INDEX_W-1:0] cross_write_index_q;
+  syndromes_t               cross_write_data_q;
+  syndromes_t               cross_read_data;
+  syndromes_t               cross_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,10 +439,10 @@ module dnd_corrector #(
   logic cross_col_write;
   logic cross_row_write;
 
-  assign own_col_write   = own_write_q && own_kind_q == CW_COL;
-  assign own_row_write   = own_write_q && own_kind_q == CW_ROW;
-  assign cross_col_write = cross_write_q && cross_write_kind_q == CW_ROW;
-  assign cross_row_write = cross_write_q && cross_write_kind_q == CW_COL;
+  assign own_col_write     = own_write_q && own_kind_q == CW_COL;
+  assign own_row_write     = own_write_q && own_kind_q == CW_ROW;
+  assign cross_col_write   = cross_write_q && cross_write_kind_q == CW_ROW;
+  assign cross_row_write   = cross_write_q && cross_write_kind_q == CW_COL;
 
   assign col_rd_valid_o    = cross_read && active_kind_q == CW_ROW;
   assign col_rd_index_o    = cross_index;

@@ -10,12 +10,12 @@ module dnd_engine #(
     // verilator lint_off SYNCASYNCNET
     input  logic    rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic    first_job_valid_i,      // pass-1 rows of the filling block, priority everywhere
+    input  logic    first_job_valid_i,     // pass-1 rows of the filling block, priority everywhere
     output logic    first_job_ready_o,
     input  job_t    first_job_i,
-    output logic    first_result_valid_o,   // never stalled
+    output logic    first_result_valid_o,  // never stalled
     output result_t first_result_o,
-    input  logic    job_valid_i,            // later passes
+    input  logic    job_valid_i,           // later passes
     output logic    job_ready_o,
     input  job_t    job_i,
     output logic    result_valid_o,
@@ -36,45 +36,45 @@ module dnd_engine #(
   typedef logic [PENDING_W-1:0] pending_t;
 
   // Solver input, pass-1 first
-  logic        kes_job_valid;
-  logic        kes_job_ready;
-  job_t        kes_job;
-  logic        kes_result_valid;
-  kes_result_t kes_result;
-  logic        take_first_job;
-  logic        take_later_job;
-  logic        first_room;
-  logic        later_room;
-  pending_t    kes_first_pending_q;
-  pending_t    kes_later_pending_q;
+  logic                             kes_job_valid;
+  logic                             kes_job_ready;
+  job_t                             kes_job;
+  logic                             kes_result_valid;
+  kes_result_t                      kes_result;
+  logic                             take_first_job;
+  logic                             take_later_job;
+  logic                             first_room;
+  logic                             later_room;
+  pending_t                         kes_first_pending_q;
+  pending_t                         kes_later_pending_q;
 
   // Places between the stages
-  logic                      first_place_ready;
-  logic                      first_place_valid;
-  logic                      first_place_pop;
-  kes_result_t               first_place;
-  logic [FIRST_COUNT_W-1:0]  first_place_count;
-  logic                      later_place_ready;
-  logic                      later_place_valid;
-  logic                      later_place_pop;
-  kes_result_t               later_place;
-  logic [LATER_COUNT_W-1:0]  later_place_count;
+  logic                             first_place_ready;
+  logic                             first_place_valid;
+  logic                             first_place_pop;
+  kes_result_t                      first_place;
+  logic        [ FIRST_COUNT_W-1:0] first_place_count;
+  logic                             later_place_ready;
+  logic                             later_place_valid;
+  logic                             later_place_pop;
+  kes_result_t                      later_place;
+  logic        [ LATER_COUNT_W-1:0] later_place_count;
 
   // Chien input, pass-1 first
-  logic        chien_word_valid;
-  logic        chien_word_ready;
-  kes_result_t chien_word;
-  logic        chien_result_valid;
-  result_t     chien_result;
-  logic        take_first_word;
-  logic        take_later_word;
-  logic        result_room;
-  pending_t    chien_later_pending_q;
+  logic                             chien_word_valid;
+  logic                             chien_word_ready;
+  kes_result_t                      chien_word;
+  logic                             chien_result_valid;
+  result_t                          chien_result;
+  logic                             take_first_word;
+  logic                             take_later_word;
+  logic                             result_room;
+  pending_t                         chien_later_pending_q;
 
   // Later-pass results
-  logic                      result_place_ready;
-  logic                      later_result_valid;
-  logic [RESULT_COUNT_W-1:0] result_place_count;
+  logic                             result_place_ready;
+  logic                             later_result_valid;
+  logic        [RESULT_COUNT_W-1:0] result_place_count;
 
   // Reserve a place for the solver's word before it starts
   assign first_room = int'(first_place_count) + int'(kes_first_pending_q) < FIRST_PLACES;
@@ -228,15 +228,21 @@ module dnd_engine #(
 
   a_first_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_job_valid_i && !first_job_ready_o |=> first_job_valid_i && $stable(first_job_i));
+      first_job_valid_i && !first_job_ready_o |=> first_job_valid_i && $stable(
+      first_job_i
+  ));
 
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i));
+      job_valid_i && !job_ready_o |=> job_valid_i && $stable(
+      job_i
+  ));
 
   a_result_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o));
+      result_valid_o && !result_ready_i |=> result_valid_o && $stable(
+      result_o
+  ));
 
   a_first_job_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

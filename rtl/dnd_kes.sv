@@ -41,47 +41,47 @@ module dnd_kes #(
   endfunction
 
   // Control
-  logic       running_q;
-  logic       busy_q;
-  iteration_t iteration_q;
-  logic       accept;
-  logic       last_iteration;
+  logic                          running_q;
+  logic                          busy_q;
+  iteration_t                    iteration_q;
+  logic                          accept;
+  logic                          last_iteration;
 
   // Word being solved
-  cw_kind_e            kind_q;
-  logic                first_pass_q;
-  logic                force_fail_q;
-  logic [INDEX_W-1:0]  index_q;
-  count_t              erasure_count_q;
-  positions_t          positions_q;
-  symbol_t             locator_q;
+  cw_kind_e                      kind_q;
+  logic                          first_pass_q;
+  logic                          force_fail_q;
+  logic        [    INDEX_W-1:0] index_q;
+  count_t                        erasure_count_q;
+  positions_t                    positions_q;
+  symbol_t                       locator_q;
 
   // Solver array. The evaluator and its shadow are stored rotated by the iteration count, so
   // entry 0 always holds the discrepancy and the rotation is back to zero after 2t iterations.
-  symbol_t             evaluator_q [CELLS];
-  symbol_t             evaluator_shadow_q [CELLS];
-  symbol_t             locator_poly_q [CELLS+1];
-  symbol_t             locator_shadow_q [1:CELLS];
-  symbol_t             gamma_q;
-  count_t              length_q;
+  symbol_t                       evaluator_q        [  CELLS];
+  symbol_t                       evaluator_shadow_q [  CELLS];
+  symbol_t                       locator_poly_q     [CELLS+1];
+  symbol_t                       locator_shadow_q   [1:CELLS];
+  symbol_t                       gamma_q;
+  count_t                        length_q;
 
   // Next state of the array
-  count_t              two_t;
-  logic                erasure_step;
-  logic                swap;
-  symbol_t             discrepancy;
-  symbol_t             multiplier;
-  logic [ITERATION_W-1:0] zero_cell;
-  symbol_t             evaluator_next_cell [CELLS];
-  symbol_t             evaluator_d [CELLS];
-  symbol_t             evaluator_shadow_d [CELLS];
-  symbol_t             locator_poly_d [CELLS+1];
-  symbol_t             locator_shadow_d [1:CELLS];
-  count_t              length_d;
+  count_t                        two_t;
+  logic                          erasure_step;
+  logic                          swap;
+  symbol_t                       discrepancy;
+  symbol_t                       multiplier;
+  logic        [ITERATION_W-1:0] zero_cell;
+  symbol_t                       evaluator_next_cell[  CELLS];
+  symbol_t                       evaluator_d        [  CELLS];
+  symbol_t                       evaluator_shadow_d [  CELLS];
+  symbol_t                       locator_poly_d     [CELLS+1];
+  symbol_t                       locator_shadow_d   [1:CELLS];
+  count_t                        length_d;
 
   // Result
-  logic                result_valid_q;
-  kes_result_t         result_q;
+  logic                          result_valid_q;
+  kes_result_t                   result_q;
 
   assign job_ready_o = running_q && (!busy_q || last_iteration);
   assign accept = job_valid_i && job_ready_o;
@@ -116,8 +116,8 @@ module dnd_kes #(
     end
 
     for (int entry = 0; entry < CELLS; entry++) begin
-      evaluator_d[entry] = gf_mul(gamma_q, evaluator_next_cell[entry])
-          ^ gf_mul(multiplier, evaluator_shadow_q[entry]);
+      evaluator_d[entry] = gf_mul(gamma_q, evaluator_next_cell[entry]) ^
+          gf_mul(multiplier, evaluator_shadow_q[entry]);
       if (ITERATION_W'(entry) == zero_cell) begin
         evaluator_shadow_d[entry] = '0;
       end else if (erasure_step) begin
@@ -134,8 +134,8 @@ module dnd_kes #(
   always_comb begin
     locator_poly_d[0] = gf_mul(gamma_q, locator_poly_q[0]);
     for (int entry = 1; entry <= CELLS; entry++) begin
-      locator_poly_d[entry] = gf_mul(gamma_q, locator_poly_q[entry])
-          ^ gf_mul(multiplier, locator_shadow_q[entry]);
+      locator_poly_d[entry] = gf_mul(gamma_q, locator_poly_q[entry]) ^
+          gf_mul(multiplier, locator_shadow_q[entry]);
     end
 
     locator_shadow_d[1] = erasure_step ? locator_poly_d[0] : swap ? locator_poly_q[0] : '0;
@@ -189,8 +189,9 @@ module dnd_kes #(
       length_q        <= job_i.erasure_count;
       for (int entry = 0; entry < CELLS; entry++) begin
         evaluator_q[entry] <= count_t'(entry) < parity_of(job_i.kind) ? job_i.syndrome[entry] : '0;
-        evaluator_shadow_q[entry] <= count_t'(entry + 1) < parity_of(job_i.kind) ?
-            job_i.syndrome[entry] : '0;
+        evaluator_shadow_q[entry] <= count_t'(entry + 1) < parity_of(
+            job_i.kind
+        ) ? job_i.syndrome[entry] : '0;
       end
       for (int entry = 0; entry <= CELLS; entry++) begin
         locator_poly_q[entry] <= entry == 0 ? 8'h01 : '0;
@@ -199,10 +200,10 @@ module dnd_kes #(
         locator_shadow_q[entry] <= entry == 1 ? 8'h01 : '0;
       end
     end else if (busy_q) begin
-      positions_q     <= positions_q >> INDEX_W;
-      locator_q       <= erasure_locator(kind_q, positions_q[1]);
-      gamma_q         <= swap ? discrepancy : gamma_q;
-      length_q        <= length_d;
+      positions_q        <= positions_q >> INDEX_W;
+      locator_q          <= erasure_locator(kind_q, positions_q[1]);
+      gamma_q            <= swap ? discrepancy : gamma_q;
+      length_q           <= length_d;
       evaluator_q        <= evaluator_d;
       evaluator_shadow_q <= evaluator_shadow_d;
       locator_poly_q     <= locator_poly_d;
@@ -267,15 +268,17 @@ module dnd_kes #(
 
   a_erasures_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> job_i.erasure_count <= parity_of(job_i.kind));
+      accept |-> job_i.erasure_count <= parity_of(
+      job_i.kind
+  ));
 
   a_erasures_inside :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> positions_inside(job_i.kind, job_i.erasure_count, job_i.erasure_pos));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> positions_inside(
+      job_i.kind, job_i.erasure_count, job_i.erasure_pos
+  ));
 
   a_iteration_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_q |-> {1'b0, iteration_q} < two_t);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> {1'b0, iteration_q} < two_t);
 
   a_row_occupancy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -286,16 +289,18 @@ module dnd_kes #(
       accept && job_i.kind == CW_COL |-> ##(BUILD.col_parity + 1) result_valid_o);
 
   a_gamma_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_q |-> gamma_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> gamma_q != '0);
 
   a_length_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_o |-> result_o.reg_length <= parity_of(result_o.kind));
+      result_valid_o |-> result_o.reg_length <= parity_of(
+      result_o.kind
+  ));
 
   a_locator_degree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_o |-> degree_of(result_o.lambda) <= result_o.reg_length);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> degree_of(
+      result_o.lambda
+  ) <= result_o.reg_length);
 
   a_ready_low_in_reset :
   assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !job_ready_o);

@@ -135,12 +135,12 @@ package dnd_pkg;
 
   // Configuration, shadowed and applied at block boundaries
   typedef struct packed {
-    logic                                     enable;
-    logic                                     raw_mode;
-    logic [PASS_W-1:0]                        passes;
-    erasure_policy_e [MAX_PASSES-1:0]         policy;
-    ring_cfg_t [MAX_STREAMS-1:0]              ring;
-    logic [STAT_COUNT-1:0][THRESHOLD_W-1:0]   threshold;
+    logic                                   enable;
+    logic                                   raw_mode;
+    logic [PASS_W-1:0]                      passes;
+    erasure_policy_e [MAX_PASSES-1:0]       policy;
+    ring_cfg_t [MAX_STREAMS-1:0]            ring;
+    logic [STAT_COUNT-1:0][THRESHOLD_W-1:0] threshold;
   } cfg_t;
 
   // Per-block statistics, in record order
@@ -166,18 +166,18 @@ package dnd_pkg;
 
   // Status record, byte k of the record is bits [8k+7:8k]
   typedef struct packed {
-    logic [127:0]      reserved;
-    logic [7:0]        rows_received;
-    logic [7:0]        stream;
-    record_flags_t     flags;
-    logic [7:0]        mode;
-    logic [7:0]        passes;
-    block_stats_t      stats;
-    bitmap_t           col_failed;
-    bitmap_t           row_failed;
-    time_t             drain_time;
-    time_t             decode_time;
-    time_t             arrival_time;
+    logic [127:0]        reserved;
+    logic [7:0]          rows_received;
+    logic [7:0]          stream;
+    record_flags_t       flags;
+    logic [7:0]          mode;
+    logic [7:0]          passes;
+    block_stats_t        stats;
+    bitmap_t             col_failed;
+    bitmap_t             row_failed;
+    time_t               drain_time;
+    time_t               decode_time;
+    time_t               arrival_time;
     logic [HEADER_W-1:0] header;
   } record_t;
 
@@ -189,39 +189,39 @@ package dnd_pkg;
 
   // Decode job: positions are byte indices within the codeword in matrix order
   typedef struct packed {
-    cw_kind_e             kind;
-    logic                 first_pass;
-    logic                 force_fail;
-    logic [INDEX_W-1:0]   index;
-    logic [COUNT_W-1:0]   erasure_count;
-    positions_t           erasure_pos;
-    syndromes_t           syndrome;
+    cw_kind_e           kind;
+    logic               first_pass;
+    logic               force_fail;
+    logic [INDEX_W-1:0] index;
+    logic [COUNT_W-1:0] erasure_count;
+    positions_t         erasure_pos;
+    syndromes_t         syndrome;
   } job_t;
 
   // Key-equation result: locator and evaluator share one unknown scale
   typedef struct packed {
-    cw_kind_e                             kind;
-    logic                                 first_pass;
-    logic                                 force_fail;
-    logic [INDEX_W-1:0]                   index;
-    logic [COUNT_W-1:0]                   erasure_count;
-    logic [COUNT_W-1:0]                   reg_length;
-    logic [MAX_PARITY:0][SYM_W-1:0]       lambda;
-    logic [MAX_PARITY-1:0][SYM_W-1:0]     omega;
+    cw_kind_e                         kind;
+    logic                             first_pass;
+    logic                             force_fail;
+    logic [INDEX_W-1:0]               index;
+    logic [COUNT_W-1:0]               erasure_count;
+    logic [COUNT_W-1:0]               reg_length;
+    logic [MAX_PARITY:0][SYM_W-1:0]   lambda;
+    logic [MAX_PARITY-1:0][SYM_W-1:0] omega;
   } kes_result_t;
 
   // Decode result: fixes in ascending position, all zero when not accepted
   typedef struct packed {
-    cw_kind_e             kind;
-    logic                 first_pass;
-    logic                 force_fail;
-    logic [INDEX_W-1:0]   index;
-    logic                 accept;
-    logic [COUNT_W-1:0]   error_count;
-    logic [COUNT_W-1:0]   erasure_count;
-    logic [COUNT_W-1:0]   fix_count;
-    positions_t           fix_pos;
-    syndromes_t           fix_value;
+    cw_kind_e           kind;
+    logic               first_pass;
+    logic               force_fail;
+    logic [INDEX_W-1:0] index;
+    logic               accept;
+    logic [COUNT_W-1:0] error_count;
+    logic [COUNT_W-1:0] erasure_count;
+    logic [COUNT_W-1:0] fix_count;
+    positions_t         fix_pos;
+    syndromes_t         fix_value;
   } result_t;
 
   // Codeword finished by the corrector
@@ -337,9 +337,7 @@ package dnd_pkg;
   localparam int unsigned TUSER_ERASURE = 0;
   localparam int unsigned TUSER_ROW_START = 1;
 
-  typedef struct packed {
-    logic tready;
-  } stream_rsp_t;
+  typedef struct packed {logic tready;} stream_rsp_t;
 
   typedef struct packed {
     logic                tvalid;
@@ -425,7 +423,7 @@ package dnd_pkg;
     return product[SYM_W-1:0];
   endfunction
 
-`include "dnd_gf_tables.svh"
+  `include "dnd_gf_tables.svh"
 
   // alpha^power for any non-negative power
   function automatic symbol_t gf_pow_alpha(input int unsigned power);

@@ -60,7 +60,9 @@ module dnd_timebase (
 `ifndef SYNTHESIS
   // The reset guard keeps the first edge out of reset, where the count is still held, out of the check
   count_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !sync_rise && $past(rst_ni) |=> now_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sync_rise && $past(
+      rst_ni
+  ) |=> now_o == $past(
       now_o
   ) + 1'b1);
 

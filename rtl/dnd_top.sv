@@ -51,132 +51,132 @@ module dnd_top #(
   );
 
   // Configuration and time
-  cfg_t  cfg;
-  time_t now;
-  time_t timebase_load;
-  logic  block_open;
+  cfg_t                                             cfg;
+  time_t                                            now;
+  time_t                                            timebase_load;
+  logic                                             block_open;
 
   // Buffer pool ownership
-  logic                 free_valid;
-  logic [BUF_ID_W-1:0]  free_buffer;
-  logic                 alloc;
-  logic                 fill_done;
-  logic                 fill_drop;
-  logic [BUF_ID_W-1:0]  fill_buffer;
-  logic                 decode_done;
-  logic [BUF_ID_W-1:0]  decode_buffer;
-  logic                 drain_done;
-  logic [BUF_ID_W-1:0]  drain_buffer;
-  buf_state_e [BUF_COUNT-1:0] buffer_state;
+  logic                                             free_valid;
+  logic           [   BUF_ID_W-1:0]                 free_buffer;
+  logic                                             alloc;
+  logic                                             fill_done;
+  logic                                             fill_drop;
+  logic           [   BUF_ID_W-1:0]                 fill_buffer;
+  logic                                             decode_done;
+  logic           [   BUF_ID_W-1:0]                 decode_buffer;
+  logic                                             drain_done;
+  logic           [   BUF_ID_W-1:0]                 drain_buffer;
+  buf_state_e     [  BUF_COUNT-1:0]                 buffer_state;
 
   // Buffer accesses
-  logic                  ingest_write_valid;
-  buf_write_t            ingest_write;
-  logic                  corr_buf_valid;
-  buf_access_t           corr_buf;
-  logic [BUF_WORD_W-1:0] corr_buf_rdata;
-  logic                  dma_buf_valid;
-  buf_access_t           dma_buf;
-  logic [BUF_WORD_W-1:0] dma_buf_rdata;
+  logic                                             ingest_write_valid;
+  buf_write_t                                       ingest_write;
+  logic                                             corr_buf_valid;
+  buf_access_t                                      corr_buf;
+  logic           [ BUF_WORD_W-1:0]                 corr_buf_rdata;
+  logic                                             dma_buf_valid;
+  buf_access_t                                      dma_buf;
+  logic           [ BUF_WORD_W-1:0]                 dma_buf_rdata;
 
   // Store, filling side
-  logic               bind_valid;
-  logic               bind_bank;
-  logic               fill_col_rd_valid;
-  logic               fill_col_rd_bank;
-  logic [INDEX_W-1:0] fill_col_rd_index;
-  syndromes_t         fill_col_rd_data;
-  logic               fill_col_wr_valid;
-  logic               fill_col_wr_bank;
-  logic [INDEX_W-1:0] fill_col_wr_index;
-  syndromes_t         fill_col_wr_data;
-  logic               fill_row_wr_valid;
-  logic               fill_row_wr_bank;
-  logic [INDEX_W-1:0] fill_row_wr_index;
-  syndromes_t         fill_row_wr_syndrome;
-  row_info_t          fill_row_wr_info;
-  logic               fill_lost_valid;
-  logic               fill_lost_bank;
-  logic [INDEX_W-1:0] fill_lost_index;
-  logic               fill_missing_valid;
-  logic               fill_missing_bank;
-  logic [INDEX_W:0]   fill_missing_from;
+  logic                                             bind_valid;
+  logic                                             bind_bank;
+  logic                                             fill_col_rd_valid;
+  logic                                             fill_col_rd_bank;
+  logic           [    INDEX_W-1:0]                 fill_col_rd_index;
+  syndromes_t                                       fill_col_rd_data;
+  logic                                             fill_col_wr_valid;
+  logic                                             fill_col_wr_bank;
+  logic           [    INDEX_W-1:0]                 fill_col_wr_index;
+  syndromes_t                                       fill_col_wr_data;
+  logic                                             fill_row_wr_valid;
+  logic                                             fill_row_wr_bank;
+  logic           [    INDEX_W-1:0]                 fill_row_wr_index;
+  syndromes_t                                       fill_row_wr_syndrome;
+  row_info_t                                        fill_row_wr_info;
+  logic                                             fill_lost_valid;
+  logic                                             fill_lost_bank;
+  logic           [    INDEX_W-1:0]                 fill_lost_index;
+  logic                                             fill_missing_valid;
+  logic                                             fill_missing_bank;
+  logic           [      INDEX_W:0]                 fill_missing_from;
 
   // Store, decoding side
-  logic               decode_bank;
-  logic               sched_col_rd_valid;
-  logic [INDEX_W-1:0] sched_col_rd_index;
-  syndromes_t         sched_col_rd_data;
-  logic               sched_row_rd_valid;
-  logic [INDEX_W-1:0] sched_row_rd_index;
-  syndromes_t         sched_row_rd_syndrome;
-  row_info_t          sched_row_rd_info;
-  logic               corr_col_rd_valid;
-  logic [INDEX_W-1:0] corr_col_rd_index;
-  syndromes_t         corr_col_rd_data;
-  logic               corr_col_wr_valid;
-  logic [INDEX_W-1:0] corr_col_wr_index;
-  syndromes_t         corr_col_wr_data;
-  logic               corr_row_rd_valid;
-  logic [INDEX_W-1:0] corr_row_rd_index;
-  syndromes_t         corr_row_rd_syndrome;
-  logic               corr_row_wr_valid;
-  logic [INDEX_W-1:0] corr_row_wr_index;
-  syndromes_t         corr_row_wr_syndrome;
-  logic               lost_clear;
-  bitmap_t            row_nonzero;
-  bitmap_t            col_nonzero;
-  bitmap_t            row_lost;
+  logic                                             decode_bank;
+  logic                                             sched_col_rd_valid;
+  logic           [    INDEX_W-1:0]                 sched_col_rd_index;
+  syndromes_t                                       sched_col_rd_data;
+  logic                                             sched_row_rd_valid;
+  logic           [    INDEX_W-1:0]                 sched_row_rd_index;
+  syndromes_t                                       sched_row_rd_syndrome;
+  row_info_t                                        sched_row_rd_info;
+  logic                                             corr_col_rd_valid;
+  logic           [    INDEX_W-1:0]                 corr_col_rd_index;
+  syndromes_t                                       corr_col_rd_data;
+  logic                                             corr_col_wr_valid;
+  logic           [    INDEX_W-1:0]                 corr_col_wr_index;
+  syndromes_t                                       corr_col_wr_data;
+  logic                                             corr_row_rd_valid;
+  logic           [    INDEX_W-1:0]                 corr_row_rd_index;
+  syndromes_t                                       corr_row_rd_syndrome;
+  logic                                             corr_row_wr_valid;
+  logic           [    INDEX_W-1:0]                 corr_row_wr_index;
+  syndromes_t                                       corr_row_wr_syndrome;
+  logic                                             lost_clear;
+  bitmap_t                                          row_nonzero;
+  bitmap_t                                          col_nonzero;
+  bitmap_t                                          row_lost;
 
   // Engine
-  logic    first_job_valid;
-  logic    first_job_ready;
-  job_t    first_job;
-  logic    first_result_valid;
-  result_t first_result;
-  logic    job_valid;
-  logic    job_ready;
-  job_t    job;
-  logic    result_valid;
-  logic    result_ready;
-  result_t result;
+  logic                                             first_job_valid;
+  logic                                             first_job_ready;
+  job_t                                             first_job;
+  logic                                             first_result_valid;
+  result_t                                          first_result;
+  logic                                             job_valid;
+  logic                                             job_ready;
+  job_t                                             job;
+  logic                                             result_valid;
+  logic                                             result_ready;
+  result_t                                          result;
 
   // Scheduler and corrector
-  logic          engine_release;
-  logic          bank_release_valid;
-  logic          bank_release;
-  logic          handoff_valid;
-  handoff_t      handoff;
-  logic          raw_mode;
-  logic          done_valid;
-  cw_done_t      done;
-  logic          corrector_idle;
-  logic          completion_valid;
-  completion_t   completion;
+  logic                                             engine_release;
+  logic                                             bank_release_valid;
+  logic                                             bank_release;
+  logic                                             handoff_valid;
+  handoff_t                                         handoff;
+  logic                                             raw_mode;
+  logic                                             done_valid;
+  cw_done_t                                         done;
+  logic                                             corrector_idle;
+  logic                                             completion_valid;
+  completion_t                                      completion;
 
   // Output DMA
-  logic                                 arrival_valid;
-  block_ctx_t                           arrival;
-  logic [MAX_STREAMS-1:0]               consumer_write;
-  logic [15:0]                          consumer_data;
-  logic [MAX_STREAMS-1:0]               switch_clear;
-  logic [MAX_STREAMS-1:0][15:0]         producer;
-  logic [MAX_STREAMS-1:0][15:0]         consumer;
-  logic [MAX_STREAMS-1:0]               ring_switch;
-  logic [MAX_STREAMS-1:0][15:0]         old_producer;
-  logic                                 record_valid;
-  record_t                              record;
-  ingest_events_t                       ingest_events;
-  dma_events_t                          dma_events;
+  logic                                             arrival_valid;
+  block_ctx_t                                       arrival;
+  logic           [MAX_STREAMS-1:0]                 consumer_write;
+  logic           [           15:0]                 consumer_data;
+  logic           [MAX_STREAMS-1:0]                 switch_clear;
+  logic           [MAX_STREAMS-1:0][          15:0] producer;
+  logic           [MAX_STREAMS-1:0][          15:0] consumer;
+  logic           [MAX_STREAMS-1:0]                 ring_switch;
+  logic           [MAX_STREAMS-1:0][          15:0] old_producer;
+  logic                                             record_valid;
+  record_t                                          record;
+  ingest_events_t                                   ingest_events;
+  dma_events_t                                      dma_events;
 
   // Statistics read side
-  logic [STREAM_W-1:0]                  stats_stream;
-  logic [STAT_COUNT-1:0][31:0]          stats_total;
-  logic [STAT_COUNT-1:0][31:0]          stats_window;
-  logic [MAX_STREAMS-1:0][STAT_COUNT-1:0] stats_crossed;
-  logic [MAX_STREAMS-1:0][STAT_COUNT-1:0] stats_crossed_clear;
-  logic                                 threshold_irq;
-  logic [3:0]                           stats_fill;
+  logic           [   STREAM_W-1:0]                 stats_stream;
+  logic           [ STAT_COUNT-1:0][          31:0] stats_total;
+  logic           [ STAT_COUNT-1:0][          31:0] stats_window;
+  logic           [MAX_STREAMS-1:0][STAT_COUNT-1:0] stats_crossed;
+  logic           [MAX_STREAMS-1:0][STAT_COUNT-1:0] stats_crossed_clear;
+  logic                                             threshold_irq;
+  logic           [            3:0]                 stats_fill;
 
   // Ingest front end
   dnd_ingest #(
@@ -473,31 +473,31 @@ module dnd_top #(
       .apb_req_t     (apb_req_t),
       .apb_rsp_t     (apb_rsp_t)
   ) u_regs (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .apb_req_i          (apb_req_i),
-      .apb_rsp_o          (apb_rsp_o),
-      .irq_o              (irq_o),
-      .cfg_o              (cfg),
-      .block_open_i       (block_open),
-      .now_i              (now),
-      .timebase_load_o    (timebase_load),
-      .ingest_events_i    (ingest_events),
-      .dma_events_i       (dma_events),
-      .consumer_write_o   (consumer_write),
-      .consumer_data_o    (consumer_data),
-      .switch_clear_o     (switch_clear),
-      .producer_i         (producer),
-      .consumer_i         (consumer),
-      .ring_switch_i      (ring_switch),
-      .old_producer_i     (old_producer),
-      .stats_stream_o     (stats_stream),
-      .stats_total_i      (stats_total),
-      .stats_window_i     (stats_window),
-      .stats_crossed_i    (stats_crossed),
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .apb_req_i            (apb_req_i),
+      .apb_rsp_o            (apb_rsp_o),
+      .irq_o                (irq_o),
+      .cfg_o                (cfg),
+      .block_open_i         (block_open),
+      .now_i                (now),
+      .timebase_load_o      (timebase_load),
+      .ingest_events_i      (ingest_events),
+      .dma_events_i         (dma_events),
+      .consumer_write_o     (consumer_write),
+      .consumer_data_o      (consumer_data),
+      .switch_clear_o       (switch_clear),
+      .producer_i           (producer),
+      .consumer_i           (consumer),
+      .ring_switch_i        (ring_switch),
+      .old_producer_i       (old_producer),
+      .stats_stream_o       (stats_stream),
+      .stats_total_i        (stats_total),
+      .stats_window_i       (stats_window),
+      .stats_crossed_i      (stats_crossed),
       .stats_crossed_clear_o(stats_crossed_clear),
-      .stats_fill_i       (stats_fill),
-      .threshold_irq_i    (threshold_irq)
+      .stats_fill_i         (stats_fill),
+      .threshold_irq_i      (threshold_irq)
   );
 
   // Build limits
@@ -516,18 +516,22 @@ module dnd_top #(
 
   // Buffer ownership
   for (genvar buffer_index = 0; buffer_index < BUF_COUNT; buffer_index++) begin : g_owner
-    a_ingest_owns: assert property (@(posedge clk_i) disable iff (!rst_n)
+    a_ingest_owns :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         ingest_write_valid && ingest_write.buffer == buffer_index
         |-> buffer_state[buffer_index] == BUF_FILLING);
-    a_corrector_owns: assert property (@(posedge clk_i) disable iff (!rst_n)
+    a_corrector_owns :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         corr_buf_valid && corr_buf.buffer == buffer_index
         |-> buffer_state[buffer_index] == BUF_DECODING);
-    a_dma_owns: assert property (@(posedge clk_i) disable iff (!rst_n)
+    a_dma_owns :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         dma_buf_valid && dma_buf.buffer == buffer_index
         |-> buffer_state[buffer_index] == BUF_DRAINING);
   end
 
-  a_no_ready_in_reset: assert property (@(posedge clk_i)
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i)
       !rst_n ##1 !rst_n |-> !data_rsp_o.tready && !header_rsp_o.tready && !apb_rsp_o.pready);
 
 endmodule

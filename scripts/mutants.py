@@ -169,11 +169,15 @@ def draw(args):
     write_table(rows)
 
 
+def squeeze(text):
+    return " ".join(text.split())
+
+
 def locate(lines, number, old):
-    # A line that only moved, for example by formatting, is found again by its unique text
-    if number <= len(lines) and lines[number - 1].strip() == old:
+    # A line that only moved or was realigned by formatting is found again by its unique text
+    if number <= len(lines) and squeeze(lines[number - 1]) == squeeze(old):
         return number
-    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
+    matches = [index + 1 for index, text in enumerate(lines) if squeeze(text) == squeeze(old)]
     return matches[0] if len(matches) == 1 else None
 
 
