@@ -150,9 +150,9 @@ rest of the block:
 * A byte that would fall in a row past 207 is discarded, and the block is flagged over-length. Bytes up to
   ``tlast`` are still counted as part of the block.
 
-Row indexing by distance cannot tell how many rows a run of short rows stood for. After a run of ``k``
-rows that are each shorter than 137 bytes, the following rows can be stored up to ``k - 1`` rows from
-their true position. A single short row, a slipped byte and a false mark cost one or two rows only.
+Row indexing by distance cannot tell how many rows a run of short rows stood for. After a run of several
+rows that are each shorter than 137 bytes, the rules above can place the following rows away from their
+true position. A single short row, a slipped byte and a false mark cost one or two rows only.
 
 Each byte is stored at byte offset ``r * 182 + c`` of the block. Positions that received no byte hold
 zero. Lost rows therefore hold whatever bytes reached them and zeros elsewhere.
