@@ -217,7 +217,8 @@ def run(args):
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"]
         path.write_text("\n".join(lines) + "\n")
-        code, log = run_make(tree, f"build-{row['test']}", args.timeout)
+        build_target = "build-top" if row["test"].startswith("top_") else f"build-{row['test']}"
+        code, log = run_make(tree, build_target, args.timeout)
         if code != 0:
             verdict = "does not build"
         else:
