@@ -87,6 +87,8 @@ module dnd_dma #(
   logic         [                    15:0] current_consumer_next;
   logic         [          AXI_ADDR_W-1:0] current_slot;
   logic                                    head_stream_built;
+  logic                                    ring_changed_q;
+  logic         [         MAX_STREAMS-1:0] stream_select_q;
   ring_cfg_t                               service_ring_q;
   logic         [                    15:0] service_producer_q;
   logic         [                    15:0] service_consumer_q;
@@ -162,6 +164,7 @@ module dnd_dma #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .stream_i          (head.stream),
+      .select_i          (stream_select_q),
       .ring_o            (current_ring),
       .producer_o        (current_producer),
       .consumer_next_o   (current_consumer_next),
@@ -179,6 +182,20 @@ module dnd_dma #(
       .ring_switch_o     (ring_switch_o),
       .old_producers_o   (old_producer_o)
   );
+
+  // Compare the head ring one cycle ahead
+  // The compare and the stream decode are registered on every cycle and used in STATE_RING, so the
+  // switch command reaches the ring registers from flops. STATE_IDLE always comes first, and neither
+  // the head nor the selected ring can change between the two states.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_changed_q  <= 1'b0;
+      stream_select_q <= '0;
+    end else begin
+      ring_changed_q  <= head.ring != current_ring;
+      stream_select_q <= MAX_STREAMS'(1) << head.stream;
+    end
+  end
 
   // Capture the ring of the head block
   // The copy is taken in STATE_RING as the ring will be after that cycle, with a switch or a
@@ -227,7 +244,7 @@ module dnd_dma #(
         end
       end
       STATE_RING: begin
-        ring_switch = head.ring != current_ring;
+        ring_switch = ring_changed_q;
         state_d = STATE_CHECK;
       end
       STATE_CHECK: begin
@@ -444,6 +461,10 @@ module dnd_dma #(
       state_q == STATE_CHECK |-> service_ring_q == current_ring
           && service_producer_q == current_producer && service_slot_q == current_slot
           && service_consumer_q == consumer_o[head.stream]);
+  a_ring_compare_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == STATE_RING |-> ring_changed_q == (head.ring != current_ring)
+          && stream_select_q == MAX_STREAMS'(1) << head.stream);
   a_drain_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done_o |=> !drain_done_o);
 `endif

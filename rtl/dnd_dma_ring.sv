@@ -7,6 +7,10 @@ module dnd_dma_ring #(
     input  logic                                                rst_ni,
     // Stream of the block in service
     input  logic               [   dnd_pkg::STREAM_W-1:0]       stream_i,
+    // One-hot copy of the stream, where streams past the build's count have no ring
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic               [dnd_pkg::MAX_STREAMS-1:0]       select_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output dnd_pkg::ring_cfg_t                                  ring_o,
     output logic               [                    15:0]       producer_o,
     output logic               [                    15:0]       consumer_next_o,
@@ -45,7 +49,7 @@ module dnd_dma_ring #(
       logic                       selected;
       logic                       consumer_taken;
 
-      assign selected = stream_i == STREAM_W'(stream);
+      assign selected = select_i[stream];
       assign consumer_taken = consumer_write_i[stream] && !switch_q && consumer_data_i < ring_q.slots;
 
       // A switch restarts the indices and wins over software in the same cycle
@@ -120,6 +124,9 @@ module dnd_dma_ring #(
   a_stream_exists :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       switch_i || advance_i |-> int'(stream_i) < BUILD.streams);
+  a_select_matches_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      switch_i || advance_i |-> select_i == MAX_STREAMS'(1) << stream_i);
   a_one_command :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(switch_i && advance_i));
 `endif
