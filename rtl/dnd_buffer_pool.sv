@@ -341,4 +341,31 @@ module dnd_buffer_pool #(
     ));
   end
 
+  // Free offer, memory access by owner
+  a_offer_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_o |-> state_q[free_buffer_o] == BUF_FREE);
+
+  for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_owner_check
+    a_port_from_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_buffer[buffer].port_req |->
+            (state_q[buffer] == BUF_FILLING && ingest_valid_i
+                && ingest_i.buffer == BUF_ID_W'(buffer))
+            || (state_q[buffer] == BUF_DECODING && corr_valid_i
+                && corr_i.buffer == BUF_ID_W'(buffer))
+            || (state_q[buffer] == BUF_DRAINING && !clearing_q[buffer] && dma_valid_i
+                && dma_i.buffer == BUF_ID_W'(buffer)));
+    a_drain_port_reads :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_buffer[buffer].port_req && state_q[buffer] == BUF_DRAINING |->
+            !g_buffer[buffer].port_write);
+    a_clear_from_drain :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        clearing_q[buffer]
+    ) |-> $past(
+        drain_done_i && drain_buffer_i == BUF_ID_W'(buffer)
+    ));
+  end
+
 endmodule

@@ -467,6 +467,15 @@ module dnd_dma #(
           && stream_select_q == MAX_STREAMS'(1) << head.stream);
   a_drain_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done_o |=> !drain_done_o);
+
+  // One outcome per block: a ring-full discard or exactly one record
+  a_finish_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish |-> discard != (state_q == STATE_RECORD));
+  a_discard_finishes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard |-> finish);
+  a_record_from_build :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> state_q == STATE_BUILD);
 `endif
 
 endmodule

@@ -247,4 +247,24 @@ module dnd_dma_queue #(
       arrival_valid_i |-> arrival_i.ring.slots != '0 && int'(arrival_i.stream) < BUILD.streams);
 `endif
 
+`ifndef SYNTHESIS
+  // Admission, one outcome per arrival
+  a_admit_or_refuse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrival_valid_i |-> push != overflow_o);
+  a_nothing_unasked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !arrival_valid_i |-> !push && !overflow_o);
+  a_refuse_drop_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      overflow_o |-> arrival_is_drop && int'(drop_level_q) == DROP_SLOTS);
+
+  // Pointers agree with the level
+  a_pointers_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(write_q) == (int'(read_q) + int'(level_q) >= DEPTH ?
+          int'(read_q) + int'(level_q) - DEPTH : int'(read_q) + int'(level_q)));
+  a_level_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(level_q) <= DEPTH);
+`endif
+
 endmodule

@@ -491,4 +491,18 @@ module dnd_pass_scheduler #(
   // verilog_format: on
 `endif
 
+`ifndef SYNTHESIS
+  // Timer span from hand-off to decode-complete
+  // verilog_format: off
+  a_timer_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start |=> timing_q && timer_q == timer_t'(TIMER_LOAD[$past(passes)]));
+  a_timer_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timing_q && !fire && !start |=> timing_q && timer_q == $past(timer_q) - 1'b1);
+  a_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire && !start |=> !timing_q);
+  // verilog_format: on
+`endif
+
 endmodule

@@ -1,0 +1,180 @@
+// Buffer ownership proof harness
+
+module dnd_formal_pool (
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic                                         alloc_i,
+    input logic                                         fill_done_i,
+    input logic                                         fill_drop_i,
+    input logic                 [dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
+    input logic                                         decode_done_i,
+    input logic                 [dnd_pkg::BUF_ID_W-1:0] decode_buffer_i,
+    input logic                                         drain_done_i,
+    input logic                 [dnd_pkg::BUF_ID_W-1:0] drain_buffer_i,
+    input logic                                         ingest_valid_i,
+    input dnd_pkg::buf_write_t                          ingest_i,
+    input logic                                         corr_valid_i,
+    input dnd_pkg::buf_access_t                         corr_i,
+    input logic                                         dma_valid_i,
+    input dnd_pkg::buf_access_t                         dma_i
+);
+
+  import dnd_pkg::*;
+
+  localparam logic [7:0] LAST_ROW = 8'(CLEAR_CYCLES - 1);
+
+  logic                                       free_valid;
+  logic       [ BUF_ID_W-1:0]                 free_buffer;
+  buf_state_e [BUF_COUNT-1:0]                 state;
+  logic       [BUF_COUNT-1:0]                 clearing_now;
+  logic       [BUF_COUNT-1:0][           7:0] clear_row;
+  logic       [BUF_COUNT-1:0]                 ram_req_all;
+  logic       [BUF_COUNT-1:0]                 ram_write_all;
+  logic       [BUF_COUNT-1:0][           7:0] ram_row_all;
+  logic       [BUF_COUNT-1:0][BUF_WORD_W-1:0] ram_wdata_all;
+
+  dnd_formal_pool_dut u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (alloc_i),
+      .fill_done_i    (fill_done_i),
+      .fill_drop_i    (fill_drop_i),
+      .fill_buffer_i  (fill_buffer_i),
+      .decode_done_i  (decode_done_i),
+      .decode_buffer_i(decode_buffer_i),
+      .drain_done_i   (drain_done_i),
+      .drain_buffer_i (drain_buffer_i),
+      .ingest_valid_i (ingest_valid_i),
+      .ingest_i       (ingest_i),
+      .corr_valid_i   (corr_valid_i),
+      .corr_i         (corr_i),
+      .dma_valid_i    (dma_valid_i),
+      .dma_i          (dma_i),
+      .free_valid_o   (free_valid),
+      .free_buffer_o  (free_buffer),
+      .state_o        (state),
+      .clearing_o     (clearing_now),
+      .clear_row_o    (clear_row),
+      .ram_req_o      (ram_req_all),
+      .ram_write_o    (ram_write_all),
+      .ram_row_o      (ram_row_all),
+      .ram_wdata_o    (ram_wdata_all)
+  );
+
+  // Start in reset
+  // The inputs are otherwise left free, so the pool must keep ownership whatever its neighbours do.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  // Remember the previous cycle
+  logic                            checked_q = 1'b0;
+  buf_state_e [BUF_COUNT-1:0]      state_past_q;
+  logic       [BUF_COUNT-1:0]      clearing_past_q;
+  logic       [BUF_COUNT-1:0]      drain_past_q;
+  logic       [BUF_COUNT-1:0][7:0] clear_row_past_q;
+
+  always_ff @(posedge clk_i) begin
+    checked_q        <= rst_ni;
+    state_past_q     <= state;
+    clearing_past_q  <= clearing_now;
+    clear_row_past_q <= clear_row;
+    for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+      drain_past_q[buffer] <= drain_done_i && drain_buffer_i == BUF_ID_W'(buffer)
+          && state[buffer] == BUF_DRAINING && !clearing_now[buffer];
+    end
+  end
+
+  // Check every buffer
+  for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_buffer
+    localparam logic [BUF_ID_W-1:0] ID = BUF_ID_W'(buffer);
+
+    buf_state_e state_now;
+    buf_state_e state_before;
+    logic clearing;
+    logic ram_req;
+    logic ram_write;
+    logic [7:0] ram_row;
+    logic [BUF_WORD_W-1:0] ram_wdata;
+    logic ingest_owns;
+    logic corr_owns;
+    logic dma_owns;
+    logic ingest_lands;
+    logic corr_lands;
+    logic dma_lands;
+
+    assign state_now = state[buffer];
+    assign state_before = state_past_q[buffer];
+    assign clearing = clearing_now[buffer];
+    assign ram_req = ram_req_all[buffer];
+    assign ram_write = ram_write_all[buffer];
+    assign ram_row = ram_row_all[buffer];
+    assign ram_wdata = ram_wdata_all[buffer];
+
+    assign ingest_owns = state_now == BUF_FILLING && ingest_valid_i && ingest_i.buffer == ID;
+    assign corr_owns = state_now == BUF_DECODING && corr_valid_i && corr_i.buffer == ID;
+    assign dma_owns = state_now == BUF_DRAINING && !clearing && dma_valid_i && dma_i.buffer == ID;
+
+    // Reach the single macro only with an address inside the buffer
+    assign ingest_lands = ingest_owns && ingest_i.addr[BUF_ADDR_W-1:8] == '0;
+    assign corr_lands = corr_owns && corr_i.addr[BUF_ADDR_W-1:8] == '0;
+    assign dma_lands = dma_owns && dma_i.addr[BUF_ADDR_W-1:8] == '0;
+
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        // Clear only while draining
+        a_clear_draining : assert (!clearing || state_now == BUF_DRAINING);
+
+        // Reach the memory only from the owner or the clear
+        a_ram_owner : assert (!ram_req || clearing || ingest_owns || corr_owns || dma_owns);
+        a_ram_clear_zero : assert (!clearing || (ram_req && ram_write && ram_wdata == '0));
+        a_ram_ingest_data :
+        assert (!ingest_lands || (ram_req && ram_write
+            && ram_wdata == ingest_i.data && ram_row == ingest_i.addr[7:0]));
+        a_ram_corr_data :
+        assert (!corr_lands || (ram_req && ram_write == corr_i.write
+            && ram_wdata == corr_i.data && ram_row == corr_i.addr[7:0]));
+        a_ram_dma_read :
+        assert (!dma_lands || (ram_req && !ram_write && ram_row == dma_i.addr[7:0]));
+      end
+
+      if (rst_ni && checked_q) begin
+        // Move only along the lifecycle edges
+        a_legal_edge :
+        assert (state_now == state_before
+            || (state_before == BUF_FREE && state_now == BUF_FILLING)
+            || (state_before == BUF_FILLING && state_now == BUF_DECODING)
+            || (state_before == BUF_FILLING && state_now == BUF_DRAINING)
+            || (state_before == BUF_DECODING && state_now == BUF_DRAINING)
+            || (state_before == BUF_DRAINING && state_now == BUF_FREE));
+
+        // Free a buffer only at the end of its clear
+        a_free_after_clear :
+        assert (!(state_before == BUF_DRAINING && state_now == BUF_FREE)
+            || clearing_past_q[buffer]);
+
+        // Start the clear on the drain port only
+        a_clear_on_drain : assert (!(clearing && !clearing_past_q[buffer]) || drain_past_q[buffer]);
+      end
+
+      // Run the clear over one macro depth
+      if (rst_ni && clearing_past_q[buffer] && !clearing && checked_q) begin
+        a_clear_length : assert (clear_row_past_q[buffer] == LAST_ROW && state_now == BUF_FREE);
+      end
+    end
+  end
+
+  // Offer only a free buffer
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      a_offer_free : assert (!free_valid || state[free_buffer] == BUF_FREE);
+    end
+  end
+
+endmodule
