@@ -56,6 +56,13 @@ test:
 
 include dv/tests.mk
 
+# Line and branch coverage in Verilator over the regression's runs, with the test plan's cover points
+.PHONY: coverage
+coverage:
+	$(PYTHON) scripts/coverage.py --jobs 4 --seed $(SEED) \
+	  --build-options "$(VL_SIM) --coverage-line --coverage-user" --run-options "$(VL_RUN_ARGS)" \
+	  --unit "$(UNIT_TESTS)" --top "$(TOP_RUNS)" --variants "$(TOP_VARIANTS)" $(COVERAGE_ARGS)
+
 # Planted faults, one copy of the committed tree each. Waived survivors and their reasons:
 # M05 widens a loop over the locator terms by one, and the extra write falls outside the array,
 # which the language discards. M26 sets the data field of a read request, which the buffer pool never
@@ -63,6 +70,22 @@ include dv/tests.mk
 MUTANT_WAIVE := M05,M26
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs 4 --waive $(MUTANT_WAIVE)
+
+# Proofs at the small geometry, each must end in PASS
+.PHONY: formal
+formal:
+	@passed=0; failed=0; \
+	for proof in pool queue dma scheduler; do \
+	  echo "[formal] $$proof"; \
+	  if (cd formal && sby -f $$proof.sby -d $(abspath $(BUILD_DIR))/formal/$$proof > /dev/null); then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	  tail -n 1 $(BUILD_DIR)/formal/$$proof/logfile.txt; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 synth:
 	$(SYNTH_RUN)

@@ -1301,4 +1301,52 @@ module tb #(
     finish_test();
   end
 
+  // Test plan cover points
+  c_drop_no_header :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_no_header);
+  c_drop_bad_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_bad_stream);
+  c_drop_no_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_no_buffer);
+  c_drop_no_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_no_bank);
+  c_drop_engine_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_engine_busy);
+  c_drop_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.dma_events.dropped_queue_full);
+  c_discard_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.discarded_disabled);
+  c_discard_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.dma_events.discarded_ring_full);
+  c_stale_header :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.stale_header);
+  c_over_length :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.over_length);
+  c_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.dma_events.write_error);
+
+  c_row_full_erasures :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dut.job_valid && dut.job_ready && dut.job.kind == CW_ROW
+      && int'(dut.job.erasure_count) == int'(BUILD.row_parity));
+  c_col_full_erasures :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dut.job_valid && dut.job_ready && dut.job.kind == CW_COL
+      && int'(dut.job.erasure_count) == int'(BUILD.col_parity));
+  c_row_forced_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dut.job_valid && dut.job_ready && dut.job.force_fail);
+  c_lost_row_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.lost_clear && dut.row_lost != '0);
+  c_ring_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(|dut.ring_switch));
+  c_record_ring_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.record_valid && dut.record.flags.ring_switch);
+  c_record_multi_header :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.record_valid && dut.record.flags.multi_header);
+  c_record_lost_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.record_valid && dut.record.flags.lost_rows);
+  c_commit_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.u_regs.commit_error);
+
 endmodule
