@@ -595,10 +595,15 @@ structure was built around.
    * - Statistics
      - History read, sum update and threshold compare in separate stages
 
-The paths to watch in the first timing report are the 40-to-1 read select of 128 bits behind the buffer
-macros, the corrector's path from the pool's read register through the XOR to the macro input, the Chien
-lane evaluation at 16 lanes, the solver cell update with the swap decision, and the 64-bit timebase
-increment, which is done in one cycle.
+Synthesis of the default build at the slow corner (``make synth``) meets the 2,778 ps clock with a worst
+setup slack of +187 ps before layout. The worst paths are in the solver, from the codeword kind through
+the accept decision into the locator registers. The first runs failed in three places, which were fixed
+in the RTL: the output DMA selected the queue head, the stream's ring and the next slot address in one
+cycle, so the head, the ring state, the ring comparison and a one-hot stream select are now registered,
+and the 64-bit address sums are split into halves. The register read multiplexer is split by address
+area in the setup phase, the statistics start their sums from registered values, and the timebase flags
+the all-ones state of its low half one cycle ahead, so the high half increments from a flop. The
+corrector's read-modify-write through the buffer macros has more than 2 ns of slack in both halves.
 
 Assertions
 ----------
