@@ -182,10 +182,13 @@ def locate(lines, number, old):
 
 
 def export_tree(tree):
-    # Take the committed sources, so that edits in progress never leak into a mutant
+    # Take the committed sources, so that edits in progress never leak into a mutant. Outside a
+    # checkout the tree as it stands is copied instead.
+    archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD"], capture_output=True)
+    if archive.returncode != 0:
+        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+        return
     tree.mkdir(parents=True)
-    archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD"], capture_output=True,
-                             check=True)
     subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
 
 
