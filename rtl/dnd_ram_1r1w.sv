@@ -89,8 +89,8 @@ module dnd_ram_1r1w #(
 
         logic [TILE_WIDTH-1:0] rdata;
 
-        if (SHAPE == 0) begin : g_128x64
 `ifdef SYNTHESIS
+        if (SHAPE == 0) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (read_enable),
@@ -102,21 +102,7 @@ module dnd_ram_1r1w #(
               .wdata_in (padded_wdata[LSB+:TILE_WIDTH]),
               .wmask_in ('1)
           );
-`else
-          dnd_fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (read_enable),
-              .raddr_in (read_row),
-              .rdata_out(rdata),
-              .wclk     (clk_i),
-              .wen_in   (write_enable),
-              .waddr_in (write_row),
-              .wdata_in (padded_wdata[LSB+:TILE_WIDTH]),
-              .wmask_in ('1)
-          );
-`endif
         end else if (SHAPE == 1) begin : g_64x64
-`ifdef SYNTHESIS
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (read_enable),
@@ -128,21 +114,7 @@ module dnd_ram_1r1w #(
               .wdata_in (padded_wdata[LSB+:TILE_WIDTH]),
               .wmask_in ('1)
           );
-`else
-          dnd_fakeregfile_64x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (read_enable),
-              .raddr_in (read_row),
-              .rdata_out(rdata),
-              .wclk     (clk_i),
-              .wen_in   (write_enable),
-              .waddr_in (write_row),
-              .wdata_in (padded_wdata[LSB+:TILE_WIDTH]),
-              .wmask_in ('1)
-          );
-`endif
         end else begin : g_32x46
-`ifdef SYNTHESIS
           fakeregfile_32x46 u_macro (
               .rclk     (clk_i),
               .ren_in   (read_enable),
@@ -154,20 +126,23 @@ module dnd_ram_1r1w #(
               .wdata_in (padded_wdata[LSB+:TILE_WIDTH]),
               .wmask_in ('1)
           );
-`else
-          dnd_fakeregfile_32x46 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (read_enable),
-              .raddr_in (read_row),
-              .rdata_out(rdata),
-              .wclk     (clk_i),
-              .wen_in   (write_enable),
-              .waddr_in (write_row),
-              .wdata_in (padded_wdata[LSB+:TILE_WIDTH]),
-              .wmask_in ('1)
-          );
-`endif
         end
+`else
+        dnd_fakeregfile #(
+            .WORDS(TILE_WORDS),
+            .WIDTH(TILE_WIDTH)
+        ) u_macro (
+            .rclk     (clk_i),
+            .ren_in   (read_enable),
+            .raddr_in (read_row),
+            .rdata_out(rdata),
+            .wclk     (clk_i),
+            .wen_in   (write_enable),
+            .waddr_in (write_row),
+            .wdata_in (padded_wdata[LSB+:TILE_WIDTH]),
+            .wmask_in ('1)
+        );
+`endif
 
         assign tile_rdata[tile_row][LSB+:TILE_WIDTH] = rdata;
       end

@@ -1,9 +1,7 @@
 -Irtl
 rtl/dnd_pkg.sv
 rtl/dnd_sync.sv
-rtl/dnd_fakeregfile_128x64.sv
-rtl/dnd_fakeregfile_64x64.sv
-rtl/dnd_fakeregfile_32x46.sv
+rtl/dnd_fakeregfile.sv
 rtl/dnd_ram_1r1w.sv
 rtl/dnd_timebase.sv
 rtl/dnd_stats.sv

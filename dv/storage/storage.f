@@ -1,8 +1,6 @@
 rtl/dnd_pkg.sv
 rtl/dnd_fakeram_256x128.sv
-rtl/dnd_fakeregfile_128x64.sv
-rtl/dnd_fakeregfile_64x64.sv
-rtl/dnd_fakeregfile_32x46.sv
+rtl/dnd_fakeregfile.sv
 rtl/dnd_ram_1rw.sv
 rtl/dnd_ram_1r1w.sv
 rtl/dnd_sync.sv
