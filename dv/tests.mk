@@ -46,6 +46,18 @@ $(eval $(call VL_TEST,scheduler_sweep,tb_scheduler,dv/scheduler/scheduler.f,dv/s
 # Top level: one build, one run per test
 TOP_RUNS := smoke errors throughput latency r1 r1_enable r2 r3 r4 r5 r6 r7 r8 s4 l1 l2 l3 l5 write_error ring_full \
 	no_buffer queue_full irq s1 s2 s3 s5 commit_refused raw_boundary reset reset_busy first_cycle sync
+
+# Review cases
+TOP_RUNS_REVIEW :=
+TOP_RUNS += $(TOP_RUNS_REVIEW)
+
+# Corner cases of the requirements
+TOP_RUNS_CORNER :=
+TOP_RUNS += $(TOP_RUNS_CORNER)
+
+# Long runs
+TOP_RUNS_LONG :=
+TOP_RUNS += $(TOP_RUNS_LONG)
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
 

@@ -1222,6 +1222,11 @@ module tb #(
     return address;
   endfunction
 
+  // Test groups kept in their own files
+  `include "tb_top_review.svh"
+  `include "tb_top_corner.svh"
+  `include "tb_top_long.svh"
+
   // Watchdog
   initial begin
     if (!$value$plusargs("max_cycles=%d", cycle_limit)) cycle_limit = 3_000_000;
@@ -1296,7 +1301,13 @@ module tb #(
       "reset": test_reset();
       "first_cycle": test_first_cycle();
       "sync": test_sync();
-      default: tb_check(0, {"unknown test ", test});
+      default: begin
+        bit found;
+        run_review_test(test, found);
+        if (!found) run_corner_test(test, found);
+        if (!found) run_long_test(test, found);
+        if (!found) tb_check(0, {"unknown test ", test});
+      end
     endcase
     finish_test();
   end

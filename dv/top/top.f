@@ -1,4 +1,5 @@
 -f rtl/dnd_top.f
++incdir+dv/top
 dv/top/tb_top_pkg.sv
 dv/top/tb_demod.sv
 dv/top/tb_axi_memory.sv

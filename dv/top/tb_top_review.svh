@@ -1,0 +1,8 @@
+// Review cases, included in the top-level testbench
+
+task automatic run_review_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    default: found = 1'b0;
+  endcase
+endtask
