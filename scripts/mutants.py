@@ -118,10 +118,10 @@ def known_survivors():
     return known
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(table=TABLE):
+    if not table.exists():
         return []
-    with TABLE.open() as handle:
+    with table.open() as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
 
@@ -202,7 +202,7 @@ def run_make(tree, target, timeout):
 
 
 def run(args):
-    rows = read_table()
+    rows = read_table(pathlib.Path(args.table).resolve())
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     base = ROOT / "build" / "mutants"
@@ -274,6 +274,7 @@ def main():
     run_parser.add_argument("--waive", default=os.environ.get("MUTANT_WAIVE", ""))
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--keep", action="store_true")
+    run_parser.add_argument("--table", default=str(TABLE))
     run_parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
