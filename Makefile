@@ -21,10 +21,17 @@ PARAMS_lanes16 := -GCHIEN_LANES=16
 PARAMS_streams1 := -GSTREAMS=1
 PARAMS_small := -GROWS=24 -GCOLS=20 -GROW_PARITY=4 -GCOL_PARITY=6 -GCHIEN_LANES=4 -GSTREAMS=2
 
-# Simulation builds run with assertions, random initial state and a fixed seed
-VL_SIM := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -Irtl -CFLAGS -O1
+# Simulation builds run with assertions, coverage counters, random initial state and a fixed seed
+VL_SIM := $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user -j $(JOBS) -Wno-fatal -Wno-lint \
+	-Wno-style --x-assign unique --x-initial unique -Irtl -CFLAGS -O1
 VL_RUN_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+COVERAGE_DATA = $(BUILD_DIR)/coverage/data
+
+# Cache compiled objects across builds and tree copies where the compiler cache is installed
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 UNIT_TESTS = codec model engine_p4 engine_p8 engine_p16 storage ingest corrector scheduler_p4 scheduler_p8 \
 	scheduler_p16 scheduler_sweep dma_dvd_128 dma_dvd_256 dma_small_64 regs
@@ -49,19 +56,22 @@ elab:
 	@echo "[elab] default build"
 	$(ELAB_RUN) -f $(RTL_F)
 
-# Self-checking tests, one make target each
+# Self-checking tests, one make target each. The top-level build comes first, because most tests share it,
+# and a failed build fails every test that needs it.
 test:
-	@$(MAKE) --no-print-directory build-top || true
-	$(PYTHON) scripts/run_tests.py --jobs 4 $(TESTS)
+	$(PYTHON) scripts/run_tests.py --jobs 4 --first build-top --first-needed-by "$(addprefix top_,$(TOP_RUNS))" \
+	  --coverage-data $(COVERAGE_DATA) $(TESTS)
 
 include dv/tests.mk
 
-# Line and branch coverage in Verilator over the regression's runs, with the test plan's cover points
+# Line and branch coverage of the regression's own runs, with the test plan's cover points. Every
+# Verilator test must have left its data, so a regression that has not run is run first.
+COVERAGE_TESTS = $(filter-out codec model sim_%,$(TESTS))
 .PHONY: coverage
 coverage:
-	$(PYTHON) scripts/coverage.py --jobs 4 --seed $(SEED) \
-	  --build-options "$(VL_SIM) --coverage-line --coverage-user" --run-options "$(VL_RUN_ARGS)" \
-	  --unit "$(UNIT_TESTS)" --top "$(TOP_RUNS)" --variants "$(TOP_VARIANTS)" $(COVERAGE_ARGS)
+	@test -f $(COVERAGE_DATA)/complete || $(MAKE) --no-print-directory test
+	$(PYTHON) scripts/coverage.py --data $(COVERAGE_DATA) --out $(BUILD_DIR)/coverage --expect "$(COVERAGE_TESTS)" \
+	  --variants "$(TOP_VARIANTS)" $(COVERAGE_ARGS)
 
 # Planted faults, one copy of the committed tree each. Waived survivors and their reasons:
 # M05 widens a loop over the locator terms by one, and the extra write falls outside the array,

@@ -5,12 +5,14 @@ define VL_TEST
 .PHONY: build-$(1) run-$(1) test-$(1)
 build-$(1):
 	@mkdir -p $$(BUILD_DIR)/test
+	@rm -f $$(BUILD_DIR)/test/$(1)/sim
 	@echo "[build] $(1)"
 	$$(VL_SIM) -f $(3) $(4) $(5) --top-module $(2) -Mdir $$(BUILD_DIR)/test/$(1) -o sim > $$(BUILD_DIR)/test/$(1).build.log 2>&1 \
 	  || { tail -40 $$(BUILD_DIR)/test/$(1).build.log; exit 1; }
 run-$(1):
 	@echo "[run] $(1)"
-	$$(BUILD_DIR)/test/$(1)/sim $$(VL_RUN_ARGS) $(6)
+	@mkdir -p $$(COVERAGE_DATA)
+	$$(BUILD_DIR)/test/$(1)/sim $$(VL_RUN_ARGS) +verilator+coverage+file+$$(COVERAGE_DATA)/$(1).dat $(6)
 test-$(1): build-$(1)
 	@$$(MAKE) --no-print-directory run-$(1)
 endef
@@ -64,13 +66,15 @@ TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c $(MODEL_C) $(TOP_CFLAGS) --top-m
 .PHONY: build-top $(addprefix run-top_,$(TOP_RUNS)) $(addprefix test-top_,$(TOP_RUNS))
 build-top:
 	@mkdir -p $(BUILD_DIR)/test
+	@rm -f $(BUILD_DIR)/test/top/sim
 	@echo "[build] top"
 	$(VL_SIM) $(TOP_SOURCES) -Mdir $(BUILD_DIR)/test/top \
 	  -o sim > $(BUILD_DIR)/test/top.build.log 2>&1 || { tail -40 $(BUILD_DIR)/test/top.build.log; exit 1; }
 
 $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 	@echo "[run] top $*"
-	$(BUILD_DIR)/test/top/sim $(VL_RUN_ARGS) +seed=$(SEED) +test=$*
+	@mkdir -p $(COVERAGE_DATA)
+	$(BUILD_DIR)/test/top/sim $(VL_RUN_ARGS) +verilator+coverage+file+$(COVERAGE_DATA)/top_$*.dat +seed=$(SEED) +test=$*
 
 $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 
@@ -88,14 +92,17 @@ TOP_TESTS_top_streams1 := smoke latency
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
 $(addprefix build-,$(TOP_VARIANTS)): build-%:
 	@mkdir -p $(BUILD_DIR)/test
+	@rm -f $(BUILD_DIR)/test/$*/sim
 	@echo "[build] $*"
 	$(VL_SIM) $(TOP_SOURCES) $(TOP_PARAMS_$*) -Mdir $(BUILD_DIR)/test/$* \
 	  -o sim > $(BUILD_DIR)/test/$*.build.log 2>&1 || { tail -40 $(BUILD_DIR)/test/$*.build.log; exit 1; }
 
 $(addprefix run-,$(TOP_VARIANTS)): run-%:
+	@mkdir -p $(COVERAGE_DATA)
 	@set -e; for test in $(TOP_TESTS_$*); do \
 	  echo "[run] $* $$test"; \
-	  $(BUILD_DIR)/test/$*/sim $(VL_RUN_ARGS) +seed=$(SEED) +test=$$test; \
+	  $(BUILD_DIR)/test/$*/sim $(VL_RUN_ARGS) +verilator+coverage+file+$(COVERAGE_DATA)/$*_$$test.dat \
+	    +seed=$(SEED) +test=$$test; \
 	done
 
 $(addprefix test-,$(TOP_VARIANTS)): test-%: build-%

@@ -1,8 +1,7 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL in Verilator"""
+"""Line and branch coverage of the RTL from the regression's Verilator runs"""
 import argparse
 import collections
-import concurrent.futures
 import pathlib
 import re
 import subprocess
@@ -11,31 +10,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
-# Tests without build and run rules, where storage has a runner of its own
-OWN_RUNNER = {"codec", "model", "storage"}
-
 Point = collections.namedtuple("Point", "kind file line column branch span count")
-
-
-def make(target, out_dir, log, extra=()):
-    command = ["make", "--no-print-directory", target, f"BUILD_DIR={out_dir}"] + list(extra)
-    with log.open("w") as stream:
-        result = subprocess.run(command, cwd=ROOT, stdout=stream, stderr=subprocess.STDOUT)
-    return result.returncode == 0
-
-
-def parallel(jobs, function, items):
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        return list(pool.map(function, items))
-
-
-def known_failures():
-    path = ROOT / "dv" / "known_failures.txt"
-    names = set()
-    for line in path.read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            names.add(line.split()[0])
-    return names
 
 
 def read_points(path):
@@ -104,92 +79,30 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def build_and_run(args, out_dir, data_dir, log_dir):
-    # Cap the threads of each build because builds run two at a time
-    build_jobs = max(1, args.jobs // 2)
-    build_options = f"{args.build_options} --build-jobs {build_jobs} --verilate-jobs {build_jobs}"
-    units = [name for name in args.unit.split() if name not in OWN_RUNNER]
-    variants = args.variants.split()
-    storage_dir = out_dir / "test" / "storage"
-    storage_command = [sys.executable, "dv/storage/run_storage.py", "--out", str(storage_dir),
-                       "--coverage", "--jobs", str(build_jobs)]
-
-    # Build every testbench with coverage
-    def build(name):
-        print(f"[coverage] building {name}", flush=True)
-        log = log_dir / f"build_{name}.log"
-        if name == "storage":
-            with log.open("w") as stream:
-                ok = subprocess.run(storage_command + ["--stage", "build"], cwd=ROOT, stdout=stream,
-                                    stderr=subprocess.STDOUT).returncode == 0
-        else:
-            ok = make(f"build-{name}", out_dir, log, [f"VL_SIM={build_options}"])
-        print(f"[coverage] build of {name} {'done' if ok else 'FAILED, log ' + str(log)}", flush=True)
-        return name, ok
-
-    builds = (["top"] + variants if args.top else []) + units + ["storage"]
-    built = {name for name, ok in parallel(build_jobs, build, builds) if ok}
-
-    # Run the same tests as the regression, one coverage file per run
-    runs = [(f"top_{test}", "run-top_" + test) for test in args.top.split()]
-    runs += [(name, "run-" + name) for name in variants]
-    runs += [(name, "run-" + name) for name in units]
-    runs.append(("storage", None))
-
-    def run(item):
-        name, target = item
-        binary = "top" if name.startswith("top_") and name not in variants else name
-        log = log_dir / f"{name}.log"
-        if binary not in built:
-            print(f"[coverage] {name} not run, its build failed", flush=True)
-            return name, False
-        if target is None:
-            with log.open("w") as stream:
-                ok = subprocess.run(storage_command + ["--stage", "run"], cwd=ROOT, stdout=stream,
-                                    stderr=subprocess.STDOUT).returncode == 0
-            for data in (ROOT / storage_dir).glob("coverage_*.dat"):
-                data.rename(data_dir / f"storage_{data.name}")
-        else:
-            # A variant runs several tests in one shell loop, so the file name takes the loop variable
-            suffix = "_$$test" if name in variants else ""
-            data = data_dir / f"{name}{suffix}.dat"
-            run_options = f"{args.run_options} +verilator+coverage+file+{data}"
-            ok = make(target, out_dir, log, [f"VL_RUN_ARGS={run_options}", f"SEED={args.seed}"])
-        print(f"[coverage] {name} {'passed' if ok else 'FAILED, log ' + str(log)}", flush=True)
-        return name, ok
-
-    return [name for name, ok in parallel(args.jobs, run, runs) if not ok]
-
-
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--data", default="build/coverage/data")
     parser.add_argument("--out", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--build-options", default="")
-    parser.add_argument("--run-options", default="")
-    parser.add_argument("--seed", default="1")
-    parser.add_argument("--unit", default="")
-    parser.add_argument("--top", default="")
-    parser.add_argument("--variants", default="")
+    parser.add_argument("--expect", default="", help="tests that must have left coverage data")
+    parser.add_argument("--variants", default="", help="builds whose runs are named BUILD_TEST")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--minimum", type=float, default=90.0)
-    parser.add_argument("--report-only", action="store_true")
     args = parser.parse_args()
 
     start = time.time()
     out_dir = pathlib.Path(args.out)
-    data_dir = ROOT / out_dir / "data"
-    log_dir = ROOT / out_dir / "logs"
-    data_dir.mkdir(parents=True, exist_ok=True)
-    log_dir.mkdir(parents=True, exist_ok=True)
+    data_dir = ROOT / args.data
+    out_dir.mkdir(parents=True, exist_ok=True)
 
-    failed_runs = []
-    if not args.report_only:
-        for old in data_dir.glob("*.dat"):
-            old.unlink()
-        failed_runs = build_and_run(args, out_dir, data_dir, log_dir)
-    known = known_failures()
-    unexpected = [name for name in failed_runs if name not in known]
+    # Every expected run must have left its data
+    missing = []
+    variants = set(args.variants.split())
+    for name in args.expect.split():
+        pattern = f"{name}_*.dat" if name in variants else f"{name}.dat"
+        if not list(data_dir.glob(pattern)):
+            missing.append(name)
+    for name in missing:
+        print(f"[coverage] no coverage data from {name}", flush=True)
 
     # Merge the runs and annotate the sources
     data_files = sorted(str(path) for path in data_dir.glob("*.dat"))
@@ -274,13 +187,10 @@ def main():
         failures.append(f"line coverage {line_percent:.1f}% is under {args.minimum:.0f}%")
     if branch_percent < args.minimum:
         failures.append(f"branch coverage {branch_percent:.1f}% is under {args.minimum:.0f}%")
-    if unexpected:
-        failures.append("runs failed: " + " ".join(unexpected))
+    if missing:
+        failures.append("runs without coverage data: " + " ".join(missing))
     if stale:
         failures.append(f"{stale} exclusions match nothing")
-    for name in failed_runs:
-        if name in known:
-            print(f"[coverage] {name} failed, listed as a known failure")
     print(f"[coverage] annotated sources in {out_dir / 'annotated'}, {time.time() - start:.0f} s in all")
     for failure in failures:
         print(f"[coverage] FAILED: {failure}")

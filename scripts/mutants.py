@@ -193,9 +193,11 @@ def export_tree(tree):
 
 
 def run_make(tree, target, timeout):
+    # Share the product tree's compiler cache, so that only the mutated unit is compiled again
+    env = dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"), CCACHE_BASEDIR=str(tree))
     try:
         result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), target, "JOBS=2"],
-                                capture_output=True, text=True, timeout=timeout)
+                                capture_output=True, text=True, timeout=timeout, env=env)
         return result.returncode, result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         return None, "timed out"

@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import pathlib
+import shutil
 import subprocess
 import sys
 import time
@@ -25,6 +26,9 @@ def main():
     parser.add_argument("--logs", default="build/logs")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--first", help="make target to build before any test")
+    parser.add_argument("--first-needed-by", default="", help="tests that fail when that build fails")
+    parser.add_argument("--coverage-data", help="folder of the runs' coverage data, emptied first")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -33,9 +37,32 @@ def main():
     logs.mkdir(parents=True, exist_ok=True)
     passed, failed, known_failed, fixed = [], [], [], []
 
+    # Start the coverage data afresh, so that every file in it comes from this run
+    if args.coverage_data:
+        data = pathlib.Path(args.coverage_data)
+        shutil.rmtree(data, ignore_errors=True)
+        data.mkdir(parents=True)
+
+    # Build the shared testbench once
+    unbuilt = set()
+    if args.first:
+        print(f"[test] building {args.first}", flush=True)
+        log = logs / f"{args.first}.log"
+        with log.open("w") as out:
+            result = subprocess.run(["make", "--no-print-directory", args.first], stdout=out,
+                                    stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            unbuilt = set(args.first_needed_by.split())
+            print(f"[test] {args.first} FAILED, log {log}", flush=True)
+            for line in log.read_text().splitlines()[-25:]:
+                print(f"    {line}")
+
     def run_one(name):
         log = logs / f"{name}.log"
         start = time.time()
+        if name in unbuilt:
+            log.write_text(f"not run: {args.first} failed\n")
+            return name, False, 0.0, log
         print(f"[test] {name} started", flush=True)
         with log.open("w") as out:
             try:
@@ -70,6 +97,8 @@ def main():
         print(f"known issue: {name}: {known[name]}")
     for name in fixed:
         print(f"note: {name} passes but is listed in {args.known}")
+    if args.coverage_data:
+        (pathlib.Path(args.coverage_data) / "complete").write_text(" ".join(args.tests) + "\n")
     print(f"{len(passed)} passed, {len(failed) + len(known_failed)} failed")
     if known_failed:
         print(f"({len(known_failed)} of the failures are listed known issues)")
