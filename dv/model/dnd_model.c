@@ -387,6 +387,14 @@ static int count_nonzero_fixes(const dnd_word_result_t *result) {
   return count;
 }
 
+static void trace_word(dnd_decoded_t *decoded, int pass, int index, int erasure_count,
+                       const dnd_word_result_t *result) {
+  decoded->word_state[pass][index] = result->accept ? DND_WORD_ACCEPTED : DND_WORD_FAILED;
+  decoded->word_erasures[pass][index] = (uint8_t)erasure_count;
+  decoded->word_errors[pass][index] = (uint8_t)result->errors;
+  decoded->word_reg_length[pass][index] = (uint8_t)result->reg_length;
+}
+
 void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config,
                       const dnd_framed_t *framed, dnd_decoded_t *decoded) {
   const int rows = geometry->rows;
@@ -408,6 +416,8 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
   for (int pass = 1; pass <= config->passes; pass++) {
     const int policy = config->policy[pass - 1];
     const int row_pass = (pass % 2) == 1;
+
+    for (int row = 0; row < rows; row++) decoded->pass_lost_rows[pass] += lost[row] != 0;
 
     if (row_pass) {
       int list_count = 0;
@@ -434,6 +444,7 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
 
         // Lost rows fail without a decode
         if (lost[row]) {
+          decoded->word_state[pass][row] = DND_WORD_LOST;
           new_failed_rows[new_failed++] = (uint8_t)row;
           continue;
         }
@@ -448,6 +459,7 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
         }
 
         dnd_word_decode(cols, geometry->row_parity, bytes, erasures, erasure_count, &result);
+        trace_word(decoded, pass, row, erasure_count, &result);
         decoded->stats.erasures_used += erasure_count;
         if (result.accept) {
           for (int fix = 0; fix < result.fix_count; fix++) bytes[result.fix_pos[fix]] ^= result.fix_value[fix];
@@ -471,6 +483,7 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
 
         column_of(geometry, &decoded->corrected, col, word);
         dnd_word_decode(rows, geometry->col_parity, word, erasures, erasure_count, &result);
+        trace_word(decoded, pass, col, erasure_count, &result);
         decoded->stats.erasures_used += erasure_count;
         if (result.accept) {
           for (int fix = 0; fix < result.fix_count; fix++) {

@@ -157,7 +157,16 @@ typedef struct {
   dnd_block_stats_t stats;
   int pass_failures[DND_MAX_PASSES + 1];
   int pass_erasure_lists[DND_MAX_PASSES + 1];
+
+  /* Every codeword of every pass, and the lost rows that entered each pass */
+  uint8_t word_state[DND_MAX_PASSES + 1][DND_MAX_DIM];
+  uint8_t word_erasures[DND_MAX_PASSES + 1][DND_MAX_DIM];
+  uint8_t word_errors[DND_MAX_PASSES + 1][DND_MAX_DIM];
+  uint8_t word_reg_length[DND_MAX_PASSES + 1][DND_MAX_DIM];
+  int pass_lost_rows[DND_MAX_PASSES + 1];
 } dnd_decoded_t;
+
+enum { DND_WORD_FAILED = 0, DND_WORD_ACCEPTED = 1, DND_WORD_LOST = 2 };
 
 void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config,
                       const dnd_framed_t *framed, dnd_decoded_t *decoded);
