@@ -28,6 +28,28 @@ package tb_top_pkg;
   import "DPI-C" function void tb_block_extend(input int id, input int count);
   import "DPI-C" function int tb_block_join(input int first, input int second);
 
+  // Planted row patterns
+  import "DPI-C" function int tb_last_block();
+  import "DPI-C" function void tb_block_row_codeword(input int id, input int row, input int first_col, input int value);
+  import "DPI-C" function void tb_block_row_parity_image(input int id, input int row, input int power,
+                                                         input int value);
+  import "DPI-C" function void tb_block_row_first_syndrome(input int id, input int row, input int value);
+
+  // Decode trace of one block in the model
+  import "DPI-C" function int tb_trace_block(input int id);
+  import "DPI-C" function int tb_trace_word(input int pass, input int index, output int erasures, output int errors,
+                                            output int reg_length);
+  import "DPI-C" function int tb_trace_pass_failures(input int pass);
+  import "DPI-C" function int tb_trace_erasure_list(input int pass);
+  import "DPI-C" function int tb_trace_lost_rows(input int pass);
+  import "DPI-C" function int tb_trace_row_lost(input int row);
+  import "DPI-C" function int tb_trace_row_flags(input int row);
+  import "DPI-C" function int tb_trace_rows_failed();
+  import "DPI-C" function int tb_trace_cols_failed();
+  import "DPI-C" function int tb_trace_column_errors(input int pass, input int col);
+  import "DPI-C" function int tb_trace_row_roots(input int row, output int reg_length, output int degree,
+                                                 output int roots_valid);
+
   // Configuration
   import "DPI-C" function void tb_cfg_enable(input int on);
   import "DPI-C" function void tb_cfg_raw(input int on);
@@ -107,6 +129,11 @@ package tb_top_pkg;
   // Model outcomes
   localparam int OUTCOME_DECODED = 0;
   localparam int OUTCOME_DROP_RECORD = 1;
+
+  // Codeword states of the decode trace
+  localparam int WORD_FAILED = 0;
+  localparam int WORD_ACCEPTED = 1;
+  localparam int WORD_LOST = 2;
 
   // Interrupt causes
   localparam int INT_COMMIT_DONE = 0;

@@ -8,6 +8,7 @@
 
 #include "svdpi.h"
 
+#include "dnd_codec.h"
 #include "dnd_model.h"
 #include "dnd_regs.h"
 
@@ -66,6 +67,7 @@ static uint32_t handoff;
 static uint64_t seed_state = 1;
 
 static dnd_stream_t blocks[MAX_BLOCKS];
+static uint64_t block_seed[MAX_BLOCKS];
 static int block_count;
 
 typedef struct {
@@ -194,6 +196,7 @@ int tb_block_new(void) {
     fprintf(stderr, "top_dpi: too many blocks\n");
     exit(2);
   }
+  block_seed[block_count] = seed_state;
   dnd_block_random(geometry, &seed_state, matrix);
   dnd_stream_init(&blocks[block_count]);
   dnd_stream_from_block(geometry, matrix, &blocks[block_count]);
@@ -276,6 +279,146 @@ int tb_block_join(int first, int second) {
   }
   dnd_stream_close(joined);
   return id;
+}
+
+int tb_last_block(void) {
+  return block_count - 1;
+}
+
+/* Row code generator, lowest degree first, with roots alpha^first up to alpha^(parity - 1) */
+static void row_generator(int first, uint8_t *poly) {
+  memset(poly, 0, DND_MAX_PARITY + 1);
+  poly[0] = 1;
+  for (int root = first; root < geometry->row_parity; root++) {
+    uint8_t value = dnd_gf_pow_alpha(root);
+    for (int term = DND_MAX_PARITY; term > 0; term--) poly[term] = (uint8_t)(poly[term - 1] ^ dnd_gf_mul(value, poly[term]));
+    poly[0] = dnd_gf_mul(value, poly[0]);
+  }
+}
+
+/* Add value times x^degree to a row, degree counted from the last byte */
+static void row_xor_term(int id, int row, int degree, uint8_t value) {
+  if (value) dnd_stream_xor(block_at(id), tb_index(row, geometry->cols - 1 - degree), value);
+}
+
+/* Add value times the generator with its top term at first_col, a row codeword that pass 1 cannot see */
+void tb_block_row_codeword(int id, int row, int first_col, int value) {
+  uint8_t poly[DND_MAX_PARITY + 1];
+  const int shift = geometry->cols - 1 - geometry->row_parity - first_col;
+  row_generator(0, poly);
+  for (int term = 0; term <= geometry->row_parity; term++) {
+    row_xor_term(id, row, shift + term, dnd_gf_mul((uint8_t)value, poly[term]));
+  }
+}
+
+/* Add value times (x^power mod generator) to the parity bytes, which looks like one error at x^power */
+void tb_block_row_parity_image(int id, int row, int power, int value) {
+  uint8_t poly[DND_MAX_PARITY + 1];
+  uint8_t rest[DND_MAX_PARITY + 1];
+  const int parity = geometry->row_parity;
+  row_generator(0, poly);
+  memset(rest, 0, sizeof(rest));
+  rest[0] = 1;
+  for (int step = 0; step < power; step++) {
+    uint8_t top = rest[parity - 1];
+    for (int term = parity - 1; term > 0; term--) rest[term] = (uint8_t)(rest[term - 1] ^ dnd_gf_mul(top, poly[term]));
+    rest[0] = dnd_gf_mul(top, poly[0]);
+  }
+  for (int term = 0; term < parity; term++) row_xor_term(id, row, term, dnd_gf_mul((uint8_t)value, rest[term]));
+}
+
+/* Add value times the generator without its root alpha^0 to the parity bytes, so only the first
+   syndrome is nonzero */
+void tb_block_row_first_syndrome(int id, int row, int value) {
+  uint8_t poly[DND_MAX_PARITY + 1];
+  row_generator(1, poly);
+  for (int term = 0; term < geometry->row_parity; term++) {
+    row_xor_term(id, row, term, dnd_gf_mul((uint8_t)value, poly[term]));
+  }
+}
+
+/* Decode trace of one block under the active configuration */
+
+static dnd_framed_t trace_framed;
+static dnd_decoded_t trace_decoded;
+static dnd_decoded_t trace_before;
+static dnd_matrix_t trace_clean;
+static dnd_config_t trace_config;
+
+int tb_trace_block(int id) {
+  uint64_t seed = block_seed[id];
+  block_at(id);
+  trace_config = system_model.active;
+  dnd_frame(geometry, block_at(id), &trace_framed);
+  dnd_decode_block(geometry, &trace_config, &trace_framed, &trace_decoded);
+  dnd_block_random(geometry, &seed, &trace_clean);
+  return trace_config.passes;
+}
+
+int tb_trace_word(int pass, int index, int *erasures, int *errors, int *reg_length) {
+  *erasures = trace_decoded.word_erasures[pass][index];
+  *errors = trace_decoded.word_errors[pass][index];
+  *reg_length = trace_decoded.word_reg_length[pass][index];
+  return trace_decoded.word_state[pass][index];
+}
+
+int tb_trace_pass_failures(int pass) {
+  return trace_decoded.pass_failures[pass];
+}
+
+/* Length of the erasure list of a pass after pass 1, or -1 where it decoded errors only */
+int tb_trace_erasure_list(int pass) {
+  return trace_decoded.pass_erasure_lists[pass];
+}
+
+int tb_trace_lost_rows(int pass) {
+  return trace_decoded.pass_lost_rows[pass];
+}
+
+int tb_trace_row_lost(int row) {
+  return trace_framed.lost[row];
+}
+
+/* Flagged positions of a row, or -1 where there were more than the row parity */
+int tb_trace_row_flags(int row) {
+  return trace_framed.flag_overflow[row] ? -1 : trace_framed.flag_count[row];
+}
+
+int tb_trace_rows_failed(void) {
+  return trace_decoded.stats.rows_uncorrectable;
+}
+
+int tb_trace_cols_failed(void) {
+  return trace_decoded.stats.cols_uncorrectable;
+}
+
+/* Wrong bytes of a column at the rows that a column pass does not erase, against the clean block */
+int tb_trace_column_errors(int pass, int col) {
+  dnd_config_t before = trace_config;
+  const int erased = trace_decoded.pass_erasure_lists[pass] >= 0;
+  int count = 0;
+  if (pass < 2 || pass % 2 != 0) return -1;
+  before.passes = pass - 1;
+  dnd_decode_block(geometry, &before, &trace_framed, &trace_before);
+  for (int row = 0; row < geometry->rows; row++) {
+    if (erased && trace_decoded.word_state[pass - 1][row] != DND_WORD_ACCEPTED) continue;
+    count += trace_before.corrected.byte[row][col] != trace_clean.byte[row][col];
+  }
+  return count;
+}
+
+/* Solve a stored row without erasures, counting the roots among the valid positions and over the
+   whole unshortened code */
+int tb_trace_row_roots(int row, int *reg_length, int *degree, int *roots_valid) {
+  uint8_t syndromes[DND_CODEC_MAX_PARITY];
+  dnd_codec_solver_t solver;
+  dnd_codec_syndromes(geometry->cols, geometry->row_parity, trace_framed.stored.byte[row], syndromes);
+  dnd_codec_solve(geometry->cols, geometry->row_parity, syndromes, 0, NULL, &solver);
+  *reg_length = solver.reg_length;
+  *degree = solver.degree;
+  *roots_valid = solver.root_count;
+  dnd_codec_solve(DND_CODEC_MAX_N, geometry->row_parity, syndromes, 0, NULL, &solver);
+  return solver.root_count;
 }
 
 /* Configuration, mirrored in the model when the commit takes effect */
