@@ -52,7 +52,8 @@ TOP_RUNS_REVIEW :=
 TOP_RUNS += $(TOP_RUNS_REVIEW)
 
 # Corner cases of the requirements
-TOP_RUNS_CORNER :=
+TOP_RUNS_CORNER := row_10_erasures row_11_erasures col_2e_f_16 col_2e_f_17 lost_row_third_pass parity_errors \
+	shortened_root 17_failed_rows reset_mid_block stream_without_ring
 TOP_RUNS += $(TOP_RUNS_CORNER)
 
 # Long runs

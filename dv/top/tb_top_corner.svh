@@ -1,8 +1,393 @@
-// Corner cases of the requirements, included in the top-level testbench
+// Corner cases of the requirements
 
-task automatic run_corner_test(input string test, output bit found);
-  found = 1'b1;
-  case (test)
-    default: found = 1'b0;
-  endcase
-endtask
+  // Trace helpers
+
+  function automatic string word_state_name(input int state);
+    case (state)
+      WORD_ACCEPTED: return "accepted";
+      WORD_LOST: return "lost, not decoded";
+      default: return "failed";
+    endcase
+  endfunction
+
+  // Compare one codeword of the model's trace with the case, where errors below zero match any count
+  function automatic bit word_matches(input int pass, input int index, input int state, input int erasures,
+                                      input int errors, input bit show);
+    int seen_state;
+    int seen_erasures;
+    int seen_errors;
+    int seen_length;
+    seen_state = tb_trace_word(pass, index, seen_erasures, seen_errors, seen_length);
+    if (show && seen_state == WORD_ACCEPTED) begin
+      $display("[case] pass %0d word %0d: accepted, f = %0d, e = %0d", pass, index, seen_erasures, seen_errors);
+    end else if (show) begin
+      $display("[case] pass %0d word %0d: %s, f = %0d, L_r = %0d", pass, index, word_state_name(seen_state),
+               seen_erasures, seen_length);
+    end
+    return seen_state == state && seen_erasures == erasures && (errors < 0 || seen_errors == errors);
+  endfunction
+
+  // Fail the test unless the model decoded this codeword the way the case needs
+  task automatic expect_word(input int pass, input int index, input int state, input int erasures, input int errors,
+                             input string name);
+    tb_check(word_matches(pass, index, state, erasures, errors, 1'b1), name);
+  endtask
+
+  task automatic expect_pass(input int pass, input int failures, input int erasure_list, input string name);
+    $display("[case] pass %0d: %0d failed, erasure list %0d, %0d lost rows entering", pass,
+             tb_trace_pass_failures(pass), tb_trace_erasure_list(pass), tb_trace_lost_rows(pass));
+    tb_check(tb_trace_pass_failures(pass) == failures && tb_trace_erasure_list(pass) == erasure_list, name);
+  endtask
+
+  task automatic expect_clean(input string name);
+    $display("[case] delivered block: %0d rows and %0d columns failed", tb_trace_rows_failed(), tb_trace_cols_failed());
+    tb_check(tb_trace_rows_failed() == 0 && tb_trace_cols_failed() == 0, name);
+  endtask
+
+  task automatic commit_policies(input int passes, input int first, input int second, input int third);
+    default_config(1, passes);
+    tb_cfg_policy(1, first);
+    tb_cfg_policy(2, second);
+    tb_cfg_policy(3, third);
+    commit_config();
+  endtask
+
+  // Flags in pass 1
+
+  // Ten flagged errors, then ten flags of which only six are wrong
+  task automatic send_ten_flags_first_pass(output int id);
+    commit_policies(4, POLICY_FLAGS, POLICY_FAILED, POLICY_FAILED);
+    id = tb_block_new();
+    tb_block_row_errors(id, 40, 3, 10, 17, 1);
+    tb_block_row_errors(id, 41, 5, 6, 17, 1);
+    for (int index = 6; index < 10; index++) tb_block_flag(id, tb_index(41, 5 + 17 * index));
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+    void'(tb_trace_block(id));
+  endtask
+
+  // Eleven flags with five wrong bytes, then eleven flagged errors. The eleventh flag carries an error,
+  // so a decoder that took the first ten flags as erasures would fail the row instead of correcting it.
+  task automatic send_eleven_flags_first_pass(output int id);
+    commit_policies(4, POLICY_FLAGS, POLICY_FAILED, POLICY_FAILED);
+    id = tb_block_new();
+    for (int index = 0; index < 11; index++) begin
+      if (index % 3 == 0 || index == 10) tb_block_row_errors(id, 40, 3 + 17 * index, 1, 1, 1);
+      else tb_block_flag(id, tb_index(40, 3 + 17 * index));
+    end
+    tb_block_row_errors(id, 41, 3, 11, 17, 1);
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+    void'(tb_trace_block(id));
+  endtask
+
+  // Flags in pass 3
+
+  localparam int FLAGS_ROW_TEN = 30;
+  localparam int FLAGS_ROW_ELEVEN = 31;
+  localparam int FLAGS_FIRST_COL = 8;
+  localparam int FLAGS_STEP = 15;
+
+  // Passes 1 and 2 decode errors only and leave both rows and their eleven columns failed, so pass 3
+  // is the first to see the flags
+  task automatic send_flags_third_pass(output int id);
+    commit_policies(4, POLICY_NONE, POLICY_NONE, POLICY_FLAGS);
+    id = tb_block_new();
+
+    // Place ten flagged errors in one row
+    tb_block_row_errors(id, FLAGS_ROW_TEN, FLAGS_FIRST_COL, 10, FLAGS_STEP, 1);
+
+    // Place eleven flags with five wrong bytes, plus three errors that pass 2 removes
+    for (int index = 0; index < 11; index++) begin
+      int col = FLAGS_FIRST_COL + FLAGS_STEP * index;
+      if (index % 3 == 0 || index == 10) tb_block_row_errors(id, FLAGS_ROW_ELEVEN, col, 1, 1, 1);
+      else tb_block_flag(id, tb_index(FLAGS_ROW_ELEVEN, col));
+    end
+    tb_block_row_errors(id, FLAGS_ROW_ELEVEN, 170, 3, 5, 0);
+
+    // Fill the eleven columns past the column code's reach
+    for (int row = 50; row < 140; row += 10) tb_block_row_errors(id, row, FLAGS_FIRST_COL, 11, FLAGS_STEP, 0);
+
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+    void'(tb_trace_block(id));
+    expect_pass(1, 11, -1, "pass 1 fails the two flagged rows and nine others");
+    expect_pass(2, 11, -1, "pass 2 decodes errors only and fails the eleven columns");
+  endtask
+
+  task automatic test_row_10_erasures();
+    int id;
+    $display("[test] row with exactly ten flagged erasures, FLAGS in pass 1");
+    send_ten_flags_first_pass(id);
+    tb_check(tb_trace_row_flags(40) == 10 && tb_trace_row_flags(41) == 10, "both rows carry exactly ten flags");
+    expect_word(1, 40, WORD_ACCEPTED, 10, 0, "ten flagged errors corrected as erasures in pass 1");
+    expect_word(1, 41, WORD_ACCEPTED, 10, 0, "ten flags over six errors corrected, four fixes of zero");
+    expect_clean("block clean after pass 1 with ten erasures");
+
+    $display("[test] row with exactly ten flagged erasures, FLAGS in pass 3 after errors-only passes");
+    send_flags_third_pass(id);
+    tb_check(tb_trace_row_flags(FLAGS_ROW_TEN) == 10, "the row carries exactly ten flags");
+    expect_word(1, FLAGS_ROW_TEN, WORD_FAILED, 0, -1, "pass 1 under NONE fails the ten errors");
+    expect_word(3, FLAGS_ROW_TEN, WORD_ACCEPTED, 10, 0, "pass 3 under FLAGS corrects the ten erasures");
+    expect_clean("block clean after four passes");
+    check_counters();
+  endtask
+
+  task automatic test_row_11_erasures();
+    int id;
+    $display("[test] row with eleven flags, FLAGS in pass 1");
+    send_eleven_flags_first_pass(id);
+    tb_check(tb_trace_row_flags(40) < 0 && tb_trace_row_flags(41) < 0, "both rows carry more than ten flags");
+    expect_word(1, 40, WORD_ACCEPTED, 0, 5, "eleven flags decoded errors only, five errors corrected");
+    expect_word(1, 41, WORD_FAILED, 0, -1, "eleven flagged errors fail the errors-only decode");
+    expect_clean("block clean after the column pass");
+
+    $display("[test] row with eleven flags, FLAGS in pass 3 after errors-only passes");
+    send_flags_third_pass(id);
+    tb_check(tb_trace_row_flags(FLAGS_ROW_ELEVEN) < 0, "the row carries more than ten flags");
+    expect_word(1, FLAGS_ROW_ELEVEN, WORD_FAILED, 0, -1, "pass 1 fails the row");
+    expect_word(3, FLAGS_ROW_ELEVEN, WORD_ACCEPTED, 0, 5, "pass 3 decodes errors only and corrects five");
+    expect_clean("block clean after four passes");
+    check_counters();
+  endtask
+
+  // Column capacity
+
+  localparam int CAPACITY_COL = 100;
+
+  // Failed rows give every column its erasures, and three rows hold a row codeword each, which pass 1
+  // cannot see, so the column at CAPACITY_COL has three errors outside the erasures
+  task automatic send_column_capacity(input int failed_rows, output int id);
+    commit_policies(4, POLICY_FLAGS, POLICY_FAILED, POLICY_FAILED);
+    id = tb_block_new();
+    for (int index = 0; index < failed_rows; index++) tb_block_row_errors(id, 20 + 15 * index, 2 + index, 8, 21, 0);
+    tb_block_row_codeword(id, 5, CAPACITY_COL - int'(BUILD.row_parity), 8'h3c);
+    tb_block_row_codeword(id, 6, CAPACITY_COL, 8'h81);
+    tb_block_row_codeword(id, 7, CAPACITY_COL - int'(BUILD.row_parity) / 2, 8'he7);
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+    void'(tb_trace_block(id));
+    for (int row = 5; row <= 7; row++) expect_word(1, row, WORD_ACCEPTED, 0, 0, "row codeword passes pass 1 unseen");
+    expect_pass(1, failed_rows, -1, "pass 1 fails the rows with eight errors");
+    tb_check(tb_trace_erasure_list(2) == failed_rows, "pass 2 erases the failed rows");
+    $display("[case] column %0d in pass 2: %0d wrong bytes outside the erasures", CAPACITY_COL,
+             tb_trace_column_errors(2, CAPACITY_COL));
+    tb_check(tb_trace_column_errors(2, CAPACITY_COL) == 3, "three errors outside the erasures");
+  endtask
+
+  task automatic test_col_2e_f_16();
+    int id;
+    $display("[test] column with 2e + f = 16 in pass 2: ten failed rows and three errors");
+    send_column_capacity(10, id);
+    expect_word(2, CAPACITY_COL, WORD_ACCEPTED, 10, 3, "column at 2e + f = 16 corrected");
+    expect_pass(2, 0, 10, "every column corrected in pass 2");
+    expect_clean("block clean after pass 2");
+    check_counters();
+  endtask
+
+  task automatic test_col_2e_f_17();
+    int id;
+    $display("[test] column with 2e + f = 17 in pass 2: eleven failed rows and three errors");
+    send_column_capacity(11, id);
+    expect_word(2, CAPACITY_COL, WORD_FAILED, 11, -1, "column at 2e + f = 17 not accepted");
+    expect_pass(2, 1, 11, "only that column fails pass 2");
+    expect_pass(3, 0, 1, "pass 3 erases the failed column and corrects the rows");
+    expect_clean("block clean after pass 3");
+    check_counters();
+  endtask
+
+  // Lost row kept into pass 3
+
+  localparam int LOST_ROW = 60;
+  localparam int LOST_ROW_BYTES = 150;
+
+  // Row LOST_ROW is cut short and eleven columns above its cut carry too many errors for pass 2, so
+  // the lost mark survives pass 2. Twenty rows hold five errors in those columns and two elsewhere,
+  // which pass 1 cannot correct, pass 2 reduces to five and pass 3 corrects.
+  task automatic send_lost_row_block(input int passes, output int id);
+    int matched;
+    commit_policies(passes, POLICY_FLAGS, POLICY_FAILED, POLICY_FAILED);
+    id = tb_block_new();
+    for (int index = 0; index < 20; index++) begin
+      int row = 10 + 9 * index;
+      for (int slot = 0; slot < 5; slot++) tb_block_row_errors(id, row, 151 + 2 * ((5 * index + slot) % 11), 1, 1, 0);
+      tb_block_row_errors(id, row, (7 * index + 3) % 140, 1, 1, 0);
+      tb_block_row_errors(id, row, (7 * index + 73) % 140, 1, 1, 0);
+    end
+    tb_block_delete(id, tb_index(LOST_ROW, LOST_ROW_BYTES), int'(BUILD.cols) - LOST_ROW_BYTES);
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(passes)) + 20_000);
+    void'(tb_trace_block(id));
+    tb_check(tb_trace_row_lost(LOST_ROW) != 0 && tb_trace_lost_rows(1) == 1, "only the cut row is lost");
+    expect_pass(1, 21, -1, "pass 1 fails the lost row and the twenty rows");
+    expect_pass(2, 11, -1, "pass 2 decodes errors only and fails eleven columns");
+    expect_pass(3, 1, -1, "pass 3 decodes errors only and fails the lost row alone");
+    tb_check(tb_trace_lost_rows(3) == 1, "the lost mark is kept into pass 3");
+    expect_word(3, LOST_ROW, WORD_LOST, 0, 0, "the lost row fails pass 3 without a decode");
+    matched = 0;
+    for (int index = 0; index < 20; index++) begin
+      matched += int'(word_matches(1, 10 + 9 * index, WORD_FAILED, 0, -1, 1'b0)
+                      && word_matches(3, 10 + 9 * index, WORD_ACCEPTED, 0, 5, 1'b0));
+    end
+    $display("[case] %0d of 20 rows failed pass 1 and had five errors corrected in pass 3", matched);
+    tb_check(matched == 20, "only pass 3 clears the twenty rows");
+  endtask
+
+  task automatic test_lost_row_third_pass();
+    int id;
+    $display("[test] lost row kept through pass 2 into pass 3, four passes");
+    send_lost_row_block(4, id);
+    expect_pass(4, 0, 1, "pass 4 erases the lost row and clears its mark");
+    expect_clean("block clean after four passes");
+
+    $display("[test] the same block at three passes leaves the lost row reported failed");
+    send_lost_row_block(3, id);
+    tb_check(tb_trace_rows_failed() >= 1, "the lost row is still reported failed");
+    check_counters();
+  endtask
+
+  // Parity and shortened positions
+
+  task automatic test_parity_errors();
+    int id;
+    int length;
+    int degree;
+    int roots;
+    $display("[test] errors in parity bytes");
+    commit_policies(4, POLICY_FLAGS, POLICY_FAILED, POLICY_FAILED);
+    id = tb_block_new();
+
+    // Give row 70 parity errors whose only nonzero syndrome is the first
+    tb_block_row_first_syndrome(id, 70, 8'h5a);
+
+    // Put correctable errors in parity columns, parity rows and both
+    tb_block_row_errors(id, 71, 172, 3, 4, 0);
+    tb_block_row_errors(id, 200, 40, 2, 60, 0);
+    tb_block_row_errors(id, 205, 175, 2, 3, 0);
+
+    // Fail a parity row in pass 1 so that pass 2 corrects the column parity
+    tb_block_row_errors(id, 201, 1, 8, 22, 0);
+
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+    void'(tb_trace_block(id));
+    void'(tb_trace_row_roots(70, length, degree, roots));
+    $display("[case] row 70: L_r = %0d, locator degree %0d, %0d roots", length, degree, roots);
+    tb_check(length == 1 && degree == 0, "parity errors give the locator 1 with register length 1");
+    expect_word(1, 70, WORD_FAILED, 0, -1, "locator 1 with register length 1 not accepted");
+    expect_word(1, 71, WORD_ACCEPTED, 0, 3, "three parity-column errors corrected in pass 1");
+    expect_word(1, 200, WORD_ACCEPTED, 0, 2, "parity-row errors corrected in pass 1");
+    expect_word(1, 205, WORD_ACCEPTED, 0, 2, "errors in parity rows and columns corrected in pass 1");
+    expect_word(1, 201, WORD_FAILED, 0, -1, "parity row with eight errors fails pass 1");
+    expect_pass(2, 0, 2, "pass 2 erases rows 70 and 201 and corrects every column");
+    expect_clean("block clean after pass 2");
+    check_counters();
+  endtask
+
+  task automatic test_shortened_root();
+    int id;
+    int rows[4] = '{80, 81, 82, 83};
+    int powers[4] = '{int'(BUILD.cols), 200, 254, 190};
+    $display("[test] candidates with a root in the shortened part of the row code");
+    commit_policies(4, POLICY_FLAGS, POLICY_FAILED, POLICY_FAILED);
+    id = tb_block_new();
+    foreach (rows[index]) tb_block_row_parity_image(id, rows[index], powers[index], 8'h33 + index);
+
+    // Add one real error, so that one root of two is valid
+    tb_block_row_errors(id, 83, 50, 1, 1, 0);
+
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(4)) + 20_000);
+    void'(tb_trace_block(id));
+    foreach (rows[index]) begin
+      int length;
+      int degree;
+      int valid;
+      int roots;
+      int want;
+      want = index == 3 ? 2 : 1;
+      roots = tb_trace_row_roots(rows[index], length, degree, valid);
+      $display("[case] row %0d, image of x^%0d: L_r = %0d, degree %0d, %0d valid roots of %0d", rows[index],
+               powers[index], length, degree, valid, roots);
+      tb_check(length == want && degree == want && roots == want && valid == want - 1,
+               "a root of the candidate lies in the shortened part");
+      expect_word(1, rows[index], WORD_FAILED, 0, -1, "candidate with a shortened root not accepted");
+    end
+    expect_pass(2, 0, 4, "pass 2 erases the four rows and corrects every column");
+    expect_clean("block clean after pass 2");
+    check_counters();
+  endtask
+
+  // Existing tests under the names of their cases
+
+  task automatic test_17_failed_rows();
+    test_r5();
+    void'(tb_trace_block(tb_last_block()));
+    expect_pass(1, 17, -1, "pass 1 fails seventeen rows");
+    expect_pass(2, 11, -1, "pass 2 decodes errors only and fails eleven columns");
+    expect_clean("block clean after four passes");
+  endtask
+
+  task automatic test_reset_mid_block();
+    fork
+      test_reset();
+      begin
+        @(negedge rst_n);
+        $display("[case] reset at %0d: block open %0d, newest header at %0d, first beat at %0d", now,
+                 demod.in_block, demod.last_header, demod.last_arrival);
+        tb_check(demod.in_block, "a block is open when reset is asserted");
+        tb_check(demod.last_header > demod.last_arrival, "the next block's header arrived before the reset");
+        @(posedge rst_n);
+        tb_check(header_req.tvalid, "a header is presented as reset ends");
+      end
+    join
+  endtask
+
+  // Stream tags
+
+  task automatic test_stream_without_ring();
+    int value;
+    $display("[test] block for a stream without a ring");
+    default_config(2, 2);
+    reg_write(REG_INT_ENABLE, 0, 1 << INT_DROP);
+    send(tb_block_new(), 3, 64);
+    idle(100);
+    check_cause(INT_DROP, "a block for a stream without a ring raises DROP");
+    clear_causes(1 << INT_DROP);
+    send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+
+    $display("[test] block with a tag past the stream count");
+    send(tb_block_new(), 200, 64);
+    idle(100);
+    check_cause(INT_DROP, "a block with a tag past the stream count raises DROP");
+    reg_write(REG_INT_ENABLE, 0, 0);
+    tb_check(tb_reg_expected(REG_COUNT_BAD_STREAM, 0, 0) == 2, "the model drops both blocks for their tags");
+
+    $display("[test] stream 3 gets a ring and its next block is decoded");
+    tb_cfg_ring(3, ring_base(3), RING_SLOTS, RING_STRIDE);
+    commit_config();
+    send(tb_block_new(), 3, 64);
+    wait_records(longint'(latency_of(2)) + 20_000);
+    reg_read(REG_PRODUCER, 3, 0, value);
+    tb_check(value == 1, "stream 3 advanced its producer index");
+    check_counters();
+    check_producers(4);
+  endtask
+
+  task automatic run_corner_test(input string test, output bit found);
+    found = 1'b1;
+    case (test)
+      "row_10_erasures": test_row_10_erasures();
+      "row_11_erasures": test_row_11_erasures();
+      "col_2e_f_16": test_col_2e_f_16();
+      "col_2e_f_17": test_col_2e_f_17();
+      "lost_row_third_pass": test_lost_row_third_pass();
+      "parity_errors": test_parity_errors();
+      "shortened_root": test_shortened_root();
+      "17_failed_rows": test_17_failed_rows();
+      "reset_mid_block": test_reset_mid_block();
+      "stream_without_ring": test_stream_without_ring();
+      default: found = 1'b0;
+    endcase
+  endtask
