@@ -1317,6 +1317,14 @@ module tb #(
   cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_no_header);
   c_drop_bad_stream :
   cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_bad_stream);
+
+  // Keep the newest header's tag to tell a stream without a ring from a tag past the stream count
+  logic [7:0] newest_tag;
+  always @(posedge clk) if (header_req.tvalid && header_rsp.tready) newest_tag <= header_req.tdata[63:56];
+
+  c_drop_stream_without_ring :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dut.ingest_events.dropped_bad_stream && int'(newest_tag) < int'(BUILD.streams));
   c_drop_no_buffer :
   cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_no_buffer);
   c_drop_no_bank :
@@ -1347,6 +1355,9 @@ module tb #(
   c_row_forced_fail :
   cover property (@(posedge clk) disable iff (!rst_n)
       dut.job_valid && dut.job_ready && dut.job.force_fail);
+  c_lost_row_later_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dut.job_valid && dut.job_ready && dut.job.kind == CW_ROW && !dut.job.first_pass && dut.job.force_fail);
   c_lost_row_cleared :
   cover property (@(posedge clk) disable iff (!rst_n) dut.lost_clear && dut.row_lost != '0);
   c_ring_switch :
