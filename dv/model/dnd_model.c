@@ -146,6 +146,13 @@ void dnd_word_decode(int n, int parity, const uint8_t *word, const uint8_t *eras
   result->erasures = codec.erasure_count;
   result->reg_length = codec.reg_length;
   result->fix_count = codec.accept ? codec.fix_count : 0;
+
+  // Check the capacity of an accepted word
+  if (codec.accept && 2 * codec.error_count + codec.erasure_count > parity) {
+    fprintf(stderr, "dnd_model: accepted word with %d errors and %d erasures exceeds %d parity symbols\n",
+            codec.error_count, codec.erasure_count, parity);
+    exit(2);
+  }
   for (int index = 0; index < result->fix_count; index++) {
     result->fix_pos[index] = codec.fix_pos[index];
     result->fix_value[index] = codec.fix_value[index];
