@@ -59,7 +59,7 @@ TOP_RUNS += $(TOP_RUNS_CORNER)
 TOP_RUNS_LONG :=
 TOP_RUNS += $(TOP_RUNS_LONG)
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
-TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
+TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
 
 .PHONY: build-top $(addprefix run-top_,$(TOP_RUNS)) $(addprefix test-top_,$(TOP_RUNS))
 build-top:

@@ -112,6 +112,10 @@ module tb #(
       .apb_rsp_i(apb_rsp)
   );
 
+`ifndef DND_GATE_LEVEL
+  tb_invariants #(.BUILD(BUILD)) invariants (.clk_i(clk));
+`endif
+
   // Reset and configuration
 
   // Move rst_ni only at falling edges, away from the edges that sample it
@@ -1238,6 +1242,9 @@ module tb #(
   task automatic finish_test();
     int failed;
     tb_check(memory.protocol_errors == 0, "write master kept the AXI burst rules");
+`ifndef DND_GATE_LEVEL
+    invariants.report();
+`endif
     tb_finish();
     failed = tb_failed();
     $display("[result] blocks in %0d, records checked %0d, drop records %0d", tb_blocks_in(), tb_records(),

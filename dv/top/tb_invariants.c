@@ -1,0 +1,326 @@
+/* Syndrome invariants at the pass barriers */
+
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#define INV_MAX_DIM 256
+#define INV_MAX_PARITY 16
+#define INV_WORD_BYTES 16
+#define INV_BANKS 2
+#define INV_MAX_REPORTS 8
+
+enum { KIND_ROW = 0, KIND_COL = 1 };
+enum { ENTRY_BUFFER = 0, ENTRY_ROW = 1, ENTRY_COL = 2 };
+
+typedef struct {
+  uint8_t accepted[INV_MAX_DIM];
+  uint8_t fix[INV_MAX_DIM][INV_MAX_DIM];
+  uint8_t raw_image[INV_MAX_DIM][INV_MAX_DIM];
+} bank_state_t;
+
+static int rows;
+static int cols;
+static int row_parity;
+static int col_parity;
+
+static uint8_t gf_exp[512];
+static int gf_log[256];
+
+static bank_state_t banks[INV_BANKS];
+static uint8_t pass_accepted[2][INV_MAX_DIM];
+
+static uint8_t buffer_bytes[INV_MAX_DIM * INV_MAX_DIM + INV_WORD_BYTES];
+static uint8_t row_entry[INV_MAX_DIM][INV_MAX_PARITY];
+static uint8_t col_entry[INV_MAX_DIM][INV_MAX_PARITY];
+static uint8_t row_valid[INV_MAX_DIM];
+static uint8_t row_nonzero[INV_MAX_DIM];
+static uint8_t row_lost[INV_MAX_DIM];
+static uint8_t col_valid[INV_MAX_DIM];
+static uint8_t col_nonzero[INV_MAX_DIM];
+
+static uint8_t image[INV_MAX_DIM][INV_MAX_DIM];
+
+static long barriers;
+static long handoffs;
+static long words_checked;
+static long accepted_checked;
+static long lost_rows_seen;
+static long raw_barriers;
+static long failures;
+
+static void build_field(void) {
+  int value = 1;
+  for (int power = 0; power < 255; power++) {
+    gf_exp[power] = (uint8_t)value;
+    gf_exp[power + 255] = (uint8_t)value;
+    gf_log[value] = power;
+    value <<= 1;
+    if (value & 0x100) value ^= 0x11D;
+  }
+}
+
+/* S_j = sum over positions of byte * alpha^(j * (n - 1 - position)) */
+static void syndromes_of(const uint8_t *word, int stride, int length, int parity, uint8_t *syndromes) {
+  memset(syndromes, 0, INV_MAX_PARITY);
+  for (int position = 0; position < length; position++) {
+    uint8_t value = word[position * stride];
+    if (value == 0) continue;
+    int degree = length - 1 - position;
+    for (int j = 0; j < parity; j++) {
+      syndromes[j] ^= gf_exp[(gf_log[value] + (j * degree) % 255) % 255];
+    }
+  }
+}
+
+static int any_nonzero(const uint8_t *syndromes, int parity) {
+  for (int j = 0; j < parity; j++) {
+    if (syndromes[j]) return 1;
+  }
+  return 0;
+}
+
+static void report(int *reported, const char *format, ...) {
+  if (*reported < INV_MAX_REPORTS) {
+    va_list args;
+    va_start(args, format);
+    printf("ERROR [invariants] ");
+    vprintf(format, args);
+    printf("\n");
+    va_end(args);
+  }
+  (*reported)++;
+}
+
+static void print_count(const char *label, long value) {
+  if (value >= 1000) {
+    printf("%ld,%03ld %s", value / 1000, value % 1000, label);
+  } else {
+    printf("%ld %s", value, label);
+  }
+}
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void tb_inv_init(int geometry_rows, int geometry_cols, int geometry_row_parity, int geometry_col_parity) {
+  rows = geometry_rows;
+  cols = geometry_cols;
+  row_parity = geometry_row_parity;
+  col_parity = geometry_col_parity;
+  build_field();
+  memset(banks, 0, sizeof(banks));
+  memset(pass_accepted, 0, sizeof(pass_accepted));
+  barriers = handoffs = words_checked = accepted_checked = lost_rows_seen = raw_barriers = failures = 0;
+}
+
+/* Forget what a reset cut short */
+void tb_inv_reset(void) {
+  memset(banks, 0, sizeof(banks));
+  memset(pass_accepted, 0, sizeof(pass_accepted));
+}
+
+/* A new block takes the bank */
+void tb_inv_bind(int bank) {
+  memset(&banks[bank & 1], 0, sizeof(banks[0]));
+}
+
+/* Pass-1 result of one row, with its fixes when accepted */
+void tb_inv_first_pass(int bank, int row, int accept, int count, const svBitVecVal *positions,
+                       const svBitVecVal *values) {
+  bank_state_t *state = &banks[bank & 1];
+  if (!accept || row >= rows) return;
+  state->accepted[row] = 1;
+  for (int fix = 0; fix < count && fix < INV_MAX_PARITY; fix++) {
+    int col = (int)((positions[fix / 4] >> (8 * (fix % 4))) & 0xFF);
+    uint8_t value = (uint8_t)((values[fix / 4] >> (8 * (fix % 4))) & 0xFF);
+    if (col < cols) state->fix[row][col] ^= value;
+  }
+}
+
+/* Later-pass result taken by the corrector */
+void tb_inv_fixes(int bank, int kind, int index, int count, const svBitVecVal *positions,
+                  const svBitVecVal *values) {
+  bank_state_t *state = &banks[bank & 1];
+  for (int fix = 0; fix < count && fix < INV_MAX_PARITY; fix++) {
+    int position = (int)((positions[fix / 4] >> (8 * (fix % 4))) & 0xFF);
+    uint8_t value = (uint8_t)((values[fix / 4] >> (8 * (fix % 4))) & 0xFF);
+    int row = kind == KIND_ROW ? index : position;
+    int col = kind == KIND_ROW ? position : index;
+    if (row < rows && col < cols) state->fix[row][col] ^= value;
+  }
+}
+
+/* Codeword finished by the corrector */
+void tb_inv_done(int kind, int index, int accept) {
+  if (accept && index < INV_MAX_DIM) pass_accepted[kind & 1][index] = 1;
+}
+
+/* One word or tile slice read from a memory model */
+void tb_inv_entry(int which, int index, int lsb, int width, const svBitVecVal *bits) {
+  for (int bit = 0; bit < width; bit++) {
+    int target = lsb + bit;
+    int value = (int)((bits[bit / 32] >> (bit % 32)) & 1u);
+    uint8_t *byte;
+    if (which == ENTRY_BUFFER) {
+      byte = &buffer_bytes[index * INV_WORD_BYTES + target / 8];
+    } else if (target / 8 >= INV_MAX_PARITY) {
+      continue;
+    } else if (which == ENTRY_ROW) {
+      byte = &row_entry[index][target / 8];
+    } else {
+      byte = &col_entry[index][target / 8];
+    }
+    if (value) {
+      *byte = (uint8_t)(*byte | (1u << (target % 8)));
+    } else {
+      *byte = (uint8_t)(*byte & ~(1u << (target % 8)));
+    }
+  }
+}
+
+/* Store flags of one entry */
+void tb_inv_flags(int which, int index, int valid, int nonzero, int lost) {
+  if (which == ENTRY_ROW) {
+    row_valid[index] = (uint8_t)valid;
+    row_nonzero[index] = (uint8_t)nonzero;
+    row_lost[index] = (uint8_t)lost;
+  } else {
+    col_valid[index] = (uint8_t)valid;
+    col_nonzero[index] = (uint8_t)nonzero;
+  }
+}
+
+/* Compare the snapshot with the syndromes recomputed from the buffer. Returns the failure count. */
+int tb_inv_check(int pass, int bank, int buffer, int raw) {
+  bank_state_t *state = &banks[bank & 1];
+  int reported = 0;
+  int checked = 0;
+  int lost_count = 0;
+  uint8_t syndromes[INV_MAX_PARITY];
+
+  // Rebuild the block as decoded so far
+  for (int row = 0; row < rows; row++) {
+    for (int col = 0; col < cols; col++) {
+      uint8_t stored = buffer_bytes[row * cols + col];
+      image[row][col] = raw ? (uint8_t)(stored ^ state->fix[row][col]) : stored;
+    }
+  }
+
+  // Check that raw mode leaves the buffer as it was at the hand-off
+  if (raw) {
+    raw_barriers++;
+    for (int row = 0; row < rows; row++) {
+      for (int col = 0; col < cols; col++) {
+        uint8_t stored = buffer_bytes[row * cols + col];
+        if (pass == 1) {
+          state->raw_image[row][col] = stored;
+        } else if (stored != state->raw_image[row][col]) {
+          report(&reported, "pass %d bank %d buffer %d: raw-mode byte (%d, %d) is 0x%02x, was 0x%02x at the hand-off",
+                 pass, bank, buffer, row, col, stored, state->raw_image[row][col]);
+        }
+      }
+    }
+  }
+
+  // Compare every row entry
+  for (int row = 0; row < rows; row++) {
+    const uint8_t *stored = row_entry[row];
+    int valid = row_valid[row];
+    syndromes_of(image[row], 1, cols, row_parity, syndromes);
+    for (int j = 0; j < row_parity; j++) {
+      uint8_t held = valid ? stored[j] : 0;
+      if (held != syndromes[j]) {
+        report(&reported, "pass %d bank %d: row %d syndrome %d is 0x%02x, recomputed 0x%02x%s", pass, bank, row, j,
+               held, syndromes[j], row_lost[row] ? " (lost row)" : "");
+        break;
+      }
+    }
+    if (row_nonzero[row] != any_nonzero(syndromes, row_parity)) {
+      report(&reported, "pass %d bank %d: row %d nonzero flag is %d, recomputed syndromes give %d", pass, bank, row,
+             row_nonzero[row], any_nonzero(syndromes, row_parity));
+    }
+    if (row_lost[row]) lost_count++;
+    checked++;
+  }
+
+  // Compare every column entry
+  for (int col = 0; col < cols; col++) {
+    const uint8_t *stored = col_entry[col];
+    int valid = col_valid[col];
+    syndromes_of(&image[0][col], INV_MAX_DIM, rows, col_parity, syndromes);
+    for (int j = 0; j < col_parity; j++) {
+      uint8_t held = valid ? stored[j] : 0;
+      if (held != syndromes[j]) {
+        report(&reported, "pass %d bank %d: column %d syndrome %d is 0x%02x, recomputed 0x%02x", pass, bank, col, j,
+               held, syndromes[j]);
+        break;
+      }
+    }
+    if (col_nonzero[col] != any_nonzero(syndromes, col_parity)) {
+      report(&reported, "pass %d bank %d: column %d nonzero flag is %d, recomputed syndromes give %d", pass, bank,
+             col, col_nonzero[col], any_nonzero(syndromes, col_parity));
+    }
+    checked++;
+  }
+
+  // Check that every word accepted in the pass now has zero syndromes
+  int row_pass = pass % 2 == 1;
+  const uint8_t *accepted = pass == 1 ? state->accepted : pass_accepted[row_pass ? KIND_ROW : KIND_COL];
+  int limit = row_pass ? rows : cols;
+  for (int index = 0; index < limit; index++) {
+    if (!accepted[index]) continue;
+    if (row_pass) {
+      syndromes_of(image[index], 1, cols, row_parity, syndromes);
+    } else {
+      syndromes_of(&image[0][index], INV_MAX_DIM, rows, col_parity, syndromes);
+    }
+    if (any_nonzero(syndromes, row_pass ? row_parity : col_parity)) {
+      report(&reported, "pass %d bank %d: %s %d was accepted but its recomputed syndromes are not zero", pass, bank,
+             row_pass ? "row" : "column", index);
+    }
+    // A lost row fails every row pass without being decoded
+    if (row_pass && row_lost[index]) {
+      report(&reported, "pass %d bank %d: row %d carries a lost mark but was accepted", pass, bank, index);
+    }
+    accepted_checked++;
+  }
+  memset(pass_accepted, 0, sizeof(pass_accepted));
+
+  if (checked == 0) report(&reported, "pass %d bank %d: barrier reached but no word was checked", pass, bank);
+  if (reported > INV_MAX_REPORTS) {
+    printf("ERROR [invariants] pass %d bank %d: %d more mismatches not shown\n", pass, bank,
+           reported - INV_MAX_REPORTS);
+  }
+
+  barriers++;
+  if (pass == 1) handoffs++;
+  words_checked += checked;
+  lost_rows_seen += lost_count;
+  failures += reported;
+  return reported;
+}
+
+int tb_inv_handoffs(void) {
+  return (int)handoffs;
+}
+
+/* Summary line at the end of a test */
+void tb_inv_summary(void) {
+  printf("[invariants] ");
+  print_count("barriers, ", barriers);
+  print_count("words checked, ", words_checked);
+  print_count("accepted words checked, ", accepted_checked);
+  print_count("raw-mode barriers, ", raw_barriers);
+  print_count("lost rows seen, ", lost_rows_seen);
+  print_count("mismatches\n", failures);
+  fflush(stdout);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,259 @@
+// Syndrome invariant checker
+
+module tb_invariants #(
+    parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT
+) (
+    input logic clk_i
+);
+  import dnd_pkg::*;
+
+  import "DPI-C" function void tb_inv_init(input int rows, input int cols, input int row_parity,
+                                           input int col_parity);
+  import "DPI-C" function void tb_inv_reset();
+  import "DPI-C" function void tb_inv_bind(input int bank);
+  import "DPI-C" function void tb_inv_first_pass(input int bank, input int row, input int accept, input int count,
+                                                 input bit [127:0] positions, input bit [127:0] values);
+  import "DPI-C" function void tb_inv_fixes(input int bank, input int kind, input int index, input int count,
+                                            input bit [127:0] positions, input bit [127:0] values);
+  import "DPI-C" function void tb_inv_done(input int kind, input int index, input int accept);
+  import "DPI-C" function void tb_inv_entry(input int which, input int index, input int lsb, input int width,
+                                            input bit [127:0] bits);
+  import "DPI-C" function void tb_inv_flags(input int which, input int index, input int valid, input int nonzero,
+                                            input int lost);
+  import "DPI-C" function int tb_inv_check(input int pass, input int bank, input int buffer, input int raw);
+  import "DPI-C" function int tb_inv_handoffs();
+  import "DPI-C" function void tb_inv_summary();
+  import tb_top_pkg::tb_check;
+
+  localparam int ENTRY_BUFFER = 0;
+  localparam int ENTRY_ROW = 1;
+  localparam int ENTRY_COL = 2;
+
+  localparam int unsigned ROWS = BUILD.rows;
+  localparam int unsigned COLS = BUILD.cols;
+  localparam int unsigned ROW_WIDTH = BUILD.row_parity * SYM_W;
+  localparam int unsigned COL_WIDTH = BUILD.col_parity * SYM_W;
+  localparam int unsigned MACROS = buffer_macros(BUILD);
+
+  // Tiling of the store arrays, chosen as the two-port RAM wrapper chooses it
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+  localparam int unsigned SHAPES = 3;
+  localparam int unsigned SHAPE_WORDS[SHAPES] = '{128, 64, 32};
+  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{64, 64, 46};
+  localparam int unsigned SHAPE_AREA[SHAPES] = '{275, 229, 82};
+
+  function automatic int unsigned tile_area(int unsigned words, int unsigned width, int unsigned shape);
+    return ((words + SHAPE_WORDS[shape] - 1) / SHAPE_WORDS[shape])
+        * ((width + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape]) * SHAPE_AREA[shape];
+  endfunction
+
+  function automatic int unsigned best_shape(int unsigned words, int unsigned width);
+    int unsigned best = 0;
+    for (int shape = 1; shape < SHAPES; shape++) begin
+      if (tile_area(words, width, shape) < tile_area(words, width, best)) best = shape;
+    end
+    return best;
+  endfunction
+
+  localparam bit ROW_MACRO = ROWS * ROW_WIDTH > FLOP_LIMIT_BITS;
+  localparam int unsigned ROW_SHAPE = best_shape(ROWS, ROW_WIDTH);
+  localparam int unsigned ROW_TILE_WORDS = SHAPE_WORDS[ROW_SHAPE];
+  localparam int unsigned ROW_TILE_WIDTH = SHAPE_WIDTH[ROW_SHAPE];
+  localparam int unsigned ROW_TILE_ROWS = (ROWS + ROW_TILE_WORDS - 1) / ROW_TILE_WORDS;
+  localparam int unsigned ROW_TILE_COLUMNS = (ROW_WIDTH + ROW_TILE_WIDTH - 1) / ROW_TILE_WIDTH;
+
+  localparam bit COL_MACRO = COLS * COL_WIDTH > FLOP_LIMIT_BITS;
+  localparam int unsigned COL_SHAPE = best_shape(COLS, COL_WIDTH);
+  localparam int unsigned COL_TILE_WORDS = SHAPE_WORDS[COL_SHAPE];
+  localparam int unsigned COL_TILE_WIDTH = SHAPE_WIDTH[COL_SHAPE];
+  localparam int unsigned COL_TILE_ROWS = (COLS + COL_TILE_WORDS - 1) / COL_TILE_WORDS;
+  localparam int unsigned COL_TILE_COLUMNS = (COL_WIDTH + COL_TILE_WIDTH - 1) / COL_TILE_WIDTH;
+
+  // Design state, read in place
+  logic design_reset_n;
+  logic handoff;
+  logic barrier;
+  logic snapshot;
+  int   snapshot_pass;
+  int   snapshot_bank;
+  int   snapshot_buffer;
+  bit   snapshot_raw;
+
+  assign design_reset_n = dut.rst_n;
+  assign handoff = dut.u_pass_scheduler.state_q == 3'd0 && dut.u_pass_scheduler.start;
+  assign barrier = dut.u_pass_scheduler.state_q == 3'd2;
+  assign snapshot = design_reset_n === 1'b1 && (handoff || barrier);
+
+  always_comb begin
+    if (handoff) begin
+      snapshot_pass   = 1;
+      snapshot_bank   = int'(dut.u_pass_scheduler.handoff_i.bank);
+      snapshot_buffer = int'(dut.u_pass_scheduler.handoff_i.buffer);
+      snapshot_raw    = dut.u_pass_scheduler.handoff_i.raw_mode;
+    end else begin
+      snapshot_pass   = int'(dut.u_pass_scheduler.pass_q);
+      snapshot_bank   = int'(dut.u_pass_scheduler.bank_q);
+      snapshot_buffer = int'(dut.u_pass_scheduler.buffer_q);
+      snapshot_raw    = dut.u_pass_scheduler.raw_q;
+    end
+  end
+
+  initial tb_inv_init(int'(ROWS), int'(COLS), int'(BUILD.row_parity), int'(BUILD.col_parity));
+
+  // Follow binds, pass-1 results and the corrector's codewords
+  always @(posedge clk_i) begin
+    if (design_reset_n !== 1'b1) begin
+      tb_inv_reset();
+    end else begin
+      if (dut.u_syndrome_store.bind_valid_i) tb_inv_bind(int'(dut.u_syndrome_store.bind_bank_i));
+
+      if (dut.u_ingest.u_first_pass.result_live) begin
+        tb_inv_first_pass(int'(dut.u_ingest.u_first_pass.fix.bank), int'(dut.u_ingest.u_first_pass.fix.row),
+                          int'(dut.u_ingest.u_first_pass.fix.accept),
+                          int'(dut.u_ingest.u_first_pass.fix.fix_count),
+                          dut.u_ingest.u_first_pass.fix.fix_pos, dut.u_ingest.u_first_pass.fix.fix_value);
+      end
+
+      if (dut.u_corrector.result_valid_i && dut.u_corrector.result_ready_o && dut.u_corrector.result_i.accept) begin
+        tb_inv_fixes(int'(dut.u_pass_scheduler.bank_q), int'(dut.u_corrector.result_i.kind),
+                     int'(dut.u_corrector.result_i.index), int'(dut.u_corrector.result_i.fix_count),
+                     dut.u_corrector.result_i.fix_pos, dut.u_corrector.result_i.fix_value);
+      end
+
+      if (dut.u_corrector.done_valid_o) begin
+        tb_inv_done(int'(dut.u_corrector.done_o.kind), int'(dut.u_corrector.done_o.index),
+                    int'(dut.u_corrector.done_o.accept));
+      end
+    end
+  end
+
+  // Read the store flags and the array slices in the middle of the barrier cycle. The
+  // comparison waits for the next rising edge, after every slice below has been read.
+  logic check_pending;
+  int   check_pass;
+  int   check_bank;
+  int   check_buffer;
+  bit   check_raw;
+
+  initial check_pending = 1'b0;
+
+  always @(negedge clk_i) begin
+    if (snapshot) begin
+      check_pending = 1'b1;
+      check_pass = snapshot_pass;
+      check_bank = snapshot_bank;
+      check_buffer = snapshot_buffer;
+      check_raw = snapshot_raw;
+      for (int row = 0; row < int'(ROWS); row++) begin
+        tb_inv_flags(ENTRY_ROW, row, int'(dut.u_syndrome_store.row_valid_q[snapshot_bank][row]),
+                     int'(dut.u_syndrome_store.row_nonzero_q[snapshot_bank][row]),
+                     int'(dut.u_syndrome_store.lost_q[snapshot_bank][row]));
+      end
+      for (int col = 0; col < int'(COLS); col++) begin
+        tb_inv_flags(ENTRY_COL, col, int'(dut.u_syndrome_store.col_valid_q[snapshot_bank][col]),
+                     int'(dut.u_syndrome_store.col_nonzero_q[snapshot_bank][col]), 0);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (check_pending) begin
+      int mismatches;
+      check_pending = 1'b0;
+      mismatches = tb_inv_check(check_pass, check_bank, check_buffer, int'(check_raw));
+      tb_check(mismatches == 0, $sformatf("[invariants] syndromes after pass %0d of the block in bank %0d",
+                                          check_pass, check_bank));
+    end
+  end
+
+  // Buffer words
+  for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_buffer
+    for (genvar macro = 0; macro < MACROS; macro++) begin : g_macro
+      always @(negedge clk_i) begin
+        if (snapshot && snapshot_buffer == buffer) begin
+          for (int word = 0; word < MACRO_WORDS; word++) begin
+            if (macro * MACRO_WORDS + word < buffer_words(BUILD)) begin
+              tb_inv_entry(ENTRY_BUFFER, macro * MACRO_WORDS + word, 0, BUF_WORD_W,
+                           dut.u_buffer_pool.g_buffer[buffer].g_macro[macro].u_ram.g_macro.g_row[0]
+                               .g_column[0].u_macro.memory[word]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Syndrome entries of both banks
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    if (ROW_MACRO) begin : g_rows
+      for (genvar tile_row = 0; tile_row < ROW_TILE_ROWS; tile_row++) begin : g_tile_row
+        for (genvar tile_column = 0; tile_column < ROW_TILE_COLUMNS; tile_column++) begin : g_tile_column
+          always @(negedge clk_i) begin
+            if (snapshot && snapshot_bank == bank) begin
+              for (int word = 0; word < ROW_TILE_WORDS; word++) begin
+                if (tile_row * ROW_TILE_WORDS + word < ROWS) begin
+                  tb_inv_entry(ENTRY_ROW, tile_row * ROW_TILE_WORDS + word, tile_column * ROW_TILE_WIDTH,
+                               ROW_TILE_WIDTH, 128'(dut.u_syndrome_store.g_bank[bank].u_row_ram.g_macro
+                                   .g_row[tile_row].g_column[tile_column].u_macro.memory[word]));
+                end
+              end
+            end
+          end
+        end
+      end
+    end else begin : g_rows
+      always @(negedge clk_i) begin
+        if (snapshot && snapshot_bank == bank) begin
+          for (int word = 0; word < int'(ROWS); word++) begin
+            tb_inv_entry(ENTRY_ROW, word, 0, ROW_WIDTH,
+                         128'(dut.u_syndrome_store.g_bank[bank].u_row_ram.g_flops.memory[word]));
+          end
+        end
+      end
+    end
+
+    if (COL_MACRO) begin : g_cols
+      for (genvar tile_row = 0; tile_row < COL_TILE_ROWS; tile_row++) begin : g_tile_row
+        for (genvar tile_column = 0; tile_column < COL_TILE_COLUMNS; tile_column++) begin : g_tile_column
+          always @(negedge clk_i) begin
+            if (snapshot && snapshot_bank == bank) begin
+              for (int word = 0; word < COL_TILE_WORDS; word++) begin
+                if (tile_row * COL_TILE_WORDS + word < COLS) begin
+                  tb_inv_entry(ENTRY_COL, tile_row * COL_TILE_WORDS + word, tile_column * COL_TILE_WIDTH,
+                               COL_TILE_WIDTH, 128'(dut.u_syndrome_store.g_bank[bank].u_col_ram.g_macro
+                                   .g_row[tile_row].g_column[tile_column].u_macro.memory[word]));
+                end
+              end
+            end
+          end
+        end
+      end
+    end else begin : g_cols
+      always @(negedge clk_i) begin
+        if (snapshot && snapshot_bank == bank) begin
+          for (int word = 0; word < int'(COLS); word++) begin
+            tb_inv_entry(ENTRY_COL, word, 0, COL_WIDTH,
+                         128'(dut.u_syndrome_store.g_bank[bank].u_col_ram.g_flops.memory[word]));
+          end
+        end
+      end
+    end
+  end
+
+  // Count hand-offs independently of the checks
+  int handoffs_started;
+
+  initial handoffs_started = 0;
+
+  always @(posedge clk_i) begin
+    if (design_reset_n === 1'b1 && handoff) handoffs_started++;
+  end
+
+  // Print the totals and fail a test whose hand-offs were not all checked
+  task automatic report();
+    tb_inv_summary();
+    tb_check(handoffs_started == tb_inv_handoffs(),
+             $sformatf("[invariants] %0d hand-offs, %0d checked", handoffs_started, tb_inv_handoffs()));
+  endtask
+
+endmodule
