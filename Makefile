@@ -71,6 +71,19 @@ MUTANT_WAIVE := M05,M26
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs 4 --waive $(MUTANT_WAIVE)
 
+# Deliberate test bugs that the syndrome invariant checker of the top-level testbench must catch.
+# A fault counts only if the checker's own message is in its log.
+.PHONY: checker-faults
+checker-faults:
+	$(PYTHON) scripts/mutants.py run --table dv/checker_faults.tsv --jobs 1
+	@for fault in $$(awk -F'\t' '!/^#/ && $$1 != "id" {print $$1}' dv/checker_faults.tsv); do \
+	  if grep -q '^ERROR \[invariants\]' build/mutants/$$fault.log; then \
+	    echo "[checker-faults] $$fault caught by the invariant checker"; \
+	  else \
+	    echo "[checker-faults] $$fault not caught by the invariant checker"; exit 1; \
+	  fi; \
+	done
+
 # Proofs at the small geometry, each must end in PASS
 .PHONY: formal
 formal:
