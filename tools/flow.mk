@@ -5,7 +5,7 @@ SIM_RUN = poppy sim --threads 1
 SIM_START = --seed $(SEED) -initreg random:$(SEED) +seed=$(SEED)
 
 # Top-level tests in the simulator, as test-sim_top_NAME
-SIM_TOP_ARGS = -Irtl -Idv/model -Isw -f dv/top/top.f dv/top/top_dpi.c $(MODEL_C) --top tb
+SIM_TOP_ARGS = -Irtl -Idv/model -Isw -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) --top tb
 test-sim_top_%:
 	@echo "[sim] top $*"
 	$(SIM_RUN) $(SIM_TOP_ARGS) $(SIM_START) +test=$*
