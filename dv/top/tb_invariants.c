@@ -48,7 +48,7 @@ static long barriers;
 static long handoffs;
 static long words_checked;
 static long accepted_checked;
-static long lost_rows_seen;
+static long lost_marks_seen;
 static long raw_barriers;
 static long failures;
 
@@ -63,15 +63,19 @@ static void build_field(void) {
   }
 }
 
-/* S_j = sum over positions of byte * alpha^(j * (n - 1 - position)) */
+/* Add byte * alpha^(j * (n - 1 - position)) into S_j */
 static void syndromes_of(const uint8_t *word, int stride, int length, int parity, uint8_t *syndromes) {
   memset(syndromes, 0, INV_MAX_PARITY);
   for (int position = 0; position < length; position++) {
     uint8_t value = word[position * stride];
     if (value == 0) continue;
-    int degree = length - 1 - position;
+    int log_value = gf_log[value];
+    int step = (length - 1 - position) % 255;
+    int power = 0;
     for (int j = 0; j < parity; j++) {
-      syndromes[j] ^= gf_exp[(gf_log[value] + (j * degree) % 255) % 255];
+      syndromes[j] ^= gf_exp[log_value + power];
+      power += step;
+      if (power >= 255) power -= 255;
     }
   }
 }
@@ -115,21 +119,21 @@ void tb_inv_init(int geometry_rows, int geometry_cols, int geometry_row_parity, 
   build_field();
   memset(banks, 0, sizeof(banks));
   memset(pass_accepted, 0, sizeof(pass_accepted));
-  barriers = handoffs = words_checked = accepted_checked = lost_rows_seen = raw_barriers = failures = 0;
+  barriers = handoffs = words_checked = accepted_checked = lost_marks_seen = raw_barriers = failures = 0;
 }
 
-/* Forget what a reset cut short */
+/* Drop the lists of a block cut short by reset */
 void tb_inv_reset(void) {
   memset(banks, 0, sizeof(banks));
   memset(pass_accepted, 0, sizeof(pass_accepted));
 }
 
-/* A new block takes the bank */
+/* Clear a bank taken by a new block */
 void tb_inv_bind(int bank) {
   memset(&banks[bank & 1], 0, sizeof(banks[0]));
 }
 
-/* Pass-1 result of one row, with its fixes when accepted */
+/* Record a pass-1 row result */
 void tb_inv_first_pass(int bank, int row, int accept, int count, const svBitVecVal *positions,
                        const svBitVecVal *values) {
   bank_state_t *state = &banks[bank & 1];
@@ -142,7 +146,7 @@ void tb_inv_first_pass(int bank, int row, int accept, int count, const svBitVecV
   }
 }
 
-/* Later-pass result taken by the corrector */
+/* Record the fixes of a later-pass word */
 void tb_inv_fixes(int bank, int kind, int index, int count, const svBitVecVal *positions,
                   const svBitVecVal *values) {
   bank_state_t *state = &banks[bank & 1];
@@ -155,12 +159,12 @@ void tb_inv_fixes(int bank, int kind, int index, int count, const svBitVecVal *p
   }
 }
 
-/* Codeword finished by the corrector */
+/* Record a finished codeword */
 void tb_inv_done(int kind, int index, int accept) {
   if (accept && index < INV_MAX_DIM) pass_accepted[kind & 1][index] = 1;
 }
 
-/* One word or tile slice read from a memory model */
+/* Copy a memory word or tile slice */
 void tb_inv_entry(int which, int index, int lsb, int width, const svBitVecVal *bits) {
   for (int bit = 0; bit < width; bit++) {
     int target = lsb + bit;
@@ -183,7 +187,7 @@ void tb_inv_entry(int which, int index, int lsb, int width, const svBitVecVal *b
   }
 }
 
-/* Store flags of one entry */
+/* Copy the store flags of one entry */
 void tb_inv_flags(int which, int index, int valid, int nonzero, int lost) {
   if (which == ENTRY_ROW) {
     row_valid[index] = (uint8_t)valid;
@@ -195,7 +199,7 @@ void tb_inv_flags(int which, int index, int valid, int nonzero, int lost) {
   }
 }
 
-/* Compare the snapshot with the syndromes recomputed from the buffer. Returns the failure count. */
+/* Compare the store with the buffer, returning the mismatch count */
 int tb_inv_check(int pass, int bank, int buffer, int raw) {
   bank_state_t *state = &banks[bank & 1];
   int reported = 0;
@@ -203,7 +207,7 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
   int lost_count = 0;
   uint8_t syndromes[INV_MAX_PARITY];
 
-  // Rebuild the block as decoded so far
+  // Rebuild the decoded block
   for (int row = 0; row < rows; row++) {
     for (int col = 0; col < cols; col++) {
       uint8_t stored = buffer_bytes[row * cols + col];
@@ -211,7 +215,7 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
     }
   }
 
-  // Check that raw mode leaves the buffer as it was at the hand-off
+  // Check the raw-mode buffer against the hand-off
   if (raw) {
     raw_barriers++;
     for (int row = 0; row < rows; row++) {
@@ -227,7 +231,7 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
     }
   }
 
-  // Compare every row entry
+  // Compare the rows
   for (int row = 0; row < rows; row++) {
     const uint8_t *stored = row_entry[row];
     int valid = row_valid[row];
@@ -248,7 +252,7 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
     checked++;
   }
 
-  // Compare every column entry
+  // Compare the columns
   for (int col = 0; col < cols; col++) {
     const uint8_t *stored = col_entry[col];
     int valid = col_valid[col];
@@ -268,7 +272,7 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
     checked++;
   }
 
-  // Check that every word accepted in the pass now has zero syndromes
+  // Check the words accepted in the pass
   int row_pass = pass % 2 == 1;
   const uint8_t *accepted = pass == 1 ? state->accepted : pass_accepted[row_pass ? KIND_ROW : KIND_COL];
   int limit = row_pass ? rows : cols;
@@ -300,7 +304,7 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
   barriers++;
   if (pass == 1) handoffs++;
   words_checked += checked;
-  lost_rows_seen += lost_count;
+  lost_marks_seen += lost_count;
   failures += reported;
   return reported;
 }
@@ -309,14 +313,14 @@ int tb_inv_handoffs(void) {
   return (int)handoffs;
 }
 
-/* Summary line at the end of a test */
+/* Print the totals */
 void tb_inv_summary(void) {
   printf("[invariants] ");
   print_count("barriers, ", barriers);
   print_count("words checked, ", words_checked);
   print_count("accepted words checked, ", accepted_checked);
   print_count("raw-mode barriers, ", raw_barriers);
-  print_count("lost rows seen, ", lost_rows_seen);
+  print_count("lost marks seen, ", lost_marks_seen);
   print_count("mismatches\n", failures);
   fflush(stdout);
 }

@@ -7,20 +7,55 @@ module tb_invariants #(
 );
   import dnd_pkg::*;
 
-  import "DPI-C" function void tb_inv_init(input int rows, input int cols, input int row_parity,
-                                           input int col_parity);
+  import "DPI-C" function void tb_inv_init(
+    input int rows,
+    input int cols,
+    input int row_parity,
+    input int col_parity
+  );
   import "DPI-C" function void tb_inv_reset();
   import "DPI-C" function void tb_inv_bind(input int bank);
-  import "DPI-C" function void tb_inv_first_pass(input int bank, input int row, input int accept, input int count,
-                                                 input bit [127:0] positions, input bit [127:0] values);
-  import "DPI-C" function void tb_inv_fixes(input int bank, input int kind, input int index, input int count,
-                                            input bit [127:0] positions, input bit [127:0] values);
-  import "DPI-C" function void tb_inv_done(input int kind, input int index, input int accept);
-  import "DPI-C" function void tb_inv_entry(input int which, input int index, input int lsb, input int width,
-                                            input bit [127:0] bits);
-  import "DPI-C" function void tb_inv_flags(input int which, input int index, input int valid, input int nonzero,
-                                            input int lost);
-  import "DPI-C" function int tb_inv_check(input int pass, input int bank, input int buffer, input int raw);
+  import "DPI-C" function void tb_inv_first_pass(
+    input int bank,
+    input int row,
+    input int accept,
+    input int count,
+    input bit [127:0] positions,
+    input bit [127:0] values
+  );
+  import "DPI-C" function void tb_inv_fixes(
+    input int bank,
+    input int kind,
+    input int index,
+    input int count,
+    input bit [127:0] positions,
+    input bit [127:0] values
+  );
+  import "DPI-C" function void tb_inv_done(
+    input int kind,
+    input int index,
+    input int accept
+  );
+  import "DPI-C" function void tb_inv_entry(
+    input int which,
+    input int index,
+    input int lsb,
+    input int width,
+    input bit [127:0] bits
+  );
+  import "DPI-C" function void tb_inv_flags(
+    input int which,
+    input int index,
+    input int valid,
+    input int nonzero,
+    input int lost
+  );
+  import "DPI-C" function int tb_inv_check(
+    input int pass,
+    input int bank,
+    input int buffer,
+    input int raw
+  );
   import "DPI-C" function int tb_inv_handoffs();
   import "DPI-C" function void tb_inv_summary();
   import tb_top_pkg::tb_check;
@@ -109,8 +144,7 @@ module tb_invariants #(
 
       if (dut.u_ingest.u_first_pass.result_live) begin
         tb_inv_first_pass(int'(dut.u_ingest.u_first_pass.fix.bank), int'(dut.u_ingest.u_first_pass.fix.row),
-                          int'(dut.u_ingest.u_first_pass.fix.accept),
-                          int'(dut.u_ingest.u_first_pass.fix.fix_count),
+                          int'(dut.u_ingest.u_first_pass.fix.accept), int'(dut.u_ingest.u_first_pass.fix.fix_count),
                           dut.u_ingest.u_first_pass.fix.fix_pos, dut.u_ingest.u_first_pass.fix.fix_value);
       end
 
@@ -161,8 +195,8 @@ module tb_invariants #(
       int mismatches;
       check_pending = 1'b0;
       mismatches = tb_inv_check(check_pass, check_bank, check_buffer, int'(check_raw));
-      tb_check(mismatches == 0, $sformatf("[invariants] syndromes after pass %0d of the block in bank %0d",
-                                          check_pass, check_bank));
+      tb_check(mismatches == 0, $sformatf(
+               "[invariants] syndromes after pass %0d of the block in bank %0d", check_pass, check_bank));
     end
   end
 
@@ -193,7 +227,8 @@ module tb_invariants #(
               for (int word = 0; word < ROW_TILE_WORDS; word++) begin
                 if (tile_row * ROW_TILE_WORDS + word < ROWS) begin
                   tb_inv_entry(ENTRY_ROW, tile_row * ROW_TILE_WORDS + word, tile_column * ROW_TILE_WIDTH,
-                               ROW_TILE_WIDTH, 128'(dut.u_syndrome_store.g_bank[bank].u_row_ram.g_macro
+                               ROW_TILE_WIDTH,
+                               128'(dut.u_syndrome_store.g_bank[bank].u_row_ram.g_macro
                                    .g_row[tile_row].g_column[tile_column].u_macro.memory[word]));
                 end
               end
@@ -220,7 +255,8 @@ module tb_invariants #(
               for (int word = 0; word < COL_TILE_WORDS; word++) begin
                 if (tile_row * COL_TILE_WORDS + word < COLS) begin
                   tb_inv_entry(ENTRY_COL, tile_row * COL_TILE_WORDS + word, tile_column * COL_TILE_WIDTH,
-                               COL_TILE_WIDTH, 128'(dut.u_syndrome_store.g_bank[bank].u_col_ram.g_macro
+                               COL_TILE_WIDTH,
+                               128'(dut.u_syndrome_store.g_bank[bank].u_col_ram.g_macro
                                    .g_row[tile_row].g_column[tile_column].u_macro.memory[word]));
                 end
               end
@@ -252,8 +288,8 @@ module tb_invariants #(
   // Print the totals and fail a test whose hand-offs were not all checked
   task automatic report();
     tb_inv_summary();
-    tb_check(handoffs_started == tb_inv_handoffs(),
-             $sformatf("[invariants] %0d hand-offs, %0d checked", handoffs_started, tb_inv_handoffs()));
+    tb_check(handoffs_started == tb_inv_handoffs(), $sformatf(
+             "[invariants] %0d hand-offs, %0d checked", handoffs_started, tb_inv_handoffs()));
   endtask
 
 endmodule
