@@ -292,6 +292,30 @@ The record describes the block as delivered:
 
 In raw mode every count and bitmap is the same as in corrected mode. Only the bytes written differ.
 
+Syndrome invariants
+~~~~~~~~~~~~~~~~~~~
+
+The decoder keeps the syndromes of every row and column of the block it decodes, each with a nonzero
+flag, and updates them with every fix instead of reading the buffer again. The rules below hold at every
+pass boundary, which is the hand-off (section Latency) for pass 1 and the end of each later pass:
+
+* The syndromes of every row and column equal those computed from the block's buffer with the
+  conventions of section Codes. A row that received no byte has zero syndromes.
+* The nonzero flag of a row or column is set exactly when its syndromes are not all zero.
+* Every codeword accepted in the pass has zero syndromes.
+
+Raw mode and lost rows are handled differently:
+
+* In raw mode the buffer holds the block as it was received and must not change after the hand-off.
+  The syndromes and flags are those of corrected mode, so the rules above apply to the buffer with
+  the fixes of every codeword accepted up to that boundary added in.
+* A row that carries a lost mark is never accepted in a row pass, even when its syndromes are zero. Its
+  syndromes are those of the bytes it holds, like those of any other row, and column fixes update them.
+
+The top-level testbench checks these rules at every pass boundary of every decoded block. The capacity
+rule of section Acceptance is asserted in the engine and checked by the reference model for every
+accepted codeword.
+
 Latency
 -------
 
