@@ -45,7 +45,6 @@ static uint8_t col_nonzero[INV_MAX_DIM];
 static uint8_t image[INV_MAX_DIM][INV_MAX_DIM];
 
 static long barriers;
-static long handoffs;
 static long words_checked;
 static long accepted_checked;
 static long lost_marks_seen;
@@ -119,7 +118,7 @@ void tb_inv_init(int geometry_rows, int geometry_cols, int geometry_row_parity, 
   build_field();
   memset(banks, 0, sizeof(banks));
   memset(pass_accepted, 0, sizeof(pass_accepted));
-  barriers = handoffs = words_checked = accepted_checked = lost_marks_seen = raw_barriers = failures = 0;
+  barriers = words_checked = accepted_checked = lost_marks_seen = raw_barriers = failures = 0;
 }
 
 /* Drop the lists of a block cut short by reset */
@@ -302,15 +301,14 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
   }
 
   barriers++;
-  if (pass == 1) handoffs++;
   words_checked += checked;
   lost_marks_seen += lost_count;
   failures += reported;
   return reported;
 }
 
-int tb_inv_handoffs(void) {
-  return (int)handoffs;
+int tb_inv_barriers(void) {
+  return (int)barriers;
 }
 
 /* Print the totals */

@@ -56,7 +56,7 @@ module tb_invariants #(
     input int buffer,
     input int raw
   );
-  import "DPI-C" function int tb_inv_handoffs();
+  import "DPI-C" function int tb_inv_barriers();
   import "DPI-C" function void tb_inv_summary();
   import tb_top_pkg::tb_check;
 
@@ -104,6 +104,10 @@ module tb_invariants #(
   localparam int unsigned COL_TILE_ROWS = (COLS + COL_TILE_WORDS - 1) / COL_TILE_WORDS;
   localparam int unsigned COL_TILE_COLUMNS = (COL_WIDTH + COL_TILE_WIDTH - 1) / COL_TILE_WIDTH;
 
+  // State codes of the pass scheduler
+  localparam logic [2:0] SCHED_IDLE = 3'd0;
+  localparam logic [2:0] SCHED_BARRIER = 3'd2;
+
   // Design state, read in place
   logic design_reset_n;
   logic handoff;
@@ -115,8 +119,8 @@ module tb_invariants #(
   bit   snapshot_raw;
 
   assign design_reset_n = dut.rst_n;
-  assign handoff = dut.u_pass_scheduler.state_q == 3'd0 && dut.u_pass_scheduler.start;
-  assign barrier = dut.u_pass_scheduler.state_q == 3'd2;
+  assign handoff = dut.u_pass_scheduler.state_q == SCHED_IDLE && dut.u_pass_scheduler.start;
+  assign barrier = dut.u_pass_scheduler.state_q == SCHED_BARRIER;
   assign snapshot = design_reset_n === 1'b1 && (handoff || barrier);
 
   always_comb begin
@@ -276,20 +280,20 @@ module tb_invariants #(
     end
   end
 
-  // Count hand-offs independently of the checks
-  int handoffs_started;
+  // Count the boundaries independently of the checks
+  int boundaries;
 
-  initial handoffs_started = 0;
+  initial boundaries = 0;
 
   always @(posedge clk_i) begin
-    if (design_reset_n === 1'b1 && handoff) handoffs_started++;
+    if (snapshot) boundaries++;
   end
 
-  // Print the totals and fail a test whose hand-offs were not all checked
+  // Print the totals and fail a test in which a boundary went unchecked
   task automatic report();
     tb_inv_summary();
-    tb_check(handoffs_started == tb_inv_handoffs(), $sformatf(
-             "[invariants] %0d hand-offs, %0d checked", handoffs_started, tb_inv_handoffs()));
+    tb_check(boundaries == tb_inv_barriers(), $sformatf(
+             "[invariants] %0d pass boundaries, %0d checked", boundaries, tb_inv_barriers()));
   endtask
 
 endmodule
