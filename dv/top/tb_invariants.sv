@@ -59,6 +59,8 @@ module tb_invariants #(
   import "DPI-C" function int tb_inv_barriers();
   import "DPI-C" function void tb_inv_summary();
   import tb_top_pkg::tb_check;
+  import tb_top_pkg::tb_records;
+  import tb_top_pkg::tb_drops;
 
   localparam int ENTRY_BUFFER = 0;
   localparam int ENTRY_ROW = 1;
@@ -290,10 +292,15 @@ module tb_invariants #(
   end
 
   // Print the totals and fail a test in which a boundary went unchecked
+  // Every decoded record had a hand-off, so a checker that saw fewer boundaries has lost track of the
+  // scheduler, for example after its states were renumbered.
   task automatic report();
     tb_inv_summary();
     tb_check(boundaries == tb_inv_barriers(), $sformatf(
              "[invariants] %0d pass boundaries, %0d checked", boundaries, tb_inv_barriers()));
+    tb_check(tb_inv_barriers() >= tb_records() - tb_drops(), $sformatf(
+             "[invariants] %0d boundaries checked for %0d decoded records", tb_inv_barriers(),
+             tb_records() - tb_drops()));
   endtask
 
 endmodule
