@@ -9,7 +9,17 @@ module dnd_fakeram_256x128 (
     output logic [127:0] rd_out
 );
 
-  logic [127:0] memory[256];
+  logic [127:0] memory    [256];
+  logic         defined_q;
+
+  // Give X in four states and a random word in two, so that a use of it shows
+  function automatic logic [127:0] unknown_word();
+`ifdef VERILATOR
+    return {$urandom, $urandom, $urandom, $urandom};
+`else
+    return 'x;
+`endif
+  endfunction
 
   // Write or read one word
   always_ff @(posedge clk) begin
@@ -18,10 +28,14 @@ module dnd_fakeram_256x128 (
     end
   end
 
-  // Keep the output until the next read
+  // Read data is defined only in the cycle after a read. A write or an idle cycle spoils it,
+  // and an idle macro draws a new word only once to keep the simulation fast.
   always_ff @(posedge clk) begin
+    defined_q <= ce_in && !we_in;
     if (ce_in && !we_in) begin
       rd_out <= memory[addr_in];
+    end else if (defined_q || ce_in) begin
+      rd_out <= unknown_word();
     end
   end
 

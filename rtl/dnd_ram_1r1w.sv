@@ -7,7 +7,7 @@ module dnd_ram_1r1w #(
     input  logic                     clk_i,
     input  logic                     read_i,
     input  logic [$clog2(WORDS)-1:0] read_addr_i,
-    output logic [        WIDTH-1:0] read_data_o,   // next cycle, old data on a collision
+    output logic [        WIDTH-1:0] read_data_o,   // the cycle after a read only
     input  logic                     write_i,
     input  logic [$clog2(WORDS)-1:0] write_addr_i,
     input  logic [        WIDTH-1:0] write_data_i
@@ -58,6 +58,7 @@ module dnd_ram_1r1w #(
     logic [SELECT_W-1:0] read_select_q;
     logic [TILE_ADDR_W-1:0] read_row;
     logic [TILE_ADDR_W-1:0] write_row;
+    logic collision;
 
     // Split the addresses into tile row and word
     if (TILE_ROWS > 1) begin : g_split
@@ -74,14 +75,16 @@ module dnd_ram_1r1w #(
 
     assign padded_wdata = PADDED_WIDTH'(write_data_i);
 
-    // A read that meets a write of the same word returns the old word, in the model as in
-    // the flops, and the syndrome store relies on it. The write mask is taken as active high.
+    // The libraries define neither the read data nor the write when a read meets a write of the
+    // same word. Drop such a read so that the macro never sees one, which leaves its data unknown.
+    // The write mask is assumed active high, which the libraries do not state either.
+    assign collision = read_i && write_i && read_addr_i == write_addr_i;
 
     for (genvar tile_row = 0; tile_row < TILE_ROWS; tile_row++) begin : g_row
       logic read_enable;
       logic write_enable;
 
-      assign read_enable  = read_i && read_select == SELECT_W'(tile_row);
+      assign read_enable  = read_i && !collision && read_select == SELECT_W'(tile_row);
       assign write_enable = write_i && write_select == SELECT_W'(tile_row);
 
       for (genvar tile_column = 0; tile_column < TILE_COLUMNS; tile_column++) begin : g_column

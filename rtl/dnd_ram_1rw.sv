@@ -9,7 +9,7 @@ module dnd_ram_1rw #(
     input  logic                     write_i,
     input  logic [$clog2(WORDS)-1:0] addr_i,
     input  logic [        WIDTH-1:0] wdata_i,
-    output logic [        WIDTH-1:0] rdata_o   // next cycle after a read, held until the next read
+    output logic [        WIDTH-1:0] rdata_o   // the cycle after a read only
 );
 
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
@@ -40,9 +40,6 @@ module dnd_ram_1rw #(
     end
 
     assign padded_wdata = PADDED_WIDTH'(wdata_i);
-
-    // The model keeps rd_out through write and idle cycles. The hold promised on rdata_o
-    // relies on the macro doing the same.
 
     for (genvar macro_row = 0; macro_row < MACRO_ROWS; macro_row++) begin : g_row
       logic enable;

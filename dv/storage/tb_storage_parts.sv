@@ -146,21 +146,25 @@ module tb_storage_parts;
   );
 
   // Reference state
-  logic        [     WIDE_WIDTH-1:0] wide_model       [int unsigned];
-  logic        [    SMALL_WIDTH-1:0] small_model      [int unsigned];
-  logic        [     FILE_WIDTH-1:0] file_model       [int unsigned];
-  logic        [FLOP_FILE_WIDTH-1:0] flop_model       [int unsigned];
-  fifo_data_t                        fifo_model       [$];
-  logic                              sync_history     [$];
-  logic                              reset_history    [$];
+  logic        [     WIDE_WIDTH-1:0] wide_model        [int unsigned];
+  logic        [    SMALL_WIDTH-1:0] small_model       [int unsigned];
+  logic        [     FILE_WIDTH-1:0] file_model        [int unsigned];
+  logic        [FLOP_FILE_WIDTH-1:0] flop_model        [int unsigned];
+  fifo_data_t                        fifo_model        [$];
+  logic                              sync_history      [$];
+  logic                              reset_history     [$];
 
   logic        [     WIDE_WIDTH-1:0] wide_expected;
   logic        [    SMALL_WIDTH-1:0] small_expected;
   logic        [     FILE_WIDTH-1:0] file_expected;
   logic        [FLOP_FILE_WIDTH-1:0] flop_expected;
+  logic        [     FILE_WIDTH-1:0] file_written;
   bit                                wide_known;
+  bit                                wide_spoilt;
   bit                                small_known;
   bit                                file_expect;
+  bit                                file_spoilt;
+  bit                                file_collision;
   bit                                flop_expect;
 
   int unsigned                       cycle = 0;
@@ -168,6 +172,7 @@ module tb_storage_parts;
   int unsigned                       failed = 0;
   int unsigned                       full_cycles = 0;
   int unsigned                       collisions = 0;
+  int unsigned                       spoilt_checks = 0;
   int unsigned                       reset_pulses = 0;
 
   function automatic void check(bit ok, string what);
@@ -191,6 +196,11 @@ module tb_storage_parts;
       check(wide_rdata == wide_expected, $sformatf(
             "wide read %h, expected %h", wide_rdata, wide_expected));
     end
+    if (wide_spoilt) begin
+      spoilt_checks++;
+      check(wide_rdata !== wide_expected, $sformatf(
+            "wide read data %h kept after a write or idle cycle", wide_rdata));
+    end
     if (small_known) begin
       check(small_rdata == small_expected, $sformatf(
             "small read %h, expected %h", small_rdata, small_expected));
@@ -198,6 +208,16 @@ module tb_storage_parts;
     if (file_expect) begin
       check(file_read_data == file_expected, $sformatf(
             "register file read %h, expected %h", file_read_data, file_expected));
+    end
+    if (file_spoilt) begin
+      spoilt_checks++;
+      check(file_read_data !== file_expected, $sformatf(
+            "register file read data %h kept without a read", file_read_data));
+    end
+    if (file_collision) begin
+      spoilt_checks++;
+      check(file_read_data !== file_written && file_read_data !== file_expected, $sformatf(
+            "register file collision read %h, a stored or written word", file_read_data));
     end
     if (flop_expect) begin
       check(flop_read_data == flop_expected, $sformatf(
@@ -253,11 +273,16 @@ module tb_storage_parts;
     end
   endtask
 
-  // Reads see the contents before this cycle's write
+  // Macros define read data only in the cycle after a read that meets no write of its word.
+  // Flops hold it until the next read and return the old word on a collision.
   task automatic update_model();
     if (wide_req && !wide_write) begin
       wide_known    = wide_model.exists(wide_addr);
       wide_expected = wide_known ? wide_model[wide_addr] : '0;
+      wide_spoilt   = 1'b0;
+    end else begin
+      wide_spoilt = wide_known || wide_spoilt;
+      wide_known  = 1'b0;
     end
     if (wide_req && wide_write) wide_model[wide_addr] = wide_wdata;
     if (small_req && !small_write) begin
@@ -266,9 +291,17 @@ module tb_storage_parts;
     end
     if (small_req && small_write) small_model[small_addr] = small_wdata;
 
-    file_expect = file_read && file_model.exists(file_read_addr);
-    if (file_expect) file_expected = file_model[file_read_addr];
-    if (file_read && file_write && file_read_addr == file_write_addr) collisions++;
+    file_collision = file_read && file_write && file_read_addr == file_write_addr;
+    if (file_collision) collisions++;
+    if (file_read) begin
+      file_expect   = !file_collision && file_model.exists(file_read_addr);
+      file_spoilt   = 1'b0;
+      file_expected = file_model.exists(file_read_addr) ? file_model[file_read_addr] : '0;
+      file_written  = file_write_data;
+    end else begin
+      file_spoilt = file_expect || file_spoilt;
+      file_expect = 1'b0;
+    end
     if (file_write) file_model[file_write_addr] = file_write_data;
     flop_expect = flop_read && flop_model.exists(flop_read_addr);
     if (flop_expect) flop_expected = flop_model[flop_read_addr];
@@ -294,8 +327,11 @@ module tb_storage_parts;
     random_cycle();
     async_reset_n = 1'b0;
     wide_known = 1'b0;
+    wide_spoilt = 1'b0;
     small_known = 1'b0;
     file_expect = 1'b0;
+    file_spoilt = 1'b0;
+    file_collision = 1'b0;
     flop_expect = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -320,6 +356,7 @@ module tb_storage_parts;
     // Coverage of the run
     check(full_cycles > 100, $sformatf("FIFO full in %0d cycles", full_cycles));
     check(collisions > 100, $sformatf("%0d register file collisions", collisions));
+    check(spoilt_checks > 1000, $sformatf("%0d checks of undefined read data", spoilt_checks));
     check(reset_pulses > 100, $sformatf("%0d reset pulses", reset_pulses));
 
     $display("[tb_storage_parts] %0d passed, %0d failed", passed, failed);

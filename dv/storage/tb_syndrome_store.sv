@@ -303,16 +303,28 @@ module tb_syndrome_store #(
     check(row_lost == expected_lost, $sformatf("lost flags of bank %0d", decode_bank));
   endtask
 
-  // Apply the inputs of this cycle to the model, reads before writes
+  // Apply the inputs of this cycle to the model, reads before writes. A read that meets a write of
+  // the same entry returns an undefined word, so only the write is checked, by later reads.
   task automatic update_model();
     bit decode_write;
     bit fill_write;
+    bit fill_col_collision;
+    bit corr_col_collision;
+    bit corr_row_collision;
 
-    expect_fill_col = fill_col_rd_valid;
+    fill_col_collision = fill_col_rd_valid && fill_col_wr_valid
+        && fill_col_rd_bank == fill_col_wr_bank && fill_col_rd_index == fill_col_wr_index
+        && int'(fill_col_rd_index) < COLS;
+    corr_col_collision = corr_col_rd_valid && corr_col_wr_valid
+        && corr_col_rd_index == corr_col_wr_index && int'(corr_col_rd_index) < COLS;
+    corr_row_collision = corr_row_rd_valid && corr_row_wr_valid
+        && corr_row_rd_index == corr_row_wr_index && int'(corr_row_rd_index) < ROWS;
+
+    expect_fill_col = fill_col_rd_valid && !fill_col_collision;
     expect_sched_col = sched_col_rd_valid;
     expect_sched_row = sched_row_rd_valid;
-    expect_corr_col = corr_col_rd_valid;
-    expect_corr_row = corr_row_rd_valid;
+    expect_corr_col = corr_col_rd_valid && !corr_col_collision;
+    expect_corr_row = corr_row_rd_valid && !corr_row_collision;
     fill_col_expected = col_entry(fill_col_rd_bank, fill_col_rd_index);
     sched_col_expected = col_entry(decode_bank, sched_col_rd_index);
     corr_col_expected = col_entry(decode_bank, corr_col_rd_index);
@@ -323,18 +335,7 @@ module tb_syndrome_store #(
     if (fill_col_rd_valid && int'(fill_col_rd_index) >= COLS) out_of_range++;
 
     // Count reads that meet a write of the same entry
-    if (fill_col_rd_valid && fill_col_wr_valid && fill_col_rd_bank == fill_col_wr_bank &&
-        fill_col_rd_index == fill_col_wr_index && int'(fill_col_rd_index) < COLS) begin
-      collisions++;
-    end
-    if (corr_col_rd_valid && corr_col_wr_valid && corr_col_rd_index == corr_col_wr_index &&
-        int'(corr_col_rd_index) < COLS) begin
-      collisions++;
-    end
-    if (corr_row_rd_valid && corr_row_wr_valid && corr_row_rd_index == corr_row_wr_index &&
-        int'(corr_row_rd_index) < ROWS) begin
-      collisions++;
-    end
+    collisions += int'(fill_col_collision) + int'(corr_col_collision) + int'(corr_row_collision);
 
     // Clears first, then the writes and sets of the same cycle
     if (bind_valid) begin
@@ -457,6 +458,18 @@ module tb_syndrome_store #(
       // Reads of the filling bank from the decoding side, with its own ports quiet
       sched_row_rd_valid = $urandom_range(1);
       sched_row_rd_index = pick_index(ROWS, 1'b1);
+    end
+
+    // Drop a scheduler read that meets another client's write of its entry
+    if (sched_col_rd_valid && corr_col_wr_valid && sched_col_rd_index == corr_col_wr_index) begin
+      sched_col_rd_valid = 1'b0;
+    end
+    if (sched_row_rd_valid && corr_row_wr_valid && sched_row_rd_index == corr_row_wr_index) begin
+      sched_row_rd_valid = 1'b0;
+    end
+    if (sched_row_rd_valid && fill_row_wr_valid && fill_row_wr_bank == decode_bank
+        && sched_row_rd_index == fill_row_wr_index) begin
+      sched_row_rd_valid = 1'b0;
     end
   endtask
 
