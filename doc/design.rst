@@ -118,11 +118,6 @@ chooses among ``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32
 least total macro area. Simulation uses the behavioural models ``dnd_fake*`` and synthesis the macro
 names, selected by ``SYNTHESIS``.
 
-Note that both wrappers return the old word when a read meets a write of the same address, and the
-syndrome store and its clients forward around this. The one-port wrapper promises that read data holds
-until the next read. That holds only if the macro keeps ``rd_out`` through write and idle cycles, as the
-model does. The pool samples read data in the cycle after the read and does not depend on the hold.
-
 .. list-table:: Memories of the default build
    :header-rows: 1
 
@@ -165,6 +160,82 @@ model does. The pool samples read data in the cycle after the read and does not 
 The default build therefore has 68 macros. In the one-stream build the history (640 bits) is in flops,
 and in the small geometry all arrays except the buffers is in flops. The row FIFO depth follows
 ``D0`` and is 512 bytes in all three Chien builds.
+
+The macro libraries give timing only, so the wrappers promise no more than a plain synchronous read.
+Read data is defined in the cycle after a read and in no other cycle. When a read of ``dnd_ram_1r1w``
+meets a write of the same word, the wrapper drops the read, so the macro never sees such a collision, and
+the read data of that cycle is undefined. Every client that can collide forwards the written word instead
+of using the read data.
+
+.. list-table:: Read data of the wrappers
+   :header-rows: 1
+
+   * - Case
+     - Macros
+     - Flops
+   * - Cycle after a read
+     - The word read
+     - The word read
+   * - Cycle after a write or an idle cycle (``dnd_ram_1rw``)
+     - Undefined
+     - The last word read
+   * - Cycle after a cycle with ``read_i`` low (``dnd_ram_1r1w``)
+     - Undefined
+     - The last word read
+   * - Cycle after a read that met a write of the same word (``dnd_ram_1r1w``)
+     - Undefined (read dropped)
+     - The old word
+
+Arrays in flops therefore give stronger guarantees than the macros. No client relies on them, and the
+collision assertions are checked in every build, so an array can move between flops and macros when a
+parameter changes its size.
+
+The simulation models return an unknown word wherever the table says undefined: X in the four-state
+simulator, and a random word from ``$urandom`` in Verilator. A client that used such a word would
+therefore fail its test.
+
+The register-file write mask is tied to all ones and is assumed to be active high. The libraries do not
+state its polarity, and no full-word write can be made independent of it, so this remains a stated
+assumption until it is checked against the PDK's own models.
+
+.. list-table:: Collisions and their handling
+   :header-rows: 1
+
+   * - Memory
+     - Hazard
+     - Handling
+     - Assertion
+   * - Block buffer
+     - Read data after a write or an idle cycle
+     - The pool registers the macro output in the cycle after each read, and its clients use only that
+       register
+     - ``a_corr_data_defined``, ``a_dma_data_defined``
+   * - Column syndromes, filling bank
+     - The accumulator reads the column it wrote in the same cycle (a row of one byte)
+     - The last written entry is forwarded
+     - ``a_collision_forwarded`` (accumulator)
+   * - Column and row syndromes, decoding bank
+     - The corrector reads a cross entry that the previous codeword writes in the same cycle
+     - The written entry is forwarded
+     - ``a_cross_collision_forwarded``, ``a_own_write_apart_from_cross_read`` (corrector)
+   * - All syndrome arrays
+     - A read meets a write of the same entry from another client
+     - Cannot occur. The two sides use different banks. In a pass the scheduler reads each entry of the
+       pass kind before the corrector zeroes it, the cross writes go to the other array, and the barrier
+       waits for the corrector to finish
+     - ``a_fill_col_collision``, ``a_sched_col_collision``, ``a_sched_row_collision``,
+       ``a_corr_col_collision``, ``a_corr_row_collision`` (store)
+   * - Row FIFO bytes
+     - A read meets a write of the same entry when the array is full
+     - Cannot occur, because a byte leaves the FIFO less than ``D0`` cycles after it arrives and the
+       array has at least ``D0`` entries
+     - ``a_bytes_no_collision``
+   * - Statistics history
+     - A read meets the write-back of the previous record
+     - Cannot occur, because the head pointer of the stream has moved on
+     - ``history_no_collision``
+
+Every client samples store, FIFO and history read data only in the cycle after its read.
 
 Syndrome store
 --------------
@@ -303,8 +374,8 @@ Column accumulator and writer
 ``dnd_ingest_col_accum`` adds each released byte, with its fix applied, into the column syndromes of the
 filling bank. It has three stages (exponent ``j*(ROWS-1-r) mod 255`` by folding, ``alpha`` table lookup,
 and product) and reads the column entry during the product stage. The write follows one cycle after the
-read. Consecutive bytes can hit the same column only when a row holds a single byte, and such a read would
-return the old entry, so the last written entry is forwarded.
+read. Consecutive bytes can hit the same column only when a row holds a single byte. The read then meets
+the write of the same entry and its data is undefined, so the last written entry is forwarded.
 
 ``dnd_ingest_writer`` gathers released bytes into 16-byte words and writes a word when the address moves
 on or the block ends. Lanes that received no byte are written as zero, which matches the cleared buffer.
@@ -618,7 +689,10 @@ Each module ends with concurrent assertions and elaboration checks of its parame
   buffer, no two clients share a buffer, a clear runs for one macro depth and a buffer is freed
   only after it.
 * Store. The two sides do not meet on one port, the scheduler and corrector do not read one array together,
-  writes stay inside the geometry and a nonzero entry is always valid.
+  a read meets a write of the same entry only from its own client, writes stay inside the geometry and a
+  nonzero entry is always valid.
+* Memories. Every read that meets a write of the same word is forwarded around, and read data is used
+  only in the cycle after its read (see the table of collisions under RAM wrappers).
 * Ingest. Admission has a free buffer and bank, all writes of a block have landed at its hand-off, no write
   follows a hand-off, store writes go only to a bound bank, and framing keeps rows and columns in range
   with the row index rising.

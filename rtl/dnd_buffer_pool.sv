@@ -60,6 +60,7 @@ module dnd_buffer_pool #(
   buffer_id_t                                 free_buffer_q;
 
   word_t      [BUF_COUNT-1:0][2**MACRO_W-1:0] macro_rdata;
+  logic       [BUF_COUNT-1:0][2**MACRO_W-1:0] macro_read;
 
   // Ownership state
   always_comb begin
@@ -182,6 +183,7 @@ module dnd_buffer_pool #(
       assign write = clearing_q[buffer] || port_write;
       assign row = clearing_q[buffer] ? clear_row_q[buffer] : port_addr[ROW_W-1:0];
       assign wdata = clearing_q[buffer] ? '0 : port_data;
+      assign macro_read[buffer][macro] = req && !write;
 
       dnd_ram_1rw #(
           .WORDS(MACRO_WORDS),
@@ -201,6 +203,7 @@ module dnd_buffer_pool #(
   for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_spare_buffer
     for (genvar spare = MACROS; spare < 2 ** MACRO_W; spare++) begin : g_spare
       assign macro_rdata[buffer][spare] = '0;
+      assign macro_read[buffer][spare]  = 1'b0;
     end
   end
 
@@ -340,6 +343,22 @@ module dnd_buffer_pool #(
         clearing_q[buffer]
     ));
   end
+
+  // Read data is sampled only in the cycle after a read of that macro
+`ifndef SYNTHESIS
+  logic [BUF_COUNT-1:0][2**MACRO_W-1:0] macro_read_q;
+
+  always_ff @(posedge clk_i) begin
+    macro_read_q <= macro_read;
+  end
+
+  a_corr_data_defined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      corr_read_q |-> macro_read_q[corr_buffer_q][corr_macro_q]);
+  a_dma_data_defined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dma_read_q |-> macro_read_q[dma_buffer_q][dma_macro_q]);
+`endif
 
   // Free offer, memory access by owner
   a_offer_free :

@@ -553,6 +553,14 @@ module dnd_corrector #(
   assert property (@(posedge clk_i) disable iff (in_reset)
     pending_q |-> !cross_read);
 
+  a_cross_collision_forwarded :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    cross_read && cross_write_q && cross_write_index_q == cross_index |=> forward_q);
+
+  a_own_write_apart_from_cross_read :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    !(own_col_write && col_rd_valid_o) && !(own_row_write && row_rd_valid_o));
+
   a_ready_low_in_reset :
   assert property (@(posedge clk_i) in_reset |-> !result_ready_o);
   // verilog_format: on

@@ -163,6 +163,11 @@ module dnd_ingest_col_accum #(
   a_row_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && in_i.has_byte |-> int'(in_i.row) < ROWS);
+  a_collision_forwarded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col_rd_valid_o && col_wr_valid_o && col_rd_bank_o == col_wr_bank_o
+      && col_rd_index_o == col_wr_index_o
+      |=> last_valid_q && last_bank_q == product_bank_q && last_col_q == product_col_q);
   if (PARITY < LANES) begin : g_unused_lanes
     a_unused_lanes_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -211,6 +211,9 @@ module dnd_ingest_row_fifo #(
   // Assertions
   a_bytes_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(fill_q) <= DEPTH);
+  a_bytes_no_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_byte && placed_valid_i |-> read_q != write_q);
   a_rows_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) event_valid_i |-> desc_push_ready);
   a_release_has_bytes :

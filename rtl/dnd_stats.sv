@@ -243,6 +243,10 @@ module dnd_stats #(
         update_valid_q |-> old_sums[k] >= SUM_W'(evicted[k]));
   end
 
+  history_no_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && update_valid_q |-> read_address != update_address_q);
+
   selected_sums_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_valid_q |-> update_sums_q == window_q[update_stream_q]

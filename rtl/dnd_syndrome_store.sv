@@ -391,6 +391,33 @@ module dnd_syndrome_store #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_row_wr_valid_i && corr_row_wr_valid_i |-> fill_row_wr_bank_i != decode_bank_i);
 
+  // A read meets a write of the same entry only from its own client, and the ingest's column
+  // accumulator and the corrector forward around those
+  a_fill_col_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_col_rd_valid_i && corr_col_wr_valid_i && fill_col_rd_bank_i == decode_bank_i
+      |-> fill_col_rd_index_i != corr_col_wr_index_i);
+  a_sched_col_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_col_rd_valid_i |->
+      !(corr_col_wr_valid_i && corr_col_wr_index_i == sched_col_rd_index_i)
+      && !(fill_col_wr_valid_i && fill_col_wr_bank_i == decode_bank_i
+           && fill_col_wr_index_i == sched_col_rd_index_i));
+  a_sched_row_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_row_rd_valid_i |->
+      !(corr_row_wr_valid_i && corr_row_wr_index_i == sched_row_rd_index_i)
+      && !(fill_row_wr_valid_i && fill_row_wr_bank_i == decode_bank_i
+           && fill_row_wr_index_i == sched_row_rd_index_i));
+  a_corr_col_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      corr_col_rd_valid_i && fill_col_wr_valid_i && fill_col_wr_bank_i == decode_bank_i
+      |-> corr_col_rd_index_i != fill_col_wr_index_i);
+  a_corr_row_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      corr_row_rd_valid_i && fill_row_wr_valid_i && fill_row_wr_bank_i == decode_bank_i
+      |-> corr_row_rd_index_i != fill_row_wr_index_i);
+
   // Writes stay inside the block
   a_fill_col_write_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
