@@ -1,6 +1,8 @@
 # Test targets: build-NAME compiles, run-NAME runs, test-NAME does both
 
-# Verilator testbench: name, top module, file list, C sources, compile options, run options
+# Verilator testbench: name, top module, file list, other sources, compile options, run options,
+# then optionally more testbench seeds and the runs that an assertion must stop. A run at a further
+# seed renames the coverage file, where one is asked for, after its seed.
 define VL_TEST
 .PHONY: build-$(1) run-$(1) test-$(1)
 build-$(1):
@@ -11,8 +13,28 @@ build-$(1):
 run-$(1):
 	@echo "[run] $(1)"
 	$$(BUILD_DIR)/test/$(1)/sim $$(VL_RUN_ARGS) $(6)
+	@for seed in $(7); do \
+	  echo "[run] $(1), seed $$$$seed"; \
+	  $$(BUILD_DIR)/test/$(1)/sim $$(subst .dat,_$$$$seed.dat,$$(VL_RUN_ARGS)) +seed=$$$$seed || exit 1; \
+	done
 test-$(1): build-$(1)
-	@$$(MAKE) --no-print-directory run-$(1)
+	@$$(MAKE) --no-print-directory run-$(1) $(8)
+endef
+
+# Run of a built testbench that the named assertion must stop: name, build, run options, assertion.
+# It writes no coverage file.
+define VL_FAIL
+.PHONY: run-$(1)
+run-$(1):
+	@echo "[run] $(1), expecting $(4)"
+	@if $$(BUILD_DIR)/test/$(2)/sim $$(filter-out +verilator+coverage+file+%,$$(VL_RUN_ARGS)) $(3) \
+	  > $$(BUILD_DIR)/test/$(1).log 2>&1; then \
+	  echo "[run] $(1) FAILED: the run ended without an error"; exit 1; \
+	elif grep -q "Assertion failed.*$(4)" $$(BUILD_DIR)/test/$(1).log; then \
+	  echo "[run] $(1) stopped by $(4)"; \
+	else \
+	  tail -5 $$(BUILD_DIR)/test/$(1).log; echo "[run] $(1) FAILED: $(4) did not fire"; exit 1; \
+	fi
 endef
 
 CODEC_C := dv/model/dnd_codec.c
@@ -29,14 +51,28 @@ test-codec:
 	$(PYTHON) dv/scripts/check_codec.py
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,engine_p$(lanes),tb_engine,dv/engine/engine.f,dv/engine/engine_dpi.c $(CODEC_C),-GCHIEN_LANES=$(lanes),+seed=$(SEED))))
 
-# Storage: pool, store and memory parts, plus illegal ownership runs caught by assertions
+# Storage: the pool, the store at both geometries and the memory parts
+STORAGE_F := dv/storage/storage.f
+STORAGE_TESTS := storage_pool storage_store storage_store_small storage_parts
+
+# Illegal ownership actions of the pool and the assertion that must stop each
+STORAGE_ILLEGAL := alloc_clearing:a_alloc_free fill_done_free:a_fill_done_filling \
+	ingest_free:a_ingest_owner drain_done_free:a_drain_done_draining dma_clearing:a_dma_owner
+STORAGE_ILLEGAL_RUNS := $(foreach case,$(STORAGE_ILLEGAL),run-storage_illegal_$(firstword $(subst :, ,$(case))))
+
+$(eval $(call VL_TEST,storage_pool,tb_buffer_pool,$(STORAGE_F),dv/storage/tb_buffer_pool.sv,,+seed=1,3,$(STORAGE_ILLEGAL_RUNS)))
+$(eval $(call VL_TEST,storage_store,tb_syndrome_store,$(STORAGE_F),dv/storage/tb_syndrome_store.sv,,+seed=1,7))
+$(eval $(call VL_TEST,storage_store_small,tb_syndrome_store,$(STORAGE_F),dv/storage/tb_syndrome_store.sv,-GSMALL=1,+seed=3))
+$(eval $(call VL_TEST,storage_parts,tb_storage_parts,$(STORAGE_F),dv/storage/tb_storage_parts.sv,,+seed=1,5))
+$(foreach case,$(STORAGE_ILLEGAL),$(eval $(call VL_FAIL,storage_illegal_$(firstword $(subst :, ,$(case))),storage_pool,+seed=1 +illegal=$(firstword $(subst :, ,$(case))),$(lastword $(subst :, ,$(case))))))
+
+# Every storage test in one target
 .PHONY: build-storage run-storage test-storage
-build-storage:
-	$(PYTHON) dv/storage/run_storage.py --out $(BUILD_DIR)/test/storage --stage build
+build-storage: $(addprefix build-,$(STORAGE_TESTS))
 run-storage:
-	$(PYTHON) dv/storage/run_storage.py --out $(BUILD_DIR)/test/storage --stage run
-test-storage:
-	$(PYTHON) dv/storage/run_storage.py --out $(BUILD_DIR)/test/storage
+	@$(MAKE) --no-print-directory $(addprefix run-,$(STORAGE_TESTS)) $(STORAGE_ILLEGAL_RUNS)
+test-storage: build-storage
+	@$(MAKE) --no-print-directory run-storage
 
 MODEL_C := dv/model/dnd_model.c $(CODEC_C)
 $(eval $(call VL_TEST,corrector,tb_corrector,dv/scheduler/corrector.f,,,))

@@ -11,8 +11,8 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
-# Tests without build and run rules, where storage has a runner of its own
-OWN_RUNNER = {"codec", "model", "storage"}
+# Tests without build and run rules
+OWN_RUNNER = {"codec", "model"}
 
 Point = collections.namedtuple("Point", "kind file line column branch span count")
 
@@ -110,31 +110,23 @@ def build_and_run(args, out_dir, data_dir, log_dir):
     build_options = f"{args.build_options} --build-jobs {build_jobs} --verilate-jobs {build_jobs}"
     units = [name for name in args.unit.split() if name not in OWN_RUNNER]
     variants = args.variants.split()
-    storage_dir = out_dir / "test" / "storage"
-    storage_command = [sys.executable, "dv/storage/run_storage.py", "--out", str(storage_dir),
-                       "--coverage", "--jobs", str(build_jobs)]
 
     # Build every testbench with coverage
     def build(name):
         print(f"[coverage] building {name}", flush=True)
         log = log_dir / f"build_{name}.log"
-        if name == "storage":
-            with log.open("w") as stream:
-                ok = subprocess.run(storage_command + ["--stage", "build"], cwd=ROOT, stdout=stream,
-                                    stderr=subprocess.STDOUT).returncode == 0
-        else:
-            ok = make(f"build-{name}", out_dir, log, [f"VL_SIM={build_options}"])
+        ok = make(f"build-{name}", out_dir, log, [f"VL_SIM={build_options}"])
         print(f"[coverage] build of {name} {'done' if ok else 'FAILED, log ' + str(log)}", flush=True)
         return name, ok
 
-    builds = (["top"] + variants if args.top else []) + units + ["storage"]
+    builds = (["top"] + variants if args.top else []) + units
     built = {name for name, ok in parallel(build_jobs, build, builds) if ok}
 
     # Run the same tests as the regression, one coverage file per run
     runs = [(f"top_{test}", "run-top_" + test) for test in args.top.split()]
     runs += [(name, "run-" + name) for name in variants]
+    # A unit with more seeds writes one more file per seed, named after the seed
     runs += [(name, "run-" + name) for name in units]
-    runs.append(("storage", None))
 
     def run(item):
         name, target = item
@@ -143,18 +135,11 @@ def build_and_run(args, out_dir, data_dir, log_dir):
         if binary not in built:
             print(f"[coverage] {name} not run, its build failed", flush=True)
             return name, False
-        if target is None:
-            with log.open("w") as stream:
-                ok = subprocess.run(storage_command + ["--stage", "run"], cwd=ROOT, stdout=stream,
-                                    stderr=subprocess.STDOUT).returncode == 0
-            for data in (ROOT / storage_dir).glob("coverage_*.dat"):
-                data.rename(data_dir / f"storage_{data.name}")
-        else:
-            # A variant runs several tests in one shell loop, so the file name takes the loop variable
-            suffix = "_$$test" if name in variants else ""
-            data = data_dir / f"{name}{suffix}.dat"
-            run_options = f"{args.run_options} +verilator+coverage+file+{data}"
-            ok = make(target, out_dir, log, [f"VL_RUN_ARGS={run_options}", f"SEED={args.seed}"])
+        # A variant runs several tests in one shell loop, so the file name takes the loop variable
+        suffix = "_$$test" if name in variants else ""
+        data = data_dir / f"{name}{suffix}.dat"
+        run_options = f"{args.run_options} +verilator+coverage+file+{data}"
+        ok = make(target, out_dir, log, [f"VL_RUN_ARGS={run_options}", f"SEED={args.seed}"])
         print(f"[coverage] {name} {'passed' if ok else 'FAILED, log ' + str(log)}", flush=True)
         return name, ok
 
