@@ -57,6 +57,10 @@ module tb #(
 
   assign now = edges_since_release - 2 + longint'(time_offset);
 
+`ifdef DND_GATE_LEVEL
+  // The netlist is the default build and takes no parameters
+  dnd_top dut (
+`else
   dnd_top #(
       .ROWS(BUILD.rows),
       .COLS(BUILD.cols),
@@ -68,6 +72,7 @@ module tb #(
       .axi_req_t(axi_bus_req_t),
       .axi_rsp_t(axi_bus_rsp_t)
   ) dut (
+`endif
       .clk_i(clk),
       .rst_ni(rst_n),
       .data_req_i(data_req),
@@ -1313,6 +1318,7 @@ module tb #(
   end
 
   // Test plan cover points
+`ifndef DND_GATE_LEVEL
   c_drop_no_header :
   cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_no_header);
   c_drop_bad_stream :
@@ -1359,5 +1365,6 @@ module tb #(
   cover property (@(posedge clk) disable iff (!rst_n) dut.record_valid && dut.record.flags.lost_rows);
   c_commit_refused :
   cover property (@(posedge clk) disable iff (!rst_n) dut.u_regs.commit_error);
+`endif
 
 endmodule
