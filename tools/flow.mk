@@ -34,3 +34,33 @@ tools-check:
 	@for tool in poppy gatesyn; do \
 	  command -v $$tool >/dev/null || { echo "missing team tool: $$tool"; exit 1; }; \
 	done
+
+# Layout: the stock OpenROAD flow scripts with laypnr as their OpenROAD
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_NETLIST = $(BUILD_DIR)/synth/dnd_top/dnd_top.v
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/dnd_top/base
+PNR_RESULTS = $(PNR_DIR)/results/asap7/dnd_top/base
+PNR_RUN = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
+	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=4
+
+# Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in its own folder and paths
+# through links, so the job runs in EQUIV_DIR on copies one folder below it.
+EQUIV_DIR = $(BUILD_DIR)/equiv
+EQUIV_LIB_GROUPS = AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+define EQUIV_INPUTS
+	rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/in
+	for group in $(EQUIV_LIB_GROUPS); do \
+	  zcat -f $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$$group > $(EQUIV_DIR)/in/$${group%%_*}.lib || exit 1; \
+	done
+	cp $(BUILD_DIR)/synth/dnd_top/reference.v $(BUILD_DIR)/synth/dnd_top/reference.v.boxes $(EQUIV_DIR)/in/
+	cp -r $(BUILD_DIR)/synth/dnd_top/stages $(EQUIV_DIR)/in/stages
+	cp tools/equiv_routed.yaml $(EQUIV_DIR)/job.yaml
+endef
+EQUIV_ROUTED = cd $(EQUIV_DIR) && eqcheck --config job.yaml --threads 4
+
+# Netlist simulation from unknown state with the PDK's cell models, timing checks off
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATES_SIM = poppy sim --threads 1 -nospecify $(ASAP7_CELL_MODELS)
