@@ -41,12 +41,16 @@ PNR_DIR = $(BUILD_DIR)/pnr
 PNR_NETLIST = $(BUILD_DIR)/synth/dnd_top/dnd_top.v
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/dnd_top/base
 PNR_RESULTS = $(PNR_DIR)/results/asap7/dnd_top/base
-PNR_RUN = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+# Keep the flow's copy of the netlist while it matches, or the flow scripts redo every stage
+PNR_KEEP = $(foreach file,1_2_yosys.v 1_2_yosys.sdc,$(if $(shell cmp -s $(PNR_RESULTS)/$(file) \
+	$(if $(filter %.v,$(file)),$(PNR_NETLIST),syn/constraints.sdc) && echo same),-o $(abspath $(PNR_RESULTS)/$(file))))
+PNR_RUN = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_KEEP) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
 	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=4
 
 # Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in its own folder and paths
-# through links, so the job runs in EQUIV_DIR on copies one folder below it.
+# through links, so the job runs in EQUIV_DIR on copies one folder below it. The synthesis stages name
+# the macros without declaring them, and eqcheck skips such hints, so each stage gets the declarations.
 EQUIV_DIR = $(BUILD_DIR)/equiv
 EQUIV_LIB_GROUPS = AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
@@ -55,8 +59,13 @@ define EQUIV_INPUTS
 	for group in $(EQUIV_LIB_GROUPS); do \
 	  zcat -f $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$$group > $(EQUIV_DIR)/in/$${group%%_*}.lib || exit 1; \
 	done
-	cp $(BUILD_DIR)/synth/dnd_top/reference.v $(BUILD_DIR)/synth/dnd_top/reference.v.boxes $(EQUIV_DIR)/in/
+	gatesyn ref --top dnd_top $(addprefix --blackbox ,$(MACROS)) --ignore-assertions --threads 4 \
+	  -o $(EQUIV_DIR)/in/reference.v --findings $(EQUIV_DIR)/reference_findings.txt -f $(RTL_F) syn/asap7_macros.sv
 	cp -r $(BUILD_DIR)/synth/dnd_top/stages $(EQUIV_DIR)/in/stages
+	for stage in $(EQUIV_DIR)/in/stages/*.v; do \
+	  { zcat -f $$stage; cat $(EQUIV_DIR)/in/reference.v.boxes; } | gzip -1 > $$stage.boxed || exit 1; \
+	  mv $$stage.boxed $$stage; \
+	done
 	cp tools/equiv_routed.yaml $(EQUIV_DIR)/job.yaml
 endef
 EQUIV_ROUTED = cd $(EQUIV_DIR) && eqcheck --config job.yaml --threads 4

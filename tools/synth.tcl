@@ -73,7 +73,6 @@ synthesize -stages $out_dir/stages
 
 # Write the netlist and the full reports
 write_netlist $out_dir/$top.v
-write_reference -findings $out_dir/reference_findings.txt $out_dir/reference.v
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
