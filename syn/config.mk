@@ -1,0 +1,35 @@
+# Decoder layout on ASAP7
+
+export DESIGN_NAME = dnd_top
+export PLATFORM = asap7
+
+# Netlist and constraints
+LAYOUT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+export SYNTH_NETLIST_FILES ?= $(LAYOUT_DIR)/../build/synth/dnd_top/dnd_top.v
+export SDC_FILE = $(LAYOUT_DIR)/constraints.sdc
+
+# Memory macros
+LAYOUT_MACROS = fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY ?= 0.60
+
+# Reset tree untimed until the clock tree, and the sign-off figures at the end
+export POST_SYNTH_TCL = $(LAYOUT_DIR)/reset_untimed.tcl
+export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_release.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff_report.tcl
+
+export NUM_CORES ?= 4
