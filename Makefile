@@ -90,5 +90,51 @@ formal:
 synth:
 	$(SYNTH_RUN)
 
+# Layout to GDS at both corners, equivalence of the routed netlist, and the sign-off summary
+.PHONY: pnr pnr-layout pnr-equiv pnr-summary
+pnr:
+	@$(MAKE) --no-print-directory pnr-layout
+	@$(MAKE) --no-print-directory pnr-equiv
+	@$(MAKE) --no-print-directory pnr-summary
+
+pnr-layout:
+	@test -f $(PNR_NETLIST) || $(MAKE) --no-print-directory synth
+	@mkdir -p $(PNR_DIR)
+	@echo "[pnr] layout of $(PNR_NETLIST)"
+	$(PNR_RUN)
+
+pnr-equiv:
+	@echo "[pnr] equivalence of the routed netlist with the RTL"
+	$(EQUIV_INPUTS)
+	cp $(PNR_RESULTS)/6_final.v $(EQUIV_DIR)/in/routed.v
+	($(EQUIV_ROUTED)) > $(EQUIV_DIR)/run.log 2>&1; echo $$? > $(EQUIV_DIR)/exit_status
+	@tail -n 3 $(EQUIV_DIR)/run.log
+
+pnr-summary:
+	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS) --equivalence $(EQUIV_DIR)/exit_status
+
+# Synthesized netlist in the simulator: leaving reset from unknown state, and one top-level test
+GATES_NETLIST ?= $(PNR_NETLIST)
+GATES_TEST ?= errors
+GATES_BLOCKS ?= 2
+.PHONY: gates gates-reset gates-top
+gates: gates-reset gates-top
+
+gates-reset:
+	@test -f $(GATES_NETLIST) || $(MAKE) --no-print-directory synth
+	@echo "[gates] reset of $(GATES_NETLIST)"
+	$(GATES_SIM) -f dv/gates/reset_gates.f $(GATES_NETLIST) --top tb_gate_reset --seed $(SEED)
+
+gates-top:
+	@test -f $(GATES_NETLIST) || $(MAKE) --no-print-directory synth
+	@echo "[gates] test $(GATES_TEST) with $(GATES_BLOCKS) blocks on $(GATES_NETLIST)"
+	@start=$$(date +%s); \
+	$(GATES_SIM) +define+DND_GATE_LEVEL -Irtl -Idv/model -Isw -f dv/gates/top_gates.f $(GATES_NETLIST) \
+	  dv/top/top_dpi.c $(MODEL_C) --top tb --seed $(SEED) +seed=$(SEED) +test=$(GATES_TEST) \
+	  +blocks=$(GATES_BLOCKS); \
+	status=$$?; \
+	echo "[gates] test $(GATES_TEST) took $$(($$(date +%s) - start)) s of wall-clock time"; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,136 @@
+#!/usr/bin/env python3
+"""Layout sign-off summary."""
+import argparse
+import pathlib
+import re
+import sys
+
+SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+)$")
+RESET = re.compile(r"^reset (\w+) (setup|hold) (?:worst (-?[\d.]+)|untimed)$")
+CELLS = re.compile(r"^cells (\d+) macros (\d+)$")
+AREA = re.compile(r"^area cells ([\d.]+) macros ([\d.]+) die ([\d.]+) by ([\d.]+)$")
+NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
+DRC_START = re.compile(r"^violation type: (.+)$")
+DRC_DETAIL = re.compile(r"^\s+(srcs:|bbox = |comment:|cell:|layer:)")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_report(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text().splitlines()
+
+
+def parse_signoff(path, corners):
+    figures = {"slack": {}, "reset": {}}
+    for number, line in enumerate(read_report(path), 1):
+        if not line.strip():
+            continue
+        if match := SLACK.match(line):
+            corner, check, worst, total = match.groups()
+            figures["slack"][(corner, check)] = (float(worst), float(total))
+        elif match := RESET.match(line):
+            corner, check, worst = match.groups()
+            figures["reset"][(corner, check)] = None if worst is None else float(worst)
+        elif match := CELLS.match(line):
+            figures["cells"], figures["macros"] = (int(value) for value in match.groups())
+        elif match := AREA.match(line):
+            figures["cell_area"], figures["macro_area"], figures["die_width"], figures["die_height"] = (
+                float(value) for value in match.groups())
+        elif match := NETS.match(line):
+            figures["nets"], figures["unrouted"] = (int(value) for value in match.groups())
+        else:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+
+    # Check that every figure was there
+    for key in ("cells", "cell_area", "nets"):
+        if key not in figures:
+            raise ReportError(f"{path}: no {key} line")
+    for corner in corners:
+        for check in ("setup", "hold"):
+            if (corner, check) not in figures["slack"]:
+                raise ReportError(f"{path}: no {check} slack at corner {corner}")
+            if (corner, check) not in figures["reset"]:
+                raise ReportError(f"{path}: no reset release {check} line at corner {corner}")
+    return figures
+
+
+def count_drc(path):
+    violations = {}
+    for number, line in enumerate(read_report(path), 1):
+        if not line.strip():
+            continue
+        if match := DRC_START.match(line):
+            kind = match.group(1).strip()
+            violations[kind] = violations.get(kind, 0) + 1
+        elif not DRC_DETAIL.match(line):
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    return violations
+
+
+def read_equivalence(path):
+    lines = [line.strip() for line in read_report(path) if line.strip()]
+    if len(lines) != 1 or not lines[0].isdigit():
+        raise ReportError(f"{path}: expected one exit status, found {lines!r}")
+    return int(lines[0])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--reports", required=True, help="the flow's report folder")
+    parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--equivalence", help="file holding the exit status of the equivalence check")
+    args = parser.parse_args()
+    reports = pathlib.Path(args.reports)
+    corners = args.corners.split()
+
+    # Read the reports
+    print(f"[pnr] reading {reports}")
+    try:
+        figures = parse_signoff(reports / "signoff.txt", corners)
+        violations = count_drc(reports / "5_route_drc.rpt")
+        if args.equivalence:
+            equivalence = read_equivalence(pathlib.Path(args.equivalence))
+    except ReportError as error:
+        print(f"[pnr] {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Judge each figure
+    results = []
+    drc_count = sum(violations.values())
+    drc_kinds = ", ".join(f"{kind} {count}" for kind, count in sorted(violations.items()))
+    results.append((f"routed nets {figures['nets'] - figures['unrouted']} of {figures['nets']}",
+                    figures["unrouted"] == 0))
+    results.append((f"router DRC violations {drc_count}" + (f" ({drc_kinds})" if drc_kinds else ""),
+                    drc_count == 0))
+    for corner in corners:
+        for check in ("setup", "hold"):
+            worst, total = figures["slack"][(corner, check)]
+            results.append((f"{corner} {check} worst slack {worst:.1f} ps, total negative {total:.1f} ps",
+                            worst >= 0))
+    for corner in corners:
+        for check in ("setup", "hold"):
+            worst = figures["reset"][(corner, check)]
+            text = "untimed" if worst is None else f"worst slack {worst:.1f} ps"
+            results.append((f"{corner} {check} of the reset release {text}", worst is not None and worst >= 0))
+
+    if args.equivalence:
+        results.append((f"routed netlist equal to the RTL (checker exit {equivalence})", equivalence == 0))
+
+    # Print the summary
+    print(f"[pnr] cells {figures['cells']} and {figures['macros']} macros")
+    print(f"[pnr] area {figures['cell_area']:.0f} um2 of cells and {figures['macro_area']:.0f} um2 of macros,"
+          f" die {figures['die_width']:.1f} by {figures['die_height']:.1f} um")
+    for text, passed in results:
+        print(f"[pnr] {'pass' if passed else 'FAIL'}  {text}")
+    failed = sum(1 for _, passed in results if not passed)
+    print(f"{len(results) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
