@@ -59,7 +59,7 @@ define EQUIV_INPUTS
 	for group in $(EQUIV_LIB_GROUPS); do \
 	  zcat -f $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$$group > $(EQUIV_DIR)/in/$${group%%_*}.lib || exit 1; \
 	done
-	gatesyn ref --top dnd_top $(addprefix --blackbox ,$(MACROS)) --ignore-assertions --threads 4 \
+	gatesyn ref --top dnd_top $(addprefix --blackbox ,$(MACROS)) --ignore-assertions --threads $(EQUIV_THREADS) \
 	  -o $(EQUIV_DIR)/in/reference.v --findings $(EQUIV_DIR)/reference_findings.txt -f $(RTL_F) syn/asap7_macros.sv
 	cp -r $(BUILD_DIR)/synth/dnd_top/stages $(EQUIV_DIR)/in/stages
 	for stage in $(EQUIV_DIR)/in/stages/*.v; do \
@@ -67,8 +67,10 @@ define EQUIV_INPUTS
 	  mv $$stage.boxed $$stage; \
 	done
 	cp tools/equiv_routed.yaml $(EQUIV_DIR)/job.yaml
+	echo "threads: $(EQUIV_THREADS)" >> $(EQUIV_DIR)/job.yaml
 endef
-EQUIV_ROUTED = cd $(EQUIV_DIR) && eqcheck --config job.yaml --threads 4
+EQUIV_THREADS ?= 4
+EQUIV_ROUTED = cd $(EQUIV_DIR) && eqcheck --config job.yaml
 
 # Netlist simulation from unknown state with the PDK's cell models, timing checks off
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
