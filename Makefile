@@ -103,10 +103,11 @@ pnr-layout:
 	@echo "[pnr] layout of $(PNR_NETLIST)"
 	$(PNR_RUN)
 
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 pnr-equiv:
 	@echo "[pnr] equivalence of the routed netlist with the RTL"
 	$(EQUIV_INPUTS)
-	cp $(PNR_RESULTS)/6_final.v $(EQUIV_DIR)/in/routed.v
+	cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/routed.v
 	($(EQUIV_ROUTED)) > $(EQUIV_DIR)/run.log 2>&1; echo $$? > $(EQUIV_DIR)/exit_status
 	@tail -n 3 $(EQUIV_DIR)/run.log
 
