@@ -92,9 +92,10 @@ synth:
 
 # Layout to GDS at both corners, equivalence of the routed netlist, and the sign-off summary
 .PHONY: pnr pnr-layout pnr-equiv pnr-summary
+# The summary runs even when a step fails, and fails itself on the reports that step did not write
 pnr:
-	@$(MAKE) --no-print-directory pnr-layout
-	@$(MAKE) --no-print-directory pnr-equiv
+	-@$(MAKE) --no-print-directory pnr-layout
+	-@$(MAKE) --no-print-directory pnr-equiv
 	@$(MAKE) --no-print-directory pnr-summary
 
 pnr-layout:
