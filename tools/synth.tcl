@@ -69,7 +69,7 @@ set_thread_count $threads
 # Constrain and build
 read_sdc syn/constraints.sdc
 puts "synth: building $top"
-synthesize
+synthesize -stages $out_dir/stages
 
 # Write the netlist and the full reports
 write_netlist $out_dir/$top.v
