@@ -33,6 +33,7 @@ module tb_axi_memory #(
   int aw_stall_percent = 0;
   int w_stall_percent = 0;
   int b_delay_max = 0;
+  int b_delay_fixed = -1;
   int error_next = 0;
   longint error_address = -1;
 
@@ -43,6 +44,8 @@ module tb_axi_memory #(
   int outstanding;
   int max_outstanding;
   int protocol_errors;
+  int responses_late;
+  int responses_returned;
 
   // Randomize the ready signals
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,7 +117,8 @@ module tb_axi_memory #(
           if (beat_in_burst == bursts[0].beats) begin
             response_t response;
             longint delay;
-            delay = (b_delay_max > 0) ? longint'($urandom_range(b_delay_max)) : 0;
+            if (b_delay_fixed >= 0) delay = longint'(b_delay_fixed);
+            else delay = (b_delay_max > 0) ? longint'($urandom_range(b_delay_max)) : 0;
             response.address = bursts[0].address;
             response.bytes = bursts[0].beats * BEAT_BYTES;
             response.id = bursts[0].id;
@@ -144,6 +148,14 @@ module tb_axi_memory #(
     end else begin
       if (axi_rsp_o.b_valid && axi_req_i.b_ready) begin
         tb_mem_response(longint'(responses[0].address), responses[0].bytes, now_i, responses[0].response);
+        responses_returned++;
+
+        // A fixed delay promises the response in exactly its due cycle, so a later one is counted
+        if (b_delay_fixed >= 0 && now_i != responses[0].due) begin
+          $error("AXI response for %h accepted at %0d, due at %0d", responses[0].address, now_i,
+                 responses[0].due);
+          responses_late++;
+        end
         void'(responses.pop_front());
         outstanding--;
       end
