@@ -75,15 +75,19 @@ $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 
 # Top-level build variants, each built once and run on its own tests
-TOP_VARIANTS := top_p4 top_axi64 top_axi256 top_streams1
+TOP_VARIANTS := top_p4 top_p16 top_axi64 top_axi256 top_streams1 top_small
 TOP_PARAMS_top_p4 := -GCHIEN_LANES=4
+TOP_PARAMS_top_p16 := -GCHIEN_LANES=16
 TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
 TOP_PARAMS_top_axi256 := -GAXI_DATA_WIDTH=256
 TOP_PARAMS_top_streams1 := -GSTREAMS=1
-TOP_TESTS_top_p4 := smoke r4
-TOP_TESTS_top_axi64 := smoke throughput
-TOP_TESTS_top_axi256 := smoke throughput
+TOP_PARAMS_top_small := $(PARAMS_small)
+TOP_TESTS_top_p4 := smoke r4 sustained
+TOP_TESTS_top_p16 := smoke errors latency sustained
+TOP_TESTS_top_axi64 := smoke throughput errors
+TOP_TESTS_top_axi256 := smoke throughput errors
 TOP_TESTS_top_streams1 := smoke latency
+TOP_TESTS_top_small := smoke errors latency sustained
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
 $(addprefix build-,$(TOP_VARIANTS)): build-%:

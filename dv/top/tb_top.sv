@@ -3,6 +3,10 @@
 `include "dnd_typedef.svh"
 
 module tb #(
+    parameter int unsigned ROWS = dnd_pkg::BUILD_DEFAULT.rows,
+    parameter int unsigned COLS = dnd_pkg::BUILD_DEFAULT.cols,
+    parameter int unsigned ROW_PARITY = dnd_pkg::BUILD_DEFAULT.row_parity,
+    parameter int unsigned COL_PARITY = dnd_pkg::BUILD_DEFAULT.col_parity,
     parameter int unsigned CHIEN_LANES = 8,
     parameter int unsigned STREAMS = 8,
     parameter int unsigned AXI_DATA_WIDTH = 128
@@ -11,18 +15,20 @@ module tb #(
   import tb_top_pkg::*;
 
   localparam build_t BUILD = '{
-      rows: BUILD_DEFAULT.rows,
-      cols: BUILD_DEFAULT.cols,
-      row_parity: BUILD_DEFAULT.row_parity,
-      col_parity: BUILD_DEFAULT.col_parity,
+      rows: ROWS,
+      cols: COLS,
+      row_parity: ROW_PARITY,
+      col_parity: COL_PARITY,
       chien_lanes: CHIEN_LANES,
       streams: STREAMS
   };
-  localparam int unsigned RING_STRIDE = 32'h9600;
+  localparam int unsigned BLOCK_BYTES = block_bytes(BUILD);
+  localparam int unsigned RING_STRIDE = record_offset(BUILD) + 2 * RECORD_ALIGN;
   localparam longint unsigned RING_REGION = 64'h1_0000_0000;
   localparam longint unsigned RING_SPACING = 64'h0100_0000;
   localparam int unsigned RING_SLOTS = 16;
-  localparam int unsigned BLOCK_PERIOD = 37_856 + 64;
+  localparam int unsigned BLOCK_PERIOD = BLOCK_BYTES + 64;
+  localparam int unsigned TRAFFIC_STREAMS = STREAMS < 4 ? STREAMS : 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -226,6 +232,21 @@ module tb #(
     return tb_model_latency(passes);
   endfunction
 
+  // Scale a byte count chosen for the default block to this geometry
+  function automatic int scaled(input int default_count);
+    return int'(longint'(default_count) * BLOCK_BYTES / block_bytes(BUILD_DEFAULT));
+  endfunction
+
+  // Most passes whose L lets the next block through at 64-cycle gaps
+  function automatic int sustained_passes();
+    int passes;
+    passes = 0;
+    for (int count = 1; count <= MAX_PASSES; count++) begin
+      if (longint'(latency_of(count)) <= longint'(BLOCK_PERIOD) + 1) passes = count;
+    end
+    return passes;
+  endfunction
+
   task automatic check_counter(input reg_select_e which, input string name);
     int value;
     longint expected;
@@ -309,7 +330,7 @@ module tb #(
   endtask
 
   task automatic test_errors(input int blocks);
-    $display("[test] random errors: %0d blocks", blocks);
+    $display("[test] random errors: %0d blocks over %0d streams", blocks, TRAFFIC_STREAMS);
     memory.aw_stall_percent = 20;
     memory.w_stall_percent = 20;
     memory.b_delay_max = 64;
@@ -319,18 +340,18 @@ module tb #(
       int id;
       int passes;
       passes = 1 + (index % MAX_PASSES);
-      tb_cfg_threshold(3, 1500);
-      tb_cfg_threshold(4, 2500);
-      default_config(4, passes);
+      tb_cfg_threshold(3, scaled(1500));
+      tb_cfg_threshold(4, scaled(2500));
+      default_config(TRAFFIC_STREAMS, passes);
       id = tb_block_new();
-      tb_block_errors(id, 50 + $urandom_range(1500), $urandom_range(40));
+      tb_block_errors(id, scaled(50 + $urandom_range(1500)), $urandom_range(40));
       $display("[test] block %0d of %0d, %0d passes", index + 1, blocks, passes);
-      send(id, index % 4, 64);
+      send(id, index % TRAFFIC_STREAMS, 64);
       wait_records(longint'(latency_of(passes)) + 30_000);
     end
-    check_producers(4);
+    check_producers(TRAFFIC_STREAMS);
     check_counters();
-    check_statistics(4);
+    check_statistics(TRAFFIC_STREAMS);
   endtask
 
   task automatic test_throughput(input int blocks, input int passes = 4);
@@ -340,20 +361,20 @@ module tb #(
     memory.aw_stall_percent = 50;
     memory.w_stall_percent = 50;
     memory.b_delay_max = 256;
-    default_config(4, passes);
+    default_config(TRAFFIC_STREAMS, passes);
     start = now;
     for (int index = 0; index < blocks; index++) begin
       int id;
       id = tb_block_new();
-      tb_block_errors(id, $urandom_range(400), 20);
-      send(id, index % 4, 63);
+      tb_block_errors(id, scaled($urandom_range(400)), 20);
+      send(id, index % TRAFFIC_STREAMS, 63);
       $display("[test] block %0d sent at %0d", index + 1, now);
     end
     wait_records(longint'(latency_of(passes)) + 4 * BLOCK_PERIOD);
     $display("[result] blocks in %0d, records %0d, drop records %0d, cycles %0d", tb_blocks_in(), tb_records(),
              tb_drops(), now - start);
     tb_check(tb_drops() == 0, "no block dropped at back-to-back arrival");
-    check_producers(4);
+    check_producers(TRAFFIC_STREAMS);
     check_counters();
   endtask
 
@@ -366,7 +387,7 @@ module tb #(
       reg_read(REG_LATENCY, 0, 0, value);
       tb_check(value == latency_of(passes), "latency register");
       id = tb_block_new();
-      tb_block_errors(id, 800, 20);
+      tb_block_errors(id, scaled(800), 20);
       send(id, 0, 64);
       wait_records(longint'(latency_of(passes)) + 20_000);
       $display("[result] L at %0d passes: %0d cycles (register %0d)", passes, latency_of(passes), value);
@@ -1262,8 +1283,9 @@ module tb #(
     tb_init(int'(BUILD.rows), int'(BUILD.cols), int'(BUILD.row_parity), int'(BUILD.col_parity), CHIEN_LANES, STREAMS,
             seed);
     tb_set_verbose(verbose);
-    $display("[test] %s, seed %0d, P = %0d, %0d streams, AXI %0d bits, D0 %0d, L %0d to %0d", test, seed, CHIEN_LANES,
-             STREAMS, AXI_DATA_WIDTH, tb_model_handoff(), latency_of(1), latency_of(MAX_PASSES));
+    $display("[test] %s, seed %0d, %0d x %0d bytes, P = %0d, %0d streams, AXI %0d bits, D0 %0d, L %0d to %0d", test,
+             seed, ROWS, COLS, CHIEN_LANES, STREAMS, AXI_DATA_WIDTH, tb_model_handoff(), latency_of(1),
+             latency_of(MAX_PASSES));
 
     apply_reset(8);
     if (test != "first_cycle") idle(CLEAR_CYCLES + 20);
@@ -1271,6 +1293,12 @@ module tb #(
       "smoke": test_smoke();
       "errors", "l4": test_errors(blocks);
       "throughput": test_throughput(blocks * 2);
+      "sustained": begin
+        $display("[test] L %0d at %0d passes is the most within a block period of %0d cycles", latency_of(
+                 sustained_passes()), sustained_passes(), BLOCK_PERIOD);
+        tb_check(sustained_passes() > 0, "one pass or more sustained back to back");
+        test_throughput(blocks * 2, sustained_passes() > 0 ? sustained_passes() : 1);
+      end
       "r4": test_throughput(blocks, 3);
       "r1_enable": test_r1_enable();
       "r8": test_r8();
