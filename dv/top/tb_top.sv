@@ -367,7 +367,9 @@ module tb #(
       int id;
       id = tb_block_new();
       tb_block_errors(id, scaled($urandom_range(400)), 20);
-      send(id, index % TRAFFIC_STREAMS, 63);
+
+      // Idle 62 cycles, since sending the header adds two more before the first beat
+      send(id, index % TRAFFIC_STREAMS, 62);
       $display("[test] block %0d sent at %0d", index + 1, now);
     end
     wait_records(longint'(latency_of(passes)) + 4 * BLOCK_PERIOD);
