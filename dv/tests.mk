@@ -55,8 +55,14 @@ TOP_RUNS += $(TOP_RUNS_REVIEW)
 TOP_RUNS_CORNER :=
 TOP_RUNS += $(TOP_RUNS_CORNER)
 
-# Long runs
-TOP_RUNS_LONG :=
+# Long runs, each at two fixed seeds
+TOP_RUNS_LONG := long_b2b4 long_b2b4_seed2 long_b2b6 long_b2b6_seed2
+TOP_SEED_long_b2b4 := 1
+TOP_SEED_long_b2b4_seed2 := 2
+TOP_TEST_long_b2b4_seed2 := long_b2b4
+TOP_SEED_long_b2b6 := 1
+TOP_SEED_long_b2b6_seed2 := 2
+TOP_TEST_long_b2b6_seed2 := long_b2b6
 TOP_RUNS += $(TOP_RUNS_LONG)
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
@@ -70,7 +76,7 @@ build-top:
 
 $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 	@echo "[run] top $*"
-	$(BUILD_DIR)/test/top/sim $(VL_RUN_ARGS) +seed=$(SEED) +test=$*
+	$(BUILD_DIR)/test/top/sim $(VL_RUN_ARGS) +seed=$(or $(TOP_SEED_$*),$(SEED)) +test=$(or $(TOP_TEST_$*),$*)
 
 $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 
