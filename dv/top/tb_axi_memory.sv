@@ -46,6 +46,8 @@ module tb_axi_memory #(
   int protocol_errors;
   int responses_late;
   int responses_returned;
+  int addresses_accepted;
+  int responses_accepted;
 
   // Randomize the ready signals
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,6 +169,23 @@ module tb_axi_memory #(
       end else if (axi_rsp_o.b_valid && axi_req_i.b_ready) begin
         axi_rsp_o.b_valid <= 1'b0;
       end
+    end
+  end
+
+  // Count a burst from the cycle its address is presented until its response is accepted
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addresses_accepted = 0;
+      responses_accepted = 0;
+    end else begin
+      int in_flight;
+      in_flight = addresses_accepted - responses_accepted + int'(axi_req_i.aw_valid);
+      if (in_flight > int'(dnd_pkg::AXI_MAX_OUTSTANDING)) begin
+        $error("AXI write master has %0d bursts outstanding", in_flight);
+        protocol_errors++;
+      end
+      if (axi_req_i.aw_valid && axi_rsp_o.aw_ready) addresses_accepted++;
+      if (axi_rsp_o.b_valid && axi_req_i.b_ready) responses_accepted++;
     end
   end
 
