@@ -17,7 +17,7 @@ always @(posedge clk) begin
   end
 end
 
-// Add one of nine error patterns, from clean blocks to blocks left uncorrectable
+// Add one of ten error patterns, from clean blocks to blocks left uncorrectable
 task automatic long_errors(input int id, input int kind);
   int rows;
   int cols;
@@ -67,6 +67,9 @@ task automatic long_errors(input int id, input int kind);
 
     // Far beyond both codes
     7: tb_block_errors(id, scaled(6000), 10);
+
+    // Random errors at a density that most blocks need five or six passes to clear
+    8: tb_block_errors(id, scaled(1800), 10);
     default: tb_block_errors(id, scaled(50 + $urandom_range(1500)), $urandom_range(40));
   endcase
 endtask
@@ -102,7 +105,7 @@ task automatic test_long_b2b(input int passes);
     int id;
     int kind;
     int stream;
-    kind = index % 9;
+    kind = index % 10;
     stream = index % streams;
     id = tb_block_new();
     long_errors(id, kind);
