@@ -95,8 +95,14 @@ TOP_RUNS_CORNER := row_10_erasures row_11_erasures col_2e_f_16 col_2e_f_17 lost_
 	shortened_root 17_failed_rows reset_mid_block stream_without_ring
 TOP_RUNS += $(TOP_RUNS_CORNER)
 
-# Long runs
-TOP_RUNS_LONG :=
+# Long runs, each at two fixed seeds
+TOP_RUNS_LONG := long_b2b4 long_b2b4_seed2 long_b2b6 long_b2b6_seed2
+TOP_SEED_long_b2b4 := 1
+TOP_SEED_long_b2b4_seed2 := 2
+TOP_TEST_long_b2b4_seed2 := long_b2b4
+TOP_SEED_long_b2b6 := 1
+TOP_SEED_long_b2b6_seed2 := 2
+TOP_TEST_long_b2b6_seed2 := long_b2b6
 TOP_RUNS += $(TOP_RUNS_LONG)
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
@@ -112,20 +118,25 @@ build-top:
 $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 	@echo "[run] top $*"
 	@mkdir -p $(COVERAGE_DATA)
-	$(BUILD_DIR)/test/top/sim $(VL_RUN_ARGS) +verilator+coverage+file+$(COVERAGE_DATA)/top_$*.dat +seed=$(SEED) +test=$*
+	$(BUILD_DIR)/test/top/sim $(VL_RUN_ARGS) +verilator+coverage+file+$(COVERAGE_DATA)/top_$*.dat \
+	  +seed=$(or $(TOP_SEED_$*),$(SEED)) +test=$(or $(TOP_TEST_$*),$*)
 
 $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 
 # Top-level build variants, each built once and run on its own tests
-TOP_VARIANTS := top_p4 top_axi64 top_axi256 top_streams1
+TOP_VARIANTS := top_p4 top_p16 top_axi64 top_axi256 top_streams1 top_small
 TOP_PARAMS_top_p4 := -GCHIEN_LANES=4
+TOP_PARAMS_top_p16 := -GCHIEN_LANES=16
 TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
 TOP_PARAMS_top_axi256 := -GAXI_DATA_WIDTH=256
 TOP_PARAMS_top_streams1 := -GSTREAMS=1
-TOP_TESTS_top_p4 := smoke r4
-TOP_TESTS_top_axi64 := smoke throughput
-TOP_TESTS_top_axi256 := smoke throughput
+TOP_PARAMS_top_small := $(PARAMS_small)
+TOP_TESTS_top_p4 := smoke r4 sustained
+TOP_TESTS_top_p16 := smoke errors latency sustained b3_short_row_tail
+TOP_TESTS_top_axi64 := smoke throughput errors
+TOP_TESTS_top_axi256 := smoke throughput errors
 TOP_TESTS_top_streams1 := smoke latency
+TOP_TESTS_top_small := smoke errors latency sustained
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
 $(addprefix build-,$(TOP_VARIANTS)): build-%:
