@@ -439,8 +439,9 @@ A slot holds the block's data area at offset 0 and its record at the record offs
 
 In corrected mode the parity columns and parity rows are left out, so only the 192 by 172 data bytes are
 written. The record offset does not depend on the mode, so a raw block fits any slot that the commit
-accepts. Bytes of the slot outside these two areas are never written. The smallest stride of the default
-geometry is 38,016 bytes.
+accepts. Bytes of the slot outside these two areas are never written. A slot of the default geometry
+needs 38,016 bytes (MIN_SLOT_STRIDE), and because a stride must also be a multiple of 256, the smallest
+stride that a commit accepts is 38,144 bytes.
 
 Indices
 ~~~~~~~
@@ -821,7 +822,7 @@ Register map
      - MIN_SLOT_STRIDE
      - RO
      - build
-     - Smallest slot stride a commit accepts.
+     - Record offset plus 128. A commit accepts a stride of at least this value that is a multiple of 256.
    * - 0x080
      - COUNT_DISCARDED_DISABLED
      - RO
