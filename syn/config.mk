@@ -24,7 +24,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 10 2
 export PLACE_DENSITY ?= 0.60
 
 # Reset tree untimed until the clock tree, and the sign-off figures at the end
