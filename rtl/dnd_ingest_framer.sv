@@ -65,6 +65,16 @@ module dnd_ingest_framer #(
     return result;
   endfunction
 
+  // Distance to the nearest multiple of COLS, read from the rounding phase
+  function automatic logic [PHASE_W-1:0] edge_gap(distance_t value);
+    return value.phase >= PHASE_W'(HALF) ? value.phase - PHASE_W'(HALF)
+                                         : PHASE_W'(HALF) - value.phase;
+  endfunction
+
+  function automatic logic nearer(distance_t first, distance_t second);
+    return edge_gap(first) < edge_gap(second);
+  endfunction
+
   function automatic logic [CALC_W-1:0] at_least_one(logic [ROUNDS_W-1:0] rounds);
     return rounds == '0 ? CALC_W'(1) : CALC_W'(rounds);
   endfunction
@@ -92,6 +102,7 @@ module dnd_ingest_framer #(
   distance_t                      from_accepted_q;
   logic                           held_q;
   distance_t                      from_held_q;
+  logic                           held_nearer_q;
 
   logic                           open_d;
   logic      [       INDEX_W-1:0] row_d;
@@ -100,6 +111,7 @@ module dnd_ingest_framer #(
   distance_t                      from_accepted_d;
   logic                           held_d;
   distance_t                      from_held_d;
+  logic                           held_nearer_d;
   logic                           bank;
 
   // Outcome of this beat
@@ -143,8 +155,8 @@ module dnd_ingest_framer #(
 
   assign bank = first_q ? bank_q : block_bank_q;
 
-  // Test a mark against the held mark first, then the accepted one
-  assign accept_held = mark_q && held_q && from_held_q.span == SPAN_W'(ACCEPT);
+  // Take the held mark as a row start only when it lies nearer a row boundary
+  assign accept_held = mark_q && held_q && held_nearer_q && from_held_q.span == SPAN_W'(ACCEPT);
   assign accept_direct = mark_q && !accept_held && from_accepted_q.span == SPAN_W'(ACCEPT);
   assign new_row = accept_held ? CALC_W'(row_q) + 1'b1 + at_least_one(
       from_held_q.rounds
@@ -230,6 +242,9 @@ module dnd_ingest_framer #(
     last_row.bank = bank;
   end
 
+  // Compare the two distances one beat ahead, so the mark decision starts from a flop
+  assign held_nearer_d = nearer(from_held_d, from_accepted_d);
+
   // Framing state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,6 +256,7 @@ module dnd_ingest_framer #(
       from_accepted_q <= DISTANCE_ONE;
       held_q          <= 1'b0;
       from_held_q     <= DISTANCE_ONE;
+      held_nearer_q   <= 1'b0;
     end else if (valid_q) begin
       if (first_q) begin
         block_bank_q <= bank_q;
@@ -252,6 +268,7 @@ module dnd_ingest_framer #(
       from_accepted_q <= from_accepted_d;
       held_q          <= held_d;
       from_held_q     <= from_held_d;
+      held_nearer_q   <= held_nearer_d;
     end
   end
 
@@ -303,6 +320,10 @@ module dnd_ingest_framer #(
   a_row_grows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_end |-> past_end || new_row > CALC_W'(row_q));
+  a_nearer_flag_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_nearer_q == nearer(
+      from_held_q, from_accepted_q
+  ));
   a_rows_end_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_end |-> int'(mark_row.row) + int'(mark_row.skip) < ROWS);

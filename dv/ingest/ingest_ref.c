@@ -37,7 +37,15 @@ enum {
   KIND_PAUSE = 12,
   KIND_SHORT = 13,
   KIND_MIXED = 14,
-  KIND_TINY = 15
+  KIND_TINY = 15,
+  KIND_FALSE_1 = 16,
+  KIND_FALSE_2 = 17,
+  KIND_FALSE_45 = 18,
+  KIND_FALSE_46 = 19,
+  KIND_DOUBLE_MARK = 20,
+  KIND_CUT_91 = 21,
+  KIND_CUT_120 = 22,
+  KIND_CUT_136 = 23
 };
 
 /* Row states after framing */
@@ -78,6 +86,8 @@ typedef struct {
   int job_erasures[ROWS];
   dnd_codec_result_t result[ROWS];
   int rows_received;
+  int rows_lost;
+  int rows_misplaced;
   int over_length;
   int raw_mode;
   int handoff[HANDOFF_FAIL_ROW];
@@ -163,6 +173,26 @@ static void corrupt_row(uint8_t *row, uint8_t *flags, int errors, int flagged, i
   }
 }
 
+/* Column of the extra mark in row 70, and the length of the cut row 80 */
+static int false_mark_col(int kind) {
+  switch (kind) {
+    case KIND_FALSE_1: return 1;
+    case KIND_FALSE_2: return 2;
+    case KIND_FALSE_45: return 45;
+    case KIND_FALSE_46: return 46;
+    default: return 0;
+  }
+}
+
+static int cut_length(int kind) {
+  switch (kind) {
+    case KIND_CUT_91: return 91;
+    case KIND_CUT_120: return 120;
+    case KIND_CUT_136: return 136;
+    default: return 0;
+  }
+}
+
 static void build_stream(int kind) {
   uint8_t row_bytes[COLS];
   uint8_t flags[COLS];
@@ -205,6 +235,20 @@ static void build_stream(int kind) {
       for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == 100);
       continue;
     }
+    if (false_mark_col(kind) > 0 && row == 70) {
+      for (col = 0; col < COLS; col++) {
+        emit(row_bytes[col], flags[col], col == 0 || col == false_mark_col(kind));
+      }
+      continue;
+    }
+    if (kind == KIND_DOUBLE_MARK && (row == 0 || row == 150)) {
+      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col <= 1);
+      continue;
+    }
+    if (cut_length(kind) > 0 && row == 80) {
+      emit_row(row_bytes, cut_length(kind), flags);
+      continue;
+    }
     if ((kind == KIND_CUT_50 || kind == KIND_MIXED) && row == 80) {
       emit_row(row_bytes, 50, flags);
       continue;
@@ -242,6 +286,12 @@ static int rows_for(int distance) {
   return rounded < 1 ? 1 : rounded;
 }
 
+/* Distance of x from the nearest multiple of a row */
+static int edge_gap(int x) {
+  int rest = x % COLS;
+  return rest < COLS - rest ? rest : COLS - rest;
+}
+
 static void frame(slot_t *slot) {
   const int accept_distance = (3 * COLS + 3) / 4;
   int row = 0, count = 0, intact, open = 1, accepted_at = 0, held_at = -1;
@@ -260,10 +310,13 @@ static void frame(slot_t *slot) {
     if (!open) continue;
     if (index > 0 && beat->mark) {
       int next = -1;
-      if (held_at >= 0 && index - held_at >= accept_distance) {
-        next = row + 1 + rows_for(index - held_at);
-      } else if (index - accepted_at >= accept_distance) {
-        next = row + rows_for(index - accepted_at);
+      int from_accepted = index - accepted_at;
+      int from_held = index - held_at;
+      if (held_at >= 0 && from_held >= accept_distance &&
+          edge_gap(from_held) < edge_gap(from_accepted)) {
+        next = row + 1 + rows_for(from_held);
+      } else if (from_accepted >= accept_distance) {
+        next = row + rows_for(from_accepted);
       }
       if (next >= 0) {
         int skipped;
@@ -309,6 +362,17 @@ static void frame(slot_t *slot) {
   }
   for (index = slot->rows_received; index < ROWS; index++) {
     if (slot->state[index] == ROW_UNSEEN) slot->state[index] = ROW_MISSING;
+  }
+
+  /* Cost of the framing: rows lost, and intact rows that hold another row's bytes */
+  slot->rows_lost = 0;
+  slot->rows_misplaced = 0;
+  for (index = 0; index < ROWS; index++) {
+    if (slot->state[index] != ROW_INTACT) {
+      slot->rows_lost++;
+    } else if (memcmp(slot->stored[index], clean[index], COLS) != 0) {
+      slot->rows_misplaced++;
+    }
   }
 }
 
@@ -422,6 +486,14 @@ DPI_EXPORT int ingest_ref_row_info(int slot_index, int row, int field) {
   if (field == 0) return slot->flag_count[row];
   if (field == 1) return slot->overflow[row];
   return field - 2 < slot->flag_count[row] ? slot->flag_pos[row][field - 2] : 0;
+}
+
+DPI_EXPORT int ingest_ref_rows_lost(int slot_index) {
+  return slot_table[slot_index % SLOTS].rows_lost;
+}
+
+DPI_EXPORT int ingest_ref_rows_misplaced(int slot_index) {
+  return slot_table[slot_index % SLOTS].rows_misplaced;
 }
 
 DPI_EXPORT int ingest_ref_job_erasures(int slot_index, int row) {

@@ -29,6 +29,14 @@ module tb_ingest;
   localparam int KIND_SHORT = 13;
   localparam int KIND_MIXED = 14;
   localparam int KIND_TINY = 15;
+  localparam int KIND_FALSE_1 = 16;
+  localparam int KIND_FALSE_2 = 17;
+  localparam int KIND_FALSE_45 = 18;
+  localparam int KIND_FALSE_46 = 19;
+  localparam int KIND_DOUBLE_MARK = 20;
+  localparam int KIND_CUT_91 = 21;
+  localparam int KIND_CUT_120 = 22;
+  localparam int KIND_CUT_136 = 23;
 
   localparam int ROW_INTACT = 1;
   localparam int ROW_LOST = 2;
@@ -88,6 +96,8 @@ module tb_ingest;
     input int row,
     input int field
   );
+  import "DPI-C" function int ingest_ref_rows_lost(input int slot);
+  import "DPI-C" function int ingest_ref_rows_misplaced(input int slot);
   import "DPI-C" function int ingest_ref_job_erasures(
     input int slot,
     input int row
@@ -242,6 +252,34 @@ module tb_ingest;
       $display("[ingest] FAIL at cycle %0d: %s", cycle, what);
     end
   endfunction
+
+  // Rows a single framing fault may cost, or -1 where the kind has no such bound
+  function automatic int fault_cost(input int kind);
+    case (kind)
+      KIND_CLEAN: return 0;
+      KIND_INSERTED, KIND_DROPPED, KIND_FALSE_MARK: return 1;
+      KIND_FALSE_1, KIND_FALSE_2, KIND_FALSE_45, KIND_FALSE_46: return 1;
+      KIND_MISSING_MARK, KIND_DOUBLE_MARK: return 2;
+      KIND_CUT_50, KIND_CUT_91, KIND_CUT_100, KIND_CUT_120, KIND_CUT_136: return 2;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Check that the framing rules cost no more rows than the fault, and keep later rows in place
+  task automatic check_fault_cost(input int slot, input int kind, input int number);
+    int lost = ingest_ref_rows_lost(slot);
+    int misplaced = ingest_ref_rows_misplaced(slot);
+    int expected = fault_cost(kind);
+    if (expected < 0) return;
+    check(lost == expected && misplaced == 0, $sformatf(
+          "block %0d kind %0d framing costs %0d rows with %0d misplaced, expected %0d and none",
+          number,
+          kind,
+          lost,
+          misplaced,
+          expected
+          ));
+  endtask
 
   // Blocks in flight
   typedef struct {
@@ -690,6 +728,7 @@ module tb_ingest;
     block.expect_keep = 1'b0;
     block.tlast_cycle = 0;
     block_count++;
+    check_fault_cost(slot, kind, block.number);
 
     cfg.raw_mode  <= raw_mode;
     cfg.policy[0] <= use_flags ? ERASE_FLAGS : ERASE_NONE;
@@ -798,6 +837,18 @@ module tb_ingest;
     drain();
     send_block(KIND_FLAGS, 64, 0, 0, 0, 1);
     send_block(KIND_PAUSE, 64, 1, 0, 0, 0);
+    drain();
+    send_block(KIND_FALSE_1, 64, 1, 0, 0, 1);
+    send_block(KIND_FALSE_2, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_FALSE_45, 64, 1, 0, 0, 1);
+    send_block(KIND_FALSE_46, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_DOUBLE_MARK, 64, 1, 0, 1, 1);
+    send_block(KIND_CUT_91, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_CUT_120, 64, 1, 0, 0, 1);
+    send_block(KIND_CUT_136, 64, 1, 0, 0, 1);
     drain();
     send_block(KIND_OVER_LENGTH, 64, 1, 0, 0, 1);
     send_block(KIND_MIXED, 64, 1, 1, 0, 1);
