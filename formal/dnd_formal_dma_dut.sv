@@ -51,6 +51,7 @@ module dnd_formal_dma_dut (
       .producer_o        (),
       .consumer_o        (),
       .ring_switch_o     (),
+      .ring_adopt_o      (),
       .old_producer_o    (),
       .record_valid_o    (record_valid_o),
       .record_o          (),

@@ -36,6 +36,7 @@ module dnd_dma #(
     output logic [dnd_pkg::MAX_STREAMS-1:0][15:0] producer_o,
     output logic [dnd_pkg::MAX_STREAMS-1:0][15:0] consumer_o,
     output logic [dnd_pkg::MAX_STREAMS-1:0] ring_switch_o,
+    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_adopt_o,  // ring applied without RING_SWITCH
     output logic [dnd_pkg::MAX_STREAMS-1:0][15:0] old_producer_o,
     // Each record as it is issued, for the statistics
     output logic record_valid_o,
@@ -180,6 +181,7 @@ module dnd_dma #(
       .producers_o       (producer_o),
       .consumers_o       (consumer_o),
       .ring_switch_o     (ring_switch_o),
+      .ring_adopt_o      (ring_adopt_o),
       .old_producers_o   (old_producer_o)
   );
 

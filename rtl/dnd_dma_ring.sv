@@ -29,6 +29,7 @@ module dnd_dma_ring #(
     output logic               [dnd_pkg::MAX_STREAMS-1:0][15:0] producers_o,
     output logic               [dnd_pkg::MAX_STREAMS-1:0][15:0] consumers_o,
     output logic               [dnd_pkg::MAX_STREAMS-1:0]       ring_switch_o,
+    output logic               [dnd_pkg::MAX_STREAMS-1:0]       ring_adopt_o,
     output logic               [dnd_pkg::MAX_STREAMS-1:0][15:0] old_producers_o
 );
 
@@ -91,6 +92,7 @@ module dnd_dma_ring #(
       assign consumers_o[stream]     = consumer_q;
       assign consumer_nexts[stream]  = consumer_taken ? consumer_data_i : consumer_q;
       assign ring_switch_o[stream]   = switch_q;
+      assign ring_adopt_o[stream]    = switch_i && selected && ring_q.slots == '0;
       assign old_producers_o[stream] = old_producer_q;
 
 `ifndef SYNTHESIS
@@ -108,6 +110,7 @@ module dnd_dma_ring #(
       assign consumers_o[stream]     = '0;
       assign consumer_nexts[stream]  = '0;
       assign ring_switch_o[stream]   = 1'b0;
+      assign ring_adopt_o[stream]    = 1'b0;
       assign old_producers_o[stream] = '0;
     end
   end

@@ -27,6 +27,7 @@ module dnd_regs #(
     input logic [dnd_pkg::MAX_STREAMS-1:0][15:0] producer_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0][15:0] consumer_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] ring_switch_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_adopt_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0][15:0] old_producer_i,
     output logic [dnd_pkg::STREAM_W-1:0] stats_stream_o,
     input logic [dnd_pkg::STAT_COUNT-1:0][31:0] stats_total_i,
@@ -165,6 +166,7 @@ module dnd_regs #(
   logic                                            reason_policy;
   logic        [  MAX_STREAMS-1:0]                 reason_layout;
   logic        [  MAX_STREAMS-1:0]                 reason_switch;
+  logic        [  MAX_STREAMS-1:0]                 ring_pending;
 
   // Live registers
   time_t                                           load_value_q;
@@ -503,6 +505,7 @@ module dnd_regs #(
 
       word = word_of(RING_STATUS_OFFSET + address_t'(s) * RING_STATUS_STRIDE0, RING_AREA);
       ring_words[word][RING_STATUS_SWITCH_LSB] = ring_switch_i[s];
+      ring_words[word][RING_STATUS_PENDING_LSB] = ring_pending[s];
     end
   end
 
@@ -613,6 +616,9 @@ module dnd_regs #(
       .stride_select_i   (target_stride),
       .block_open_i      (block_open_i),
       .ring_switch_i     (ring_switch_i),
+      .switch_clear_i    (switch_clear_q),
+      .ring_adopt_i      (ring_adopt_i),
+      .ring_pending_o    (ring_pending),
       .shadow_o          (shadow),
       .active_o          (active),
       .pending_o         (commit_pending),

@@ -21,6 +21,9 @@ module dnd_regs_config #(
     input logic [dnd_pkg::MAX_STREAMS-1:0] stride_select_i,
     input logic block_open_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] ring_switch_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] switch_clear_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_adopt_i,
+    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_pending_o,
     output cfg_t shadow_o,
     output cfg_t active_o,
     output logic pending_o,
@@ -72,6 +75,7 @@ module dnd_regs_config #(
   logic [MAX_STREAMS-1:0] layout_bad_q;
   logic [MAX_STREAMS-1:0] ring_changed_q;
   logic [MAX_STREAMS-1:0] switch_conflict;
+  logic [MAX_STREAMS-1:0] ring_pending_q;
   logic                   reason_passes_q;
   logic                   reason_policy_q;
   logic [MAX_STREAMS-1:0] reason_layout_q;
@@ -148,7 +152,7 @@ module dnd_regs_config #(
   // Apply or refuse a commit while no block is open
   assign request = write_i && commit_select_i && write_data_i[COMMIT_REQUEST_LSB];
   assign apply = (pending_q || request) && !block_open_i && !shadow_written_q;
-  assign switch_conflict = ring_changed_q & ring_switch_i;
+  assign switch_conflict = ring_changed_q & (ring_switch_i | ring_pending_q);
   assign refuse = passes_bad_q || policy_bad_q || |layout_bad_q || |switch_conflict;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,6 +177,24 @@ module dnd_regs_config #(
     end
   end
 
+  // Hold each ring change until the output adopts it or software clears its switch
+  // The clear is taken in the cycle in which the DMA drops RING_SWITCH, so a commit in the next
+  // cycle sees both bits low together.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_pending_q <= '0;
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (apply && !refuse && ring_changed_q[s]) begin
+          ring_pending_q[s] <= 1'b1;
+        end else if (ring_adopt_i[s] || (switch_clear_i[s] && ring_switch_i[s])) begin
+          ring_pending_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ring_pending_o  = ring_pending_q;
   assign shadow_o        = shadow_q;
   assign active_o        = active_q;
   assign pending_o       = pending_q;
@@ -201,6 +223,16 @@ module dnd_regs_config #(
   assert property (disable iff (!rst_ni) apply |=> !pending_q);
 
   for (genvar s = 0; s < MAX_STREAMS; s++) begin : gen_ring_checks
+    ring_change_sets_pending :
+    assert property (disable iff (!rst_ni) done_o && ring_changed_q[s] |=> ring_pending_q[s]);
+
+    ring_change_waits :
+    assert property (disable iff (!rst_ni) done_o |-> !(ring_changed_q[s]
+        && (ring_pending_q[s] || ring_switch_i[s])));
+
+    unbuilt_ring_idle :
+    assert property (disable iff (!rst_ni) s < STREAMS || !ring_pending_q[s]);
+
     active_ring_aligned :
     assert property (disable iff (!rst_ni) active_q.ring[s].slots == '0
         || active_q.ring[s].base[SLOT_ALIGN_BITS-1:0] == '0);

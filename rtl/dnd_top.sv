@@ -163,6 +163,7 @@ module dnd_top #(
   logic           [MAX_STREAMS-1:0][          15:0] producer;
   logic           [MAX_STREAMS-1:0][          15:0] consumer;
   logic           [MAX_STREAMS-1:0]                 ring_switch;
+  logic           [MAX_STREAMS-1:0]                 ring_adopt;
   logic           [MAX_STREAMS-1:0][          15:0] old_producer;
   logic                                             record_valid;
   record_t                                          record;
@@ -433,6 +434,7 @@ module dnd_top #(
       .producer_o        (producer),
       .consumer_o        (consumer),
       .ring_switch_o     (ring_switch),
+      .ring_adopt_o      (ring_adopt),
       .old_producer_o    (old_producer),
       .record_valid_o    (record_valid),
       .record_o          (record),
@@ -490,6 +492,7 @@ module dnd_top #(
       .producer_i           (producer),
       .consumer_i           (consumer),
       .ring_switch_i        (ring_switch),
+      .ring_adopt_i         (ring_adopt),
       .old_producer_i       (old_producer),
       .stats_stream_o       (stats_stream),
       .stats_total_i        (stats_total),

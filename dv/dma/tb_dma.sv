@@ -120,6 +120,7 @@ module tb_dma #(
   logic        [MAX_STREAMS-1:0][15:0] producer;
   logic        [MAX_STREAMS-1:0][15:0] consumer;
   logic        [MAX_STREAMS-1:0]       ring_switch;
+  logic        [MAX_STREAMS-1:0]       ring_adopt;
   logic        [MAX_STREAMS-1:0][15:0] old_producer;
   logic                                record_valid;
   record_t                             record;
@@ -153,6 +154,7 @@ module tb_dma #(
       .producer_o        (producer),
       .consumer_o        (consumer),
       .ring_switch_o     (ring_switch),
+      .ring_adopt_o      (ring_adopt),
       .old_producer_o    (old_producer),
       .record_valid_o    (record_valid),
       .record_o          (record),
@@ -210,6 +212,8 @@ module tb_dma #(
   logic          [                 15:0] model_consumer        [ MAX_STREAMS];
   bit                                    model_switch          [ MAX_STREAMS];
   logic          [                 15:0] model_old_producer    [ MAX_STREAMS];
+  int                                    model_adoptions       [ MAX_STREAMS];
+  int                                    seen_adoptions        [ MAX_STREAMS];
 
   // Block being written, as the reference sees it
   int                                    current;
@@ -345,6 +349,8 @@ module tb_dma #(
           model_switch[stream] = 1'b1;
           model_old_producer[stream] = model_producer[stream];
           switched = 1'b1;
+        end else begin
+          model_adoptions[stream]++;
         end
         model_ring[stream] = blocks[index].ctx.ring;
         model_producer[stream] = '0;
@@ -457,6 +463,7 @@ module tb_dma #(
       model_consumer[stream] = '0;
       model_switch[stream] = 1'b0;
       model_old_producer[stream] = '0;
+      model_adoptions[stream] = seen_adoptions[stream];
     end
     for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
       buffer_state[buffer] = BUFFER_FREE;
@@ -677,6 +684,9 @@ module tb_dma #(
       if (events.discarded_ring_full) seen_discards++;
       if (events.dropped_queue_full) seen_refusals++;
       if (events.write_error) seen_errors++;
+      for (int stream = 0; stream < MAX_STREAMS; stream++) begin
+        if (ring_adopt[stream]) seen_adoptions[stream]++;
+      end
 
       // New arrivals enter the reference
       if (arrival_valid) begin
@@ -916,19 +926,22 @@ module tb_dma #(
           check(
               producer[stream] == model_producer[stream] && consumer[stream] == model_consumer[stream]
                   && ring_switch[stream] == model_switch[stream]
-                  && old_producer[stream] == model_old_producer[stream],
+                  && old_producer[stream] == model_old_producer[stream]
+                  && seen_adoptions[stream] == model_adoptions[stream],
               $sformatf(
-              "%s: stream %0d ring registers p %0d c %0d s %0d o %0d, expected %0d %0d %0d %0d",
+              "%s: stream %0d ring registers p %0d c %0d s %0d o %0d a %0d, expected %0d %0d %0d %0d %0d",
               settle_name,
               stream,
               producer[stream],
               consumer[stream],
               ring_switch[stream],
               old_producer[stream],
+              seen_adoptions[stream],
               model_producer[stream],
               model_consumer[stream],
               model_switch[stream],
-              model_old_producer[stream]
+              model_old_producer[stream],
+              model_adoptions[stream]
               ));
         end
         check(seen_discards == expected_discards, $sformatf(
@@ -950,9 +963,9 @@ module tb_dma #(
         check(records_seen == records_written, $sformatf(
               "%s: %0d record pulses for %0d records", settle_name, records_seen, records_written));
         $display(
-            "[%0d] %s done: %0d records, %0d discards, %0d refusals, %0d errors, %0d passed, %0d failed",
-            cycle, settle_name, records_written, seen_discards, seen_refusals, seen_errors, passed,
-            failed);
+            "[%0d] %s done: %0d records, %0d discards, %0d refusals, %0d errors, %0d adoptions, %0d passed, %0d failed",
+            cycle, settle_name, records_written, seen_discards, seen_refusals, seen_errors,
+            seen_adoptions.sum(), passed, failed);
         settle_pending = 1'b0;
       end
     end
@@ -996,6 +1009,7 @@ module tb_dma #(
     service_max = 0;
     seen_discards = 0;
     seen_refusals = 0;
+    for (int stream = 0; stream < MAX_STREAMS; stream++) seen_adoptions[stream] = 0;
     seen_errors = 0;
     records_seen = 0;
     rst_n = 1'b0;

@@ -58,6 +58,7 @@ module tb_regs #(
   logic           [MAX_STREAMS-1:0][          15:0] producer = '0;
   logic           [MAX_STREAMS-1:0][          15:0] consumer = '0;
   logic           [MAX_STREAMS-1:0]                 ring_switch = '0;
+  logic           [MAX_STREAMS-1:0]                 ring_adopt = '0;
   logic           [MAX_STREAMS-1:0][          15:0] old_producer = '0;
   logic                                             record_valid = 1'b0;
   record_t                                          record = '0;
@@ -137,6 +138,7 @@ module tb_regs #(
       .producer_i           (producer),
       .consumer_i           (consumer),
       .ring_switch_i        (ring_switch),
+      .ring_adopt_i         (ring_adopt),
       .old_producer_i       (old_producer),
       .stats_stream_o       (stats_stream),
       .stats_total_i        (stats_total),
@@ -151,7 +153,7 @@ module tb_regs #(
   clocking cb @(posedge clk);
     default input #1step output #1;
     output psel, penable, pwrite, paddr, pwdata, block_open, ingest_events, dma_events;
-    output producer, consumer, ring_switch, old_producer, record_valid, record;
+    output producer, consumer, ring_switch, ring_adopt, old_producer, record_valid, record;
     input apb_rsp, irq, cfg, now, cycle, consumer_write, consumer_data, switch_clear;
     input threshold_irq;
   endclocking
@@ -267,6 +269,8 @@ module tb_regs #(
 
   soft_cfg_t shadow_model;
   soft_cfg_t active_model;
+  logic [MAX_STREAMS-1:0] pending_model = '0;
+  logic [MAX_STREAMS-1:0] switch_drive = '0;
 
   function automatic int unsigned record_offset_bytes();
     return ((BUILD.rows * BUILD.cols + 255) / 256) * 256;
@@ -595,6 +599,56 @@ module tb_regs #(
     apb_write(offset("INT_STATUS"), 32'hffff_ffff);
   endtask
 
+  // Ring changes: which streams a commit changes, and the output side of a change
+  function automatic logic [MAX_STREAMS-1:0] ring_changes(input soft_cfg_t value);
+    logic [MAX_STREAMS-1:0] changed = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      changed[s] = value.base[s] != active_model.base[s] || value.slots[s] != active_model.slots[s]
+          || value.stride[s] != active_model.stride[s];
+    end
+    return changed;
+  endfunction
+
+  function automatic void commit_taken(input soft_cfg_t value);
+    pending_model |= ring_changes(value);
+    active_model = value;
+  endfunction
+
+  task automatic check_ring_status(string what);
+    for (int s = 0; s < STREAMS; s++) begin
+      expect_read(offset("RING_STATUS", s), put("RING_STATUS_SWITCH", switch_drive[s]) | put(
+                  "RING_STATUS_PENDING", pending_model[s]), {what, ": RING_STATUS"});
+    end
+  endtask
+
+  // Apply the pending changes at the output without a switch, as the first adoption does
+  task automatic output_adopts(input logic [MAX_STREAMS-1:0] streams);
+    cb.ring_adopt <= streams;
+    @(cb);
+    cb.ring_adopt <= '0;
+    @(cb);
+    pending_model &= ~streams;
+  endtask
+
+  // Apply a change at the output with a switch, and clear the interrupt it raises
+  task automatic output_switches(input int stream);
+    switch_drive[stream] = 1'b1;
+    cb.ring_switch <= switch_drive;
+    idle(2);
+    clear_interrupts();
+  endtask
+
+  // Write one to SWITCH, and drop the bit in the cycle the output takes the clear
+  task automatic clear_switch(input int stream);
+    apb_write(offset("RING_STATUS", stream), put("RING_STATUS_SWITCH", 1));
+    @(cb);
+    check(cb.switch_clear == MAX_STREAMS'(1) << stream, "switch clear pulse");
+    if (switch_drive[stream]) pending_model[stream] = 1'b0;
+    switch_drive[stream] = 1'b0;
+    cb.ring_switch <= switch_drive;
+    @(cb);
+  endtask
+
   task automatic test_commit_timing();
     soft_cfg_t value;
     $display("[regs] commit at block boundaries");
@@ -608,8 +662,10 @@ module tb_regs #(
     apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
     check_active("in the access phase");
     @(cb);
-    active_model = value;
+    commit_taken(value);
     check_active("after an immediate commit");
+    check_ring_status("after an immediate commit");
+    output_adopts('1);
     expect_read(offset("COMMIT"), 0, "COMMIT after an immediate commit");
     expect_read(offset("ACTIVE_CTRL"), value.ctrl, "ACTIVE_CTRL");
     expect_read(offset("ACTIVE_POLICY"), value.policy, "ACTIVE_POLICY");
@@ -642,9 +698,10 @@ module tb_regs #(
       @(cb);
       check_active("in the first cycle without a block");
       @(cb);
-      active_model = value;
+      commit_taken(value);
       check_active("after the block closed");
       expect_read(offset("COMMIT"), 0, "COMMIT after the block closed");
+      output_adopts('1);
     end
 
     // A pulse of block_open between blocks only delays it
@@ -656,11 +713,12 @@ module tb_regs #(
     @(cb);
     cb.block_open <= 1'b1;
     @(cb);
-    active_model = value;
+    commit_taken(value);
     check_active("one cycle without a block");
     idle(4);
     check_active("block open again");
     cb.block_open <= 1'b0;
+    output_adopts('1);
 
     // A shadow write right before the boundary delays the commit by one cycle
     value = legal_cfg();
@@ -676,8 +734,9 @@ module tb_regs #(
     @(cb);
     check_active("second cycle after a shadow write");
     @(cb);
-    active_model = value;
+    commit_taken(value);
     check_active("commit after the shadow write");
+    output_adopts('1);
     clear_interrupts();
     expect_read(offset("INT_STATUS"), 0, "interrupt status cleared");
   endtask
@@ -696,15 +755,24 @@ module tb_regs #(
     clear_interrupts();
   endtask
 
-  task automatic accepted_commit(input soft_cfg_t value, string what);
+  // A ring change stays pending unless the output adopts it at once
+  task automatic accepted_commit(input soft_cfg_t value, string what, input bit adopt = 1'b1);
+    logic [MAX_STREAMS-1:0] changed = ring_changes(value);
     write_shadow(value);
     apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
     @(cb);
-    active_model = value;
+    commit_taken(value);
     check_active(what);
     expect_read(offset("COMMIT_STATUS"), 0, {what, ": COMMIT_STATUS"});
     expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), {what, ": cause"});
     clear_interrupts();
+    if (changed != '0) begin
+      check_ring_status({what, ", change pending"});
+      if (adopt) begin
+        output_adopts(changed);
+        check_ring_status({what, ", change adopted"});
+      end
+    end
   endtask
 
   task automatic test_commit_refused();
@@ -761,9 +829,7 @@ module tb_regs #(
 
     // Ring change while the stream's switch is pending
     stream = $urandom_range(STREAMS - 1);
-    cb.ring_switch <= MAX_STREAMS'(1) << stream;
-    idle(2);
-    clear_interrupts();
+    output_switches(stream);
     value = base;
     value.slots[stream] = value.slots[stream] + 1;
     refused_commit(value, put("COMMIT_STATUS_RING_SWITCH", 1 << stream), "ring change in a switch");
@@ -778,11 +844,69 @@ module tb_regs #(
       accepted_commit(value, "ring change of another stream");
       base = value;
     end
-    cb.ring_switch <= '0;
+    switch_drive = '0;
+    cb.ring_switch <= switch_drive;
     @(cb);
     value = base;
     value.slots[stream] = value.slots[stream] + 1;
     accepted_commit(value, "ring change after the switch cleared");
+  endtask
+
+  // Two ring changes of one stream within a block period
+  task automatic test_ring_pending();
+    soft_cfg_t first;
+    soft_cfg_t second;
+    logic [31:0] reason;
+    int stream = $urandom_range(STREAMS - 1);
+    $display("[regs] ring changes pending at the output, stream %0d", stream);
+    cb.block_open <= 1'b0;
+    reason = put("COMMIT_STATUS_RING_SWITCH", 1 << stream);
+    check_ring_status("before the ring changes");
+
+    // Run the first case with software slow to clear, the second with a clear before the switch
+    for (int early_clear = 0; early_clear < 2; early_clear++) begin
+      first = active_model;
+      first.base[stream] = first.base[stream] + 64'h1_0000;
+      second = first;
+      second.slots[stream] = second.slots[stream] + 1;
+      accepted_commit(first, "first ring change", 1'b0);
+      if (early_clear != 0) begin
+        clear_switch(stream);
+        check_ring_status("clear written before the switch");
+      end
+      idle(20);
+      refused_commit(second, reason, "second ring change before the first reached the output");
+      check_ring_status("second ring change refused");
+      output_switches(stream);
+      check_ring_status("first change switched");
+      refused_commit(second, reason, "second ring change while RING_SWITCH is set");
+      if (early_clear == 0) idle(500);
+      clear_switch(stream);
+      check_ring_status("switch cleared");
+      accepted_commit(second, "second ring change after the clear", 1'b0);
+      output_switches(stream);
+      clear_switch(stream);
+      check_ring_status("second change switched and cleared");
+    end
+
+    // A clear that meets a new switch leaves the bit and the change in place
+    first = active_model;
+    first.stride[stream] = first.stride[stream] + 256;
+    accepted_commit(first, "ring change for a clear that meets the switch", 1'b0);
+    apb_write(offset("RING_STATUS", stream), put("RING_STATUS_SWITCH", 1));
+    @(cb);
+    check(cb.switch_clear == MAX_STREAMS'(1) << stream, "switch clear pulse");
+    switch_drive[stream] = 1'b1;
+    cb.ring_switch <= switch_drive;
+    idle(2);
+    clear_interrupts();
+    check_ring_status("clear in the cycle of the switch");
+    second = first;
+    second.stride[stream] = second.stride[stream] + 256;
+    refused_commit(second, reason, "ring change after a clear that met the switch");
+    clear_switch(stream);
+    check_ring_status("switch cleared after the meeting");
+    accepted_commit(second, "ring change after the later clear");
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1180,6 +1304,7 @@ module tb_regs #(
     test_read_write();
     test_commit_timing();
     test_commit_refused();
+    test_ring_pending();
     test_live();
     test_counters();
     test_saturation();
