@@ -66,12 +66,11 @@ module dnd_ingest_framer #(
   endfunction
 
   // Distance to the nearest multiple of COLS, read from the rounding phase
-  function automatic logic [PHASE_W-1:0] edge_gap(distance_t value);
-    return value.phase >= PHASE_W'(HALF) ? value.phase - PHASE_W'(HALF)
-                                         : PHASE_W'(HALF) - value.phase;
+  function automatic logic [PHASE_W-1:0] edge_gap(logic [PHASE_W-1:0] phase);
+    return phase >= PHASE_W'(HALF) ? phase - PHASE_W'(HALF) : PHASE_W'(HALF) - phase;
   endfunction
 
-  function automatic logic nearer(distance_t first, distance_t second);
+  function automatic logic nearer(logic [PHASE_W-1:0] first, logic [PHASE_W-1:0] second);
     return edge_gap(first) < edge_gap(second);
   endfunction
 
@@ -243,7 +242,7 @@ module dnd_ingest_framer #(
   end
 
   // Compare the two distances one beat ahead, so the mark decision starts from a flop
-  assign held_nearer_d = nearer(from_held_d, from_accepted_d);
+  assign held_nearer_d = nearer(from_held_d.phase, from_accepted_d.phase);
 
   // Framing state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,7 +321,7 @@ module dnd_ingest_framer #(
       mark_end |-> past_end || new_row > CALC_W'(row_q));
   a_nearer_flag_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_nearer_q == nearer(
-      from_held_q, from_accepted_q
+      from_held_q.phase, from_accepted_q.phase
   ));
   a_rows_end_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
