@@ -45,7 +45,8 @@ enum {
   KIND_DOUBLE_MARK = 20,
   KIND_CUT_91 = 21,
   KIND_CUT_120 = 22,
-  KIND_CUT_136 = 23
+  KIND_CUT_136 = 23,
+  KIND_TLAST_MARK = 24
 };
 
 /* Row states after framing */
@@ -277,6 +278,7 @@ static void build_stream(int kind) {
   if (kind == KIND_TRUNCATED) build_count = 150 * COLS + 40;
   if (kind == KIND_SHORT) build_count = 2 * COLS + 10;
   if (kind == KIND_TINY) build_count = 1;
+  if (kind == KIND_TLAST_MARK) build_count = 150 * COLS + 1;
   build_beat[build_count - 1].last = 1;
 }
 

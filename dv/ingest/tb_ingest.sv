@@ -37,6 +37,7 @@ module tb_ingest;
   localparam int KIND_CUT_91 = 21;
   localparam int KIND_CUT_120 = 22;
   localparam int KIND_CUT_136 = 23;
+  localparam int KIND_TLAST_MARK = 24;
 
   localparam int ROW_INTACT = 1;
   localparam int ROW_LOST = 2;
@@ -850,6 +851,12 @@ module tb_ingest;
     send_block(KIND_CUT_120, 64, 1, 0, 0, 1);
     send_block(KIND_CUT_136, 64, 1, 0, 0, 1);
     drain();
+
+    // A row-start mark on the tlast beat ends two rows in one cycle
+    repeat (decode_cycles + 200) @(posedge clk);
+    send_block(KIND_TLAST_MARK, 64, 1, 0, 0, 1);
+    drain();
+    repeat (decode_cycles + 200) @(posedge clk);
     send_block(KIND_OVER_LENGTH, 64, 1, 0, 0, 1);
     send_block(KIND_MIXED, 64, 1, 1, 0, 1);
     drain();
