@@ -248,7 +248,14 @@ interface specification, section Framing, with counters and compares only. Two d
 beside the beat count, one from the last accepted mark and one from the held mark. Each record has a span
 that saturates at the acceptance distance (137), a phase counter modulo 182 that starts at 92, and a
 rounds counter that steps when the phase wraps. The rounds counter therefore holds ``d / 182`` rounded
-half up, and the new row index is the old one plus the larger of one and that count. The framer emits
+half up, and the new row index is the old one plus the larger of one and that count.
+
+When a mark arrives at least 137 bytes after a held mark, the framer uses the held mark only if its
+distance lies nearer a multiple of 182 than the distance from the accepted mark. The distance to the
+nearest multiple is read from the phase as ``|phase - 91|``, because the phase runs 91 ahead of the
+distance. The two values are compared on the next-state side of the distance records and the result is
+registered with them, so the decision at a mark starts from one flop (``held_nearer_q``). An assertion
+checks that this flag always agrees with the compare of the current records. The framer emits
 each placed byte with its row and column, and a row-end record when a row ends at an accepted mark or
 at ``tlast``. The record gives the bytes stored, the lost flag, the number of rows skipped after the row
 and whether the row is the block's last.
@@ -530,6 +537,10 @@ Registers, timebase and statistics
 and the error response are registered there, and writes take effect at the end of the access phase.
 ``dnd_regs_config`` holds the shadow and active copies of ``cfg_t``. It checks the shadow one cycle ahead,
 which is why a commit does not apply in the cycle after a shadow write, and copies it when no block is open.
+It also keeps the ``RING_PENDING`` bit of each stream. A commit that changes the stream's ring sets the bit.
+The DMA's adoption pulse (``ring_adopt_o`` of ``dnd_dma_ring``) clears it, and so does the registered
+``RING_SWITCH`` clear in a cycle where the switch bit is still set, which is the cycle in which the DMA
+drops the bit.
 The ``LATENCY`` register reads a constant table from ``decode_latency``. Event counters, interrupt status
 and the per-stream live registers are flops. The register map is in the interface specification, section
 Register map.
@@ -667,14 +678,20 @@ pattern, and the check on ``L_r`` rejects it. The C model applies the same rule.
 
 An ignored row-start mark is now held. In the plan a mark less than 137 bytes after the last accepted one
 was simply dropped. A row cut to less than half its length and followed by a full row then put the next
-mark less than one and a half rows away, so all later rows moved up by one. The held mark is taken as the
-start of the next row when the following mark comes a full row after it.
+mark less than one and a half rows away, so all later rows moved up by one. The held mark was first taken
+as the start of the next row whenever the following mark came a full row after it. That turned a false
+mark early in a row, most often a start mark repeated on the next byte, into a shift of every later row
+(review case B1). The held mark is now used only when its distance to the following mark lies nearer a
+whole number of rows than the distance from the accepted mark.
 
 A ring switch now latches. The plan restarted the indices and reported the switch. The built DMA also
 keeps the old ring's final producer index, ignores consumer writes and refuses commits that change the
 stream's ring until software clears ``RING_SWITCH``. A consumer write meant for the old ring can therefore
-not free slots of the new one, and a second change cannot overwrite the old producer index before
-software has read it.
+not free slots of the new one. The switch bit alone did not stop a second change committed before the
+first had reached the output, and the second switch then overwrote the old producer index without a new
+interrupt (review case B2). Each stream now has a ``RING_PENDING`` bit from the commit of a ring change
+until the output has adopted it or software has cleared the switch it caused, and a ring change is
+refused while either bit is set.
 
 The keep rule at ``tlast`` also checks that no kept block of the other bank still waits for its hand-off.
 The pass-1 failure list holds 16 positions and a count. The row syndromes and the row erasure info are two

@@ -3,7 +3,8 @@ Design review findings
 
 The microarchitecture was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through the plan and reported only faults they could show with a failing
-case. A second review of the plan added six more cases (S1 to S6). Every finding below was checked against
+case. A second review of the plan added six more cases (S1 to S6). An independent review of the design as
+built reported four cases (B1 to B4), of which two were found to hold. Every finding below was checked against
 the plan, and the plan was fixed as the table says. The last column names the tests that cover the case,
 by their names in ``make test`` (for example ``top_r1`` is the top-level test ``r1``).
 
@@ -146,3 +147,40 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - The old ring's final producer index is latched with the switch bit. Until software clears the bit,
        consumer writes for the stream are ignored and another ring change is refused.
      - ``top_commit_refused``, ``top_l3``, ``dma_dvd_128``, ``regs`` (ring change refused while switching)
+   * - B1
+     - A false mark early in a row, most often a start mark repeated on the next byte, is ignored and
+       held. The true mark of the next row comes at least 137 bytes after the held mark, so the held
+       mark opens the next row and every later row is stored one row late. Each row is still a valid
+       row codeword and is reported good, while the columns fail.
+     - high
+     - The held mark is used only when its distance to the new mark lies strictly nearer a multiple of
+       182 than the distance from the accepted mark. Otherwise the accepted mark decides and the held
+       mark is dropped. The nearness compare is registered one beat ahead.
+     - ``top_b1_false_marks``, ``top_b1_short_rows``, ``ingest`` (false marks 1, 2, 45, 46 and 100 bytes
+       into a row, a start mark on two consecutive bytes, rows cut to 50, 91, 100, 120 and 136 bytes)
+   * - B2
+     - Two commits that change one stream's ring within one block period are both accepted, because
+       ``RING_SWITCH`` is set only when the output reaches the first block of the new ring. The second
+       switch overwrites ``OLD_PRODUCER`` with the middle ring's index and raises no interrupt, so
+       software never learns that the last ring is live.
+     - high
+     - A ``RING_PENDING`` bit per stream is set by a commit that changes the ring and cleared when the
+       output adopts the change without a switch or when software clears a set ``RING_SWITCH``. A ring
+       change is refused while either bit is set.
+     - ``top_b2_slow_clear``, ``top_b2_clear_between``, ``regs`` (two ring commits with a slow clear and
+       with a clear before the switch, a clear that meets a switch), ``dma_dvd_128`` (adoption pulses)
+   * - B3
+     - A row cut short and followed by a held mark was reported to grow the release lag of the rows
+       that follow it.
+     - reported high, believed not to hold
+     - None. The framer stores the bytes after a held mark in the current row and carries the skipped
+       row in the skip count, so the release lag does not grow.
+     - ``top_b3_short_row_tail`` (also in the ``P = 16`` build), ``ingest`` (cut rows, hand-off checked
+       at exactly ``T + D0``)
+   * - B4
+     - A row-start mark on the ``tlast`` beat was reported to leave one of the two rows that end there
+       without a row-end record.
+     - reported high, believed not to hold
+     - None. An accepted mark on the ``tlast`` beat ends the current row and the row it opens in the
+       same cycle, so two row-end records are written.
+     - ``top_b4_tlast_mark``, ``ingest`` (mark on the ``tlast`` beat of a truncated block)

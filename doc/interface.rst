@@ -130,17 +130,22 @@ Blocks are framed by ``tlast`` at all times after reset, also while the decoder 
 with the first beat after a ``tlast`` or after reset and ends with its own ``tlast``. The cycle of the first
 beat is the block's arrival time and the cycle of its ``tlast`` beat is ``T``. A one-beat block is legal.
 
-Rows are indexed by position, so a slipped byte or a false mark costs one or two rows and never shifts the
-rest of the block:
+Rows are indexed by position, so a slipped byte, a short row or a false mark early in a row costs one or
+two rows and does not shift the rest of the block. The rules are as follows:
 
 * The first beat opens row 0. Row 0 is intact only if the first beat carries the row-start mark.
 * Let ``A`` be the beat of the last accepted mark (the first beat counts as accepted) and ``rA`` its row.
   A mark whose distance ``d`` from ``A`` is at least 137 bytes (three quarters of a row, rounded up) is
   accepted. It opens row ``rA + max(1, round(d / 182))``, where rounding is half up.
 * A mark closer than 137 bytes to ``A`` is ignored, and the current row becomes lost. The ignored mark is
-  held. If the next mark comes at least 137 bytes after the held mark, the held mark is taken to have
-  opened row ``rA + 1``, and the new mark opens row ``rA + 1 + max(1, round(d' / 182))``, where ``d'`` is
-  its distance from the held mark. A later held mark replaces an earlier one, and an accepted mark clears it.
+  held. A later held mark replaces an earlier one, and an accepted mark clears it.
+* A mark that comes at least 137 bytes after the held mark, at distance ``d'`` from it, is decided by
+  whichever of the two distances lies nearer a whole number of rows. Let ``e(x)`` be the distance of ``x``
+  from the nearest multiple of 182, that is ``min(x mod 182, 182 - x mod 182)``. If ``e(d') < e(d)``, the
+  held mark is taken to have opened row ``rA + 1``, and the new mark opens row
+  ``rA + 1 + max(1, round(d' / 182))``. On a tie, or when ``e(d)`` is smaller, the new mark opens row
+  ``rA + max(1, round(d / 182))`` and the held mark is dropped. The row that the held mark fell in stays
+  lost. A held mark less than 137 bytes before the new mark plays no part.
 * Bytes are stored in the current row at columns 0, 1, 2 and onward in arrival order. Bytes past column
   181 are discarded until the next accepted mark.
 * A row is intact if it opened with an accepted mark, received exactly 182 bytes and saw no ignored mark.
@@ -150,9 +155,36 @@ rest of the block:
 * A byte that would fall in a row past 207 is discarded, and the block is flagged over-length. Bytes up to
   ``tlast`` are still counted as part of the block.
 
+The table shows how common faults in row ``r``, opened at ``A``, are resolved. The next true row start
+comes at ``A + 182``, or at ``A + n + 182`` after a row cut to ``n`` bytes.
+
+.. list-table:: Framing examples
+   :header-rows: 1
+
+   * - Fault in row ``r``
+     - Rule used at the next mark
+     - Rows lost
+   * - False mark 1 to 45 bytes after ``A``, also a start mark repeated on the next byte
+     - Distance from ``A`` (``e(182) = 0``)
+     - ``r``
+   * - False mark 46 to 136 bytes after ``A``
+     - Distance from ``A`` (held mark less than 137 bytes before)
+     - ``r``
+   * - Row cut to ``n`` bytes, 1 to 136
+     - Held mark (``e(182) = 0 < e(n + 182)``)
+     - ``r`` and ``r + 1``
+   * - Row cut to 137 bytes or more
+     - Distance from ``A``
+     - ``r``
+   * - False mark 137 to 181 bytes after ``A``, also a mark on the byte before a row start
+     - The false mark is accepted, and the held true mark wins at the next mark
+     - ``r`` to ``r + 2``, and every later row is placed one row late
+
 Row indexing by distance cannot tell how many rows a run of short rows stood for. After a run of several
 rows that are each shorter than 137 bytes, the rules above can place the following rows away from their
-true position. A single short row, a slipped byte and a false mark cost one or two rows only.
+true position. A single short row, a slipped byte and a false mark less than 137 bytes after ``A`` cost one
+or two rows only. A false mark 137 bytes or more after ``A`` cannot be told from the end of a short row,
+so it shifts the rest of the block as the last line of the table shows.
 
 Each byte is stored at byte offset ``r * 182 + c`` of the block. Positions that received no byte hold
 zero. Lost rows therefore hold whatever bytes reached them and zeros elsewhere.
@@ -612,20 +644,31 @@ indices restart at 0, the old ring's final producer index is kept in the stream'
 and the stream's ``RING_SWITCH`` bit is set. The block's record, if the new ring has room for it, carries
 the ``ring_switch`` flag. A change of any of the three fields counts as a change.
 
-While ``RING_SWITCH`` is set, consumer writes for the stream are ignored and a commit that changes the
-stream's ring is refused. You clear the bit by writing one to it, after you have read what you need from
-the old ring. If a switch and a clear meet in the same cycle, the bit stays set. If a switch and a consumer
-write meet, the consumer index restarts at 0.
+While ``RING_SWITCH`` is set, consumer writes for the stream are ignored. You clear the bit by writing one
+to it, after you have read what you need from the old ring. If a switch and a clear meet in the same
+cycle, the bit stays set. If a switch and a consumer write meet, the consumer index restarts at 0.
 
 After reset every ring is unconfigured. The first block of a stream adopts the ring it captured, and its
 indices start at 0, without setting ``RING_SWITCH`` and without the record flag.
+
+Only one ring change per stream can be on its way to the output. A commit that changes any of the
+stream's ring fields sets the stream's ``RING_PENDING`` bit. The bit is cleared in one of two ways:
+
+* The output applies the change without setting ``RING_SWITCH``, as the first block after reset does.
+* You clear ``RING_SWITCH`` while it is set. A clear written before the switch has happened leaves
+  ``RING_PENDING`` set, and so does a clear that meets a switch.
+
+While ``RING_PENDING`` or ``RING_SWITCH`` is set, a commit that changes the stream's ring is refused. Every
+switch therefore raises its own interrupt, and ``OLD_PRODUCER`` always holds the final index of the ring
+the stream used just before the switch. Note that a change to a ring without slots is never applied by
+the output, because the blocks of such a stream are dropped, so it leaves ``RING_PENDING`` set until reset.
 
 Reset
 ~~~~~
 
 A reset empties the queue, forgets every ring and clears the indices, the old producer registers and the
-``RING_SWITCH`` bits. Bursts in flight are abandoned, so the memory interconnect must be reset with the
-block. While in reset, ``aw_valid``, ``w_valid`` and ``b_ready`` are low.
+``RING_SWITCH`` and ``RING_PENDING`` bits. Bursts in flight are abandoned, so the memory interconnect must
+be reset with the block. While in reset, ``aw_valid``, ``w_valid`` and ``b_ready`` are low.
 
 Events
 ~~~~~~
@@ -892,7 +935,7 @@ Register map
      - RING_STATUS
      - W1C
      - 0x0
-     - Ring switch status.
+     - Ring switch and ring change status. A write of one clears SWITCH only.
    * - 0x200 + 0x40 x stream + 0x4 x count
      - STAT_TOTAL
      - RO
@@ -991,7 +1034,7 @@ Register map
      - RING_SWITCH
      - 23:16
      - 0x0
-     - Streams whose ring changed while RING_SWITCH was set
+     - Streams whose ring changed while a ring change was pending or RING_SWITCH was set
    * - ACTIVE_CTRL
      - ENABLE
      - 0
@@ -1172,6 +1215,11 @@ Register map
      - 0
      - 0x0
      - The stream has moved to its new ring
+   * - RING_STATUS
+     - PENDING
+     - 1
+     - 0x0
+     - A committed ring change waits for the output or for the clear of SWITCH (read only)
    * - STAT_WINDOW
      - VALUE
      - 19:0
@@ -1245,7 +1293,8 @@ COMMIT_STATUS. A commit that takes effect sets COMMIT_DONE and clears COMMIT_STA
    * - A stream with a nonzero slot count has a base or a stride that is not a multiple of 256, or a
        stride below MIN_SLOT_STRIDE
      - RING_LAYOUT, one bit per stream
-   * - A stream whose RING_SWITCH status is set would change its base, slot count or stride
+   * - A stream whose RING_PENDING or RING_SWITCH status is set would change its base, slot count or
+       stride
      - RING_SWITCH, one bit per stream
 
 After reset both copies hold the reset configuration: decoder disabled, four passes, pass 1 with
@@ -1259,7 +1308,9 @@ The ring indices are kept by the output DMA, and the registers show them live. A
 is passed to the DMA in the cycle after the access phase (consumer_write_o and consumer_data_o).
 The DMA ignores it while the stream's RING_SWITCH status is set. RING_STATUS.SWITCH shows the
 DMA's ring switch status, and writing one to it clears the status in the cycle after the access
-phase (switch_clear_o). OLD_PRODUCER holds the final producer index of the ring the stream used
+phase (switch_clear_o). RING_STATUS.PENDING shows the stream's RING_PENDING status. It is read
+only, and it is cleared in the same cycle as RING_SWITCH or when the DMA adopts a ring
+(ring_adopt_o). OLD_PRODUCER holds the final producer index of the ring the stream used
 before its last switch.
 
 Interrupts
@@ -1412,7 +1463,7 @@ Where a case is not listed, the two requests touch different state and their ord
    * - A consumer index write and a ring switch of the stream
      - The switch wins and the consumer index restarts at 0
    * - A write of one to ``RING_SWITCH`` and a new switch of the stream
-     - The bit stays set
+     - The bit stays set, and so does ``RING_PENDING``
    * - A write of one to an interrupt status bit and a new event of that cause
      - The bit stays set
    * - A write of one to a ``STAT_CROSSED`` bit and a new crossing
