@@ -51,17 +51,32 @@ module dnd_ingest_framer #(
       rounds: '0
   };
 
-  // Step a distance by one byte; rounds counts round-half-up of span / COLS
+  // Distance from the mark before the accepted one, where only its row grid matters
+  typedef struct packed {
+    logic [PHASE_W-1:0]  phase;
+    logic [ROUNDS_W-1:0] rounds;
+  } grid_t;
+
+  // Step the phase and rounds by one byte; rounds counts round-half-up of span / COLS
+  function automatic grid_t step_grid(logic [PHASE_W-1:0] phase, logic [ROUNDS_W-1:0] rounds);
+    grid_t result;
+    if (phase == PHASE_W'(COLS - 1)) begin
+      result.phase  = '0;
+      result.rounds = rounds == ROUNDS_MAX ? rounds : rounds + 1'b1;
+    end else begin
+      result.phase  = phase + 1'b1;
+      result.rounds = rounds;
+    end
+    return result;
+  endfunction
+
   function automatic distance_t step(distance_t value);
     distance_t result;
-    result.span = value.span == SPAN_W'(ACCEPT) ? value.span : value.span + 1'b1;
-    if (value.phase == PHASE_W'(COLS - 1)) begin
-      result.phase  = '0;
-      result.rounds = value.rounds == ROUNDS_MAX ? value.rounds : value.rounds + 1'b1;
-    end else begin
-      result.phase  = value.phase + 1'b1;
-      result.rounds = value.rounds;
-    end
+    grid_t     grid;
+    grid          = step_grid(value.phase, value.rounds);
+    result.span   = value.span == SPAN_W'(ACCEPT) ? value.span : value.span + 1'b1;
+    result.phase  = grid.phase;
+    result.rounds = grid.rounds;
     return result;
   endfunction
 
@@ -72,6 +87,14 @@ module dnd_ingest_framer #(
 
   function automatic logic nearer(logic [PHASE_W-1:0] first, logic [PHASE_W-1:0] second);
     return edge_gap(first) < edge_gap(second);
+  endfunction
+
+  // An early mark re-anchors the row when it lies nearer the grid of the mark before
+  function automatic logic reanchor_allowed(logic valid, grid_t from_previous,
+                                            logic [INDEX_W-1:0] row_gap,
+                                            logic [PHASE_W-1:0] anchor_gap);
+    return valid && anchor_gap != '0 && edge_gap(from_previous.phase) < anchor_gap &&
+        from_previous.rounds == ROUNDS_W'(row_gap);
   endfunction
 
   function automatic logic [CALC_W-1:0] at_least_one(logic [ROUNDS_W-1:0] rounds);
@@ -102,6 +125,11 @@ module dnd_ingest_framer #(
   logic                           held_q;
   distance_t                      from_held_q;
   logic                           held_nearer_q;
+  logic                           has_previous_q;
+  grid_t                          from_previous_q;
+  logic      [       INDEX_W-1:0] row_gap_q;
+  logic      [       PHASE_W-1:0] anchor_gap_q;
+  logic                           reanchor_ok_q;
 
   logic                           open_d;
   logic      [       INDEX_W-1:0] row_d;
@@ -111,6 +139,11 @@ module dnd_ingest_framer #(
   logic                           held_d;
   distance_t                      from_held_d;
   logic                           held_nearer_d;
+  logic                           has_previous_d;
+  grid_t                          from_previous_d;
+  logic      [       INDEX_W-1:0] row_gap_d;
+  logic      [       PHASE_W-1:0] anchor_gap_d;
+  logic                           reanchor_ok_d;
   logic                           bank;
 
   // Outcome of this beat
@@ -124,6 +157,7 @@ module dnd_ingest_framer #(
 
   logic                           accept_held;
   logic                           accept_direct;
+  logic                           reanchor;
   logic      [        CALC_W-1:0] new_row;
   logic                           past_end;
 
@@ -157,6 +191,7 @@ module dnd_ingest_framer #(
   // Take the held mark as a row start only when it lies nearer a row boundary
   assign accept_held = mark_q && held_q && held_nearer_q && from_held_q.span == SPAN_W'(ACCEPT);
   assign accept_direct = mark_q && !accept_held && from_accepted_q.span == SPAN_W'(ACCEPT);
+  assign reanchor = mark_q && !accept_held && !accept_direct && reanchor_ok_q;
   assign new_row = accept_held ? CALC_W'(row_q) + 1'b1 + at_least_one(
       from_held_q.rounds
   ) : CALC_W'(row_q) + at_least_one(
@@ -172,6 +207,10 @@ module dnd_ingest_framer #(
     from_accepted_d = step(from_accepted_q);
     held_d          = held_q;
     from_held_d     = step(from_held_q);
+    has_previous_d  = has_previous_q;
+    from_previous_d = step_grid(from_previous_q.phase, from_previous_q.rounds);
+    row_gap_d       = row_gap_q;
+    anchor_gap_d    = anchor_gap_q;
     place           = 1'b0;
     place_col       = INDEX_W'(count_q);
     mark_end        = 1'b0;
@@ -188,6 +227,7 @@ module dnd_ingest_framer #(
       intact_d        = mark_q;
       from_accepted_d = DISTANCE_ONE;
       held_d          = 1'b0;
+      has_previous_d  = 1'b0;
       place           = 1'b1;
       place_col       = '0;
     end else if (valid_q && store_q && open_q) begin
@@ -202,6 +242,19 @@ module dnd_ingest_framer #(
         mark_row.block_last = past_end;
         from_accepted_d = DISTANCE_ONE;
         held_d = 1'b0;
+
+        // Keep the grid of the mark before, the held one if it opened a row
+        has_previous_d = 1'b1;
+        if (accept_held) begin
+          from_previous_d = step_grid(from_held_q.phase, from_held_q.rounds);
+          row_gap_d       = INDEX_W'(at_least_one(from_held_q.rounds));
+          anchor_gap_d    = edge_gap(from_held_q.phase);
+        end else begin
+          from_previous_d = step_grid(from_accepted_q.phase, from_accepted_q.rounds);
+          row_gap_d       = INDEX_W'(at_least_one(from_accepted_q.rounds));
+          anchor_gap_d    = edge_gap(from_accepted_q.phase);
+        end
+
         if (past_end) begin
           open_d      = 1'b0;
           over_length = 1'b1;
@@ -213,8 +266,13 @@ module dnd_ingest_framer #(
           place_col = '0;
         end
       end else begin
-        // Store up to the last column, hold an early mark
-        if (mark_q) begin
+        // Store up to the last column, and re-anchor or hold an early mark
+        if (reanchor) begin
+          intact_d        = 1'b0;
+          from_accepted_d = DISTANCE_ONE;
+          held_d          = 1'b0;
+          anchor_gap_d    = edge_gap(from_previous_q.phase);
+        end else if (mark_q) begin
           intact_d    = 1'b0;
           held_d      = 1'b1;
           from_held_d = DISTANCE_ONE;
@@ -241,8 +299,9 @@ module dnd_ingest_framer #(
     last_row.bank = bank;
   end
 
-  // Compare the two distances one beat ahead, so the mark decision starts from a flop
+  // Compare the distances one beat ahead, so the mark decision starts from a flop
   assign held_nearer_d = nearer(from_held_d.phase, from_accepted_d.phase);
+  assign reanchor_ok_d = reanchor_allowed(has_previous_d, from_previous_d, row_gap_d, anchor_gap_d);
 
   // Framing state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,6 +315,11 @@ module dnd_ingest_framer #(
       held_q          <= 1'b0;
       from_held_q     <= DISTANCE_ONE;
       held_nearer_q   <= 1'b0;
+      has_previous_q  <= 1'b0;
+      from_previous_q <= '0;
+      row_gap_q       <= '0;
+      anchor_gap_q    <= '0;
+      reanchor_ok_q   <= 1'b0;
     end else if (valid_q) begin
       if (first_q) begin
         block_bank_q <= bank_q;
@@ -268,6 +332,11 @@ module dnd_ingest_framer #(
       held_q          <= held_d;
       from_held_q     <= from_held_d;
       held_nearer_q   <= held_nearer_d;
+      has_previous_q  <= has_previous_d;
+      from_previous_q <= from_previous_d;
+      row_gap_q       <= row_gap_d;
+      anchor_gap_q    <= anchor_gap_d;
+      reanchor_ok_q   <= reanchor_ok_d;
     end
   end
 
@@ -323,6 +392,14 @@ module dnd_ingest_framer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_nearer_q == nearer(
       from_held_q.phase, from_accepted_q.phase
   ));
+  a_reanchor_flag_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reanchor_ok_q == reanchor_allowed(
+      has_previous_q, from_previous_q, row_gap_q, anchor_gap_q
+  ));
+  a_reanchor_nearer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && store_q && open_q && !first_q && reanchor |->
+      anchor_gap_d < anchor_gap_q && row_d == row_q);
   a_rows_end_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_end |-> int'(mark_row.row) + int'(mark_row.skip) < ROWS);

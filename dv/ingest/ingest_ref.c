@@ -46,7 +46,13 @@ enum {
   KIND_CUT_91 = 21,
   KIND_CUT_120 = 22,
   KIND_CUT_136 = 23,
-  KIND_TLAST_MARK = 24
+  KIND_TLAST_MARK = 24,
+  KIND_FALSE_137 = 25,
+  KIND_FALSE_150 = 26,
+  KIND_FALSE_170 = 27,
+  KIND_FALSE_180 = 28,
+  KIND_FALSE_181 = 29,
+  KIND_EARLY_DOUBLE = 30
 };
 
 /* Row states after framing */
@@ -181,6 +187,11 @@ static int false_mark_col(int kind) {
     case KIND_FALSE_2: return 2;
     case KIND_FALSE_45: return 45;
     case KIND_FALSE_46: return 46;
+    case KIND_FALSE_137: return 137;
+    case KIND_FALSE_150: return 150;
+    case KIND_FALSE_170: return 170;
+    case KIND_FALSE_180: return 180;
+    case KIND_FALSE_181: return 181;
     default: return 0;
   }
 }
@@ -246,6 +257,10 @@ static void build_stream(int kind) {
       for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col <= 1);
       continue;
     }
+    if (kind == KIND_EARLY_DOUBLE && (row == 0 || row == 149)) {
+      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == COLS - 1);
+      continue;
+    }
     if (cut_length(kind) > 0 && row == 80) {
       emit_row(row_bytes, cut_length(kind), flags);
       continue;
@@ -283,8 +298,10 @@ static void build_stream(int kind) {
 }
 
 /* Framing by the distance rules: marks from three quarters of a row, rounding half up */
+static int rounded_rows(int distance) { return (2 * distance + COLS) / (2 * COLS); }
+
 static int rows_for(int distance) {
-  int rounded = (2 * distance + COLS) / (2 * COLS);
+  int rounded = rounded_rows(distance);
   return rounded < 1 ? 1 : rounded;
 }
 
@@ -297,6 +314,7 @@ static int edge_gap(int x) {
 static void frame(slot_t *slot) {
   const int accept_distance = (3 * COLS + 3) / 4;
   int row = 0, count = 0, intact, open = 1, accepted_at = 0, held_at = -1;
+  int previous_at = -1, previous_row = 0;
   int index;
 
   memset(slot->stored, 0, sizeof(slot->stored));
@@ -314,14 +332,20 @@ static void frame(slot_t *slot) {
       int next = -1;
       int from_accepted = index - accepted_at;
       int from_held = index - held_at;
+      int from_previous = index - previous_at;
+      int anchor_gap = previous_at >= 0 ? edge_gap(accepted_at - previous_at) : 0;
+      int by_held = 0;
       if (held_at >= 0 && from_held >= accept_distance &&
           edge_gap(from_held) < edge_gap(from_accepted)) {
         next = row + 1 + rows_for(from_held);
+        by_held = 1;
       } else if (from_accepted >= accept_distance) {
         next = row + rows_for(from_accepted);
       }
       if (next >= 0) {
         int skipped;
+        previous_at = by_held ? held_at : accepted_at;
+        previous_row = by_held ? row + 1 : row;
         slot->state[row] = intact && count == COLS ? ROW_INTACT : ROW_LOST;
         for (skipped = row + 1; skipped < next && skipped < ROWS; skipped++) {
           slot->state[skipped] = ROW_SKIPPED;
@@ -336,6 +360,12 @@ static void frame(slot_t *slot) {
         row = next;
         count = 0;
         intact = 1;
+      } else if (anchor_gap > 0 && edge_gap(from_previous) < anchor_gap &&
+                 rounded_rows(from_previous) == row - previous_row) {
+        /* Re-anchor the row on a mark nearer the grid of the mark before */
+        intact = 0;
+        accepted_at = index;
+        held_at = -1;
       } else {
         intact = 0;
         held_at = index;

@@ -38,6 +38,12 @@ module tb_ingest;
   localparam int KIND_CUT_120 = 22;
   localparam int KIND_CUT_136 = 23;
   localparam int KIND_TLAST_MARK = 24;
+  localparam int KIND_FALSE_137 = 25;
+  localparam int KIND_FALSE_150 = 26;
+  localparam int KIND_FALSE_170 = 27;
+  localparam int KIND_FALSE_180 = 28;
+  localparam int KIND_FALSE_181 = 29;
+  localparam int KIND_EARLY_DOUBLE = 30;
 
   localparam int ROW_INTACT = 1;
   localparam int ROW_LOST = 2;
@@ -262,6 +268,8 @@ module tb_ingest;
       KIND_FALSE_1, KIND_FALSE_2, KIND_FALSE_45, KIND_FALSE_46: return 1;
       KIND_MISSING_MARK, KIND_DOUBLE_MARK: return 2;
       KIND_CUT_50, KIND_CUT_91, KIND_CUT_100, KIND_CUT_120, KIND_CUT_136: return 2;
+      KIND_FALSE_137, KIND_FALSE_150, KIND_FALSE_170, KIND_FALSE_180, KIND_FALSE_181: return 2;
+      KIND_EARLY_DOUBLE: return 4;
       default: return -1;
     endcase
   endfunction
@@ -850,6 +858,17 @@ module tb_ingest;
     drain();
     send_block(KIND_CUT_120, 64, 1, 0, 0, 1);
     send_block(KIND_CUT_136, 64, 1, 0, 0, 1);
+    drain();
+
+    // False marks late in a row, and a start mark repeated on the byte before
+    send_block(KIND_FALSE_137, 64, 1, 0, 0, 1);
+    send_block(KIND_FALSE_150, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_FALSE_170, 64, 1, 0, 0, 1);
+    send_block(KIND_FALSE_180, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_FALSE_181, 64, 1, 0, 0, 1);
+    send_block(KIND_EARLY_DOUBLE, 64, 1, 0, 1, 1);
     drain();
 
     // A row-start mark on the tlast beat ends two rows in one cycle
