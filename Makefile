@@ -26,7 +26,7 @@ VL_SIM := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lin
 	--x-assign unique --x-initial unique -Irtl -CFLAGS -O1
 VL_RUN_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-UNIT_TESTS = codec model engine_p4 engine_p8 engine_p16 storage ingest corrector scheduler_p4 scheduler_p8 \
+UNIT_TESTS = codec model engine_p4 engine_p8 engine_p16 storage ingest framing_sweep corrector scheduler_p4 scheduler_p8 \
 	scheduler_p16 scheduler_sweep dma_dvd_128 dma_dvd_256 dma_small_64 regs
 TOP_TESTS = $(addprefix top_,$(TOP_RUNS)) $(TOP_VARIANTS)
 SIM_TESTS = sim_engine_p8 sim_top_smoke sim_top_errors sim_top_r2 sim_top_s3 sim_top_reset_busy sim_top_sync

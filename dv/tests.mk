@@ -18,6 +18,14 @@ endef
 CODEC_C := dv/model/dnd_codec.c
 
 $(eval $(call VL_TEST,ingest,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),,+seed=$(SEED)))
+
+# Framing rules of the ingest reference against every single fault
+.PHONY: test-framing_sweep
+test-framing_sweep:
+	@mkdir -p $(BUILD_DIR)/test
+	@echo "[build] framing sweep"
+	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/framing_sweep dv/ingest/framing_sweep.c $(CODEC_C)
+	$(BUILD_DIR)/test/framing_sweep $(SEED)
 $(eval $(call VL_TEST,regs,tb_regs,dv/regs/regs.f,dv/regs/regs_dpi.c,-CFLAGS -I$(CURDIR)/sw,+seed=$(SEED)))
 $(eval $(call VL_TEST,dma_dvd_128,tb_dma,dv/dma/dma.f,,-GGEOMETRY=0 -GAXI_DATA_WIDTH=128,+seed=$(SEED)))
 $(eval $(call VL_TEST,dma_dvd_256,tb_dma,dv/dma/dma.f,,-GGEOMETRY=0 -GAXI_DATA_WIDTH=256,+seed=$(SEED)))

@@ -12,7 +12,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 # Tests without build and run rules, where storage has a runner of its own
-OWN_RUNNER = {"codec", "model", "storage"}
+OWN_RUNNER = {"codec", "model", "storage", "framing_sweep"}
 
 Point = collections.namedtuple("Point", "kind file line column branch span count")
 

@@ -1,0 +1,102 @@
+/* Framing rule sweep */
+
+#include <stdlib.h>
+
+#include "ingest_ref.c"
+
+#define FAULT_ROW 70
+#define MOST_LOST 2
+
+static slot_t sweep_slot;
+static int checked;
+static int failures;
+
+/* Frame the built stream and check its cost */
+static void check_stream(const char *fault, int size) {
+  build_beat[build_count - 1].last = 1;
+  sweep_slot.beats = build_count;
+  memcpy(sweep_slot.beat, build_beat, sizeof(beat_t) * (size_t)build_count);
+  frame(&sweep_slot);
+  checked++;
+  if (sweep_slot.rows_lost > MOST_LOST || sweep_slot.rows_misplaced != 0) {
+    failures++;
+    printf("[sweep] FAIL %s %d: %d rows lost, %d misplaced\n", fault, size, sweep_slot.rows_lost,
+           sweep_slot.rows_misplaced);
+  }
+}
+
+/* Emit every row but one in full, with marks */
+static void emit_rows(int first, int last) {
+  int row;
+  for (row = first; row < last; row++) emit_row(clean[row], COLS, NULL);
+}
+
+static void false_mark(int fault_row, int offset) {
+  int col;
+  build_count = 0;
+  emit_rows(0, fault_row);
+  for (col = 0; col < COLS; col++) emit(clean[fault_row][col], 0, col == 0 || col == offset);
+  emit_rows(fault_row + 1, ROWS);
+  check_stream("false mark at", offset);
+}
+
+static void short_row(int fault_row, int length) {
+  build_count = 0;
+  emit_rows(0, fault_row);
+  emit_row(clean[fault_row], length, NULL);
+  emit_rows(fault_row + 1, ROWS);
+  check_stream("short row of", length);
+}
+
+static void inserted_byte(int fault_row, int position) {
+  int col;
+  build_count = 0;
+  emit_rows(0, fault_row);
+  for (col = 0; col <= COLS; col++) {
+    if (col == position) emit(0xa5, 0, col == 0);
+    if (col < COLS) emit(clean[fault_row][col], 0, col == 0 && position != 0);
+  }
+  emit_rows(fault_row + 1, ROWS);
+  check_stream("inserted byte at", position);
+}
+
+static void dropped_byte(int fault_row, int position) {
+  int col;
+  build_count = 0;
+  emit_rows(0, fault_row);
+  for (col = 0; col < COLS; col++) {
+    if (col != position) emit(clean[fault_row][col], 0, col == 0 || (position == 0 && col == 1));
+  }
+  emit_rows(fault_row + 1, ROWS);
+  check_stream("dropped byte at", position);
+}
+
+static void missing_mark(int fault_row) {
+  int col;
+  build_count = 0;
+  emit_rows(0, fault_row);
+  for (col = 0; col < COLS; col++) emit(clean[fault_row][col], 0, 0);
+  emit_rows(fault_row + 1, ROWS);
+  check_stream("missing mark in row", fault_row);
+}
+
+int main(int argc, char **argv) {
+  static const int fault_rows[] = {0, 1, FAULT_ROW, ROWS - 3};
+  int index, size;
+
+  ingest_ref_seed(argc > 1 ? atoi(argv[1]) : 1);
+  make_clean_block();
+
+  for (index = 0; index < (int)(sizeof(fault_rows) / sizeof(fault_rows[0])); index++) {
+    int fault_row = fault_rows[index];
+    printf("[sweep] faults in row %d\n", fault_row);
+    for (size = 1; size < COLS; size++) false_mark(fault_row, size);
+    for (size = 1; size < COLS; size++) short_row(fault_row, size);
+    for (size = 0; size <= COLS; size++) inserted_byte(fault_row, size);
+    for (size = 0; size < COLS; size++) dropped_byte(fault_row, size);
+    if (fault_row > 0) missing_mark(fault_row);
+  }
+
+  printf("[sweep] %d streams, %d failed\n", checked, failures);
+  return failures != 0 || checked == 0;
+}
