@@ -255,10 +255,20 @@ distance lies nearer a multiple of 182 than the distance from the accepted mark.
 nearest multiple is read from the phase as ``|phase - 91|``, because the phase runs 91 ahead of the
 distance. The two values are compared on the next-state side of the distance records and the result is
 registered with them, so the decision at a mark starts from one flop (``held_nearer_q``). An assertion
-checks that this flag always agrees with the compare of the current records. The framer emits
-each placed byte with its row and column, and a row-end record when a row ends at an accepted mark or
-at ``tlast``. The record gives the bytes stored, the lost flag, the number of rows skipped after the row
-and whether the row is the block's last.
+checks that this flag always agrees with the compare of the current records.
+
+A third record, without a span, runs from the accepted mark before the last one. When a mark is accepted,
+the framer loads it from the record that measured the new mark (the held record if the held mark opened
+a row) and keeps the row gap and the edge distance ``|phase - 91|`` that the new mark had from it. An
+ignored mark re-anchors the row when this record shows a smaller edge distance than the stored one, the
+stored one is nonzero, and its rounds count equals the row gap. The compare is again made on the
+next-state side and registered (``reanchor_ok_q``), and an assertion keeps the flag in step. A re-anchor
+restarts the accepted record, clears the held mark and marks the row lost, while the column count runs
+on.
+
+The framer emits each placed byte with its row and column, and a row-end record when a row ends at an
+accepted mark or at ``tlast``. The record gives the bytes stored, the lost flag, the number of rows
+skipped after the row and whether the row is the block's last.
 
 Row syndromes and flags
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -682,7 +692,10 @@ mark less than one and a half rows away, so all later rows moved up by one. The 
 as the start of the next row whenever the following mark came a full row after it. That turned a false
 mark early in a row, most often a start mark repeated on the next byte, into a shift of every later row
 (review case B1). The held mark is now used only when its distance to the following mark lies nearer a
-whole number of rows than the distance from the accepted mark.
+whole number of rows than the distance from the accepted mark. A false mark late enough in a row to be
+accepted, most often a start mark also seen on the byte before the true one, still held the true mark,
+and the held mark then won at the next row. The true mark now re-anchors the row when it lies nearer the
+row grid of the mark before, so the shift is gone.
 
 A ring switch now latches. The plan restarted the indices and reported the switch. The built DMA also
 keeps the old ring's final producer index, ignores consumer writes and refuses commits that change the

@@ -155,9 +155,13 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - high
      - The held mark is used only when its distance to the new mark lies strictly nearer a multiple of
        182 than the distance from the accepted mark. Otherwise the accepted mark decides and the held
-       mark is dropped. The nearness compare is registered one beat ahead.
-     - ``top_b1_false_marks``, ``top_b1_short_rows``, ``ingest`` (false marks 1, 2, 45, 46 and 100 bytes
-       into a row, a start mark on two consecutive bytes, rows cut to 50, 91, 100, 120 and 136 bytes)
+       mark is dropped. A false mark 137 to 181 bytes into a row is accepted, and the true mark that
+       follows re-anchors the row when it lies nearer the row grid of the mark before. Both compares are
+       registered one beat ahead.
+     - ``top_b1_false_marks``, ``top_b1_short_rows``, ``ingest`` (false marks 1, 2, 45, 46, 100, 137,
+       150, 170, 180 and 181 bytes into a row, a start mark on two consecutive bytes in either order,
+       rows cut to 50, 91, 100, 120 and 136 bytes), ``framing_sweep`` (the framing rules against every
+       false mark and short row of 1 to 181 bytes, and every inserted and dropped byte)
    * - B2
      - Two commits that change one stream's ring within one block period are both accepted, because
        ``RING_SWITCH`` is set only when the output reaches the first block of the new ring. The second

@@ -130,8 +130,8 @@ Blocks are framed by ``tlast`` at all times after reset, also while the decoder 
 with the first beat after a ``tlast`` or after reset and ends with its own ``tlast``. The cycle of the first
 beat is the block's arrival time and the cycle of its ``tlast`` beat is ``T``. A one-beat block is legal.
 
-Rows are indexed by position, so a slipped byte, a short row or a false mark early in a row costs one or
-two rows and does not shift the rest of the block. The rules are as follows:
+Rows are indexed by position, so a slipped byte, a short row or a false mark costs one or two rows and
+does not shift the rest of the block. The rules are as follows:
 
 * The first beat opens row 0. Row 0 is intact only if the first beat carries the row-start mark.
 * Let ``A`` be the beat of the last accepted mark (the first beat counts as accepted) and ``rA`` its row.
@@ -146,6 +146,17 @@ two rows and does not shift the rest of the block. The rules are as follows:
   ``rA + 1 + max(1, round(d' / 182))``. On a tie, or when ``e(d)`` is smaller, the new mark opens row
   ``rA + max(1, round(d / 182))`` and the held mark is dropped. The row that the held mark fell in stays
   lost. A held mark less than 137 bytes before the new mark plays no part.
+* Let ``P`` be the accepted mark before ``A`` and ``rP`` its row. ``P`` exists once two marks of the block
+  have been accepted, counting the first beat, and a held mark taken to have opened row ``rA + 1`` counts as accepted. An ignored
+  mark ``M`` re-anchors row ``rA`` instead of being held when all of the following are true:
+
+  * ``A`` was accepted off the row grid of ``P``, that is ``e(A - P) > 0``.
+  * ``M`` lies nearer that grid than ``A`` did, that is ``e(M - P) < e(A - P)``.
+  * ``M`` falls in row ``rA`` counted from ``P``, that is ``round((M - P) / 182) = rA - rP``.
+
+  ``M`` then replaces ``A`` as the accepted mark of row ``rA``. Later distances are measured from ``M``,
+  ``P`` is kept, and a held mark is dropped. Row ``rA`` stays lost because it saw an ignored mark, and its
+  bytes continue at the next columns. An ignored mark that does not re-anchor is held.
 * Bytes are stored in the current row at columns 0, 1, 2 and onward in arrival order. Bytes past column
   181 are discarded until the next accepted mark.
 * A row is intact if it opened with an accepted mark, received exactly 182 bytes and saw no ignored mark.
@@ -176,15 +187,14 @@ comes at ``A + 182``, or at ``A + n + 182`` after a row cut to ``n`` bytes.
    * - Row cut to 137 bytes or more
      - Distance from ``A``
      - ``r``
-   * - False mark 137 to 181 bytes after ``A``, also a mark on the byte before a row start
-     - The false mark is accepted, and the held true mark wins at the next mark
-     - ``r`` to ``r + 2``, and every later row is placed one row late
+   * - False mark 137 to 181 bytes after ``A``, also a start mark repeated on the byte before
+     - The false mark opens row ``r + 1``, and the true mark re-anchors it (``e(182) = 0``)
+     - ``r`` and ``r + 1``
 
 Row indexing by distance cannot tell how many rows a run of short rows stood for. After a run of several
 rows that are each shorter than 137 bytes, the rules above can place the following rows away from their
-true position. A single short row, a slipped byte and a false mark less than 137 bytes after ``A`` cost one
-or two rows only. A false mark 137 bytes or more after ``A`` cannot be told from the end of a short row,
-so it shifts the rest of the block as the last line of the table shows.
+true position. A single short row, a slipped byte, a missing mark and a single false mark cost one or two
+rows only.
 
 Each byte is stored at byte offset ``r * 182 + c`` of the block. Positions that received no byte hold
 zero. Lost rows therefore hold whatever bytes reached them and zeros elsewhere.
