@@ -154,6 +154,8 @@ module dnd_formal_queue (
     arrival_kept.raw_mode     = arrival_i.raw_mode;
     arrival_kept.passes       = arrival_i.passes;
     arrival_kept.ring         = arrival_i.ring;
+    arrival_kept.ring_change  = arrival_i.ring_change;
+    arrival_kept.ring_epoch   = arrival_i.ring_epoch;
     arrival_kept.multi_header = arrival_i.multi_header;
     arrival_kept.drop_reason  = arrival_i.drop_reason;
   end

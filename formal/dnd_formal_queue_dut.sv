@@ -69,6 +69,8 @@ module dnd_formal_queue_dut (
       entry_o[slot].raw_mode     = u_queue.entries_q[slot].raw_mode;
       entry_o[slot].passes       = u_queue.entries_q[slot].passes;
       entry_o[slot].ring         = u_queue.entries_q[slot].ring;
+      entry_o[slot].ring_change  = u_queue.entries_q[slot].ring_change;
+      entry_o[slot].ring_epoch   = u_queue.entries_q[slot].ring_epoch;
       entry_o[slot].multi_header = u_queue.entries_q[slot].multi_header;
       entry_o[slot].drop_reason  = u_queue.entries_q[slot].drop_reason;
     end

@@ -36,7 +36,8 @@ module dnd_dma #(
     output logic [dnd_pkg::MAX_STREAMS-1:0][15:0] producer_o,
     output logic [dnd_pkg::MAX_STREAMS-1:0][15:0] consumer_o,
     output logic [dnd_pkg::MAX_STREAMS-1:0] ring_switch_o,
-    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_adopt_o,  // ring applied without RING_SWITCH
+    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_reached_o,  // block carrying a ring change served
+    output logic ring_reached_epoch_o,
     output logic [dnd_pkg::MAX_STREAMS-1:0][15:0] old_producer_o,
     // Each record as it is issued, for the statistics
     output logic record_valid_o,
@@ -89,6 +90,9 @@ module dnd_dma #(
   logic         [          AXI_ADDR_W-1:0] current_slot;
   logic                                    head_stream_built;
   logic                                    ring_changed_q;
+  logic                                    head_change_q;
+  logic                                    head_epoch_q;
+  logic                                    ring_reach;
   logic         [         MAX_STREAMS-1:0] stream_select_q;
   ring_cfg_t                               service_ring_q;
   logic         [                    15:0] service_producer_q;
@@ -181,7 +185,8 @@ module dnd_dma #(
       .producers_o       (producer_o),
       .consumers_o       (consumer_o),
       .ring_switch_o     (ring_switch_o),
-      .ring_adopt_o      (ring_adopt_o),
+      .reach_i           (ring_reach),
+      .ring_reached_o    (ring_reached_o),
       .old_producers_o   (old_producer_o)
   );
 
@@ -192,12 +197,20 @@ module dnd_dma #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_changed_q  <= 1'b0;
+      head_change_q   <= 1'b0;
+      head_epoch_q    <= 1'b0;
       stream_select_q <= '0;
     end else begin
       ring_changed_q  <= head.ring != current_ring;
+      head_change_q   <= head_valid && head.ring_change;
+      head_epoch_q    <= head.ring_epoch;
       stream_select_q <= MAX_STREAMS'(1) << head.stream;
     end
   end
+
+  // Report a served block that carries a ring change, switched or not
+  assign ring_reach = state_q == STATE_RING && head_change_q;
+  assign ring_reached_epoch_o = head_epoch_q;
 
   // Capture the ring of the head block
   // The copy is taken in STATE_RING as the ring will be after that cycle, with a switch or a
@@ -466,7 +479,10 @@ module dnd_dma #(
   a_ring_compare_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == STATE_RING |-> ring_changed_q == (head.ring != current_ring)
-          && stream_select_q == MAX_STREAMS'(1) << head.stream);
+          && stream_select_q == MAX_STREAMS'(1) << head.stream
+          && head_change_q == head.ring_change && head_epoch_q == head.ring_epoch);
+  a_reach_built_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_reach |-> head_stream_built);
   a_drain_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done_o |=> !drain_done_o);
 

@@ -45,6 +45,8 @@ module dnd_dma_queue #(
     logic                raw_mode;
     logic [PASS_W-1:0]   passes;
     ring_cfg_t           ring;
+    logic                ring_change;
+    logic                ring_epoch;
     logic                multi_header;
     drop_reason_e        drop_reason;
   } entry_t;
@@ -95,6 +97,8 @@ module dnd_dma_queue #(
     arrival_entry.raw_mode     = arrival_i.raw_mode;
     arrival_entry.passes       = arrival_i.passes;
     arrival_entry.ring         = arrival_i.ring;
+    arrival_entry.ring_change  = arrival_i.ring_change;
+    arrival_entry.ring_epoch   = arrival_i.ring_epoch;
     arrival_entry.multi_header = arrival_i.multi_header;
     arrival_entry.drop_reason  = arrival_i.drop_reason;
   end
@@ -193,6 +197,8 @@ module dnd_dma_queue #(
     head_o.raw_mode     = head_q.raw_mode;
     head_o.passes       = head_q.passes;
     head_o.ring         = head_q.ring;
+    head_o.ring_change  = head_q.ring_change;
+    head_o.ring_epoch   = head_q.ring_epoch;
     head_o.multi_header = head_q.multi_header;
     head_o.drop_reason  = head_q.drop_reason;
   end

@@ -17,6 +17,7 @@ module dnd_dma_ring #(
     output logic               [ dnd_pkg::AXI_ADDR_W-1:0]       slot_o,
     input  logic                                                switch_i,
     input  dnd_pkg::ring_cfg_t                                  switch_ring_i,
+    input  logic                                                reach_i,
     input  logic                                                advance_i,
     input  logic               [                    15:0]       advance_producer_i,
     input  logic               [ dnd_pkg::AXI_ADDR_W-1:0]       advance_slot_i,
@@ -29,7 +30,7 @@ module dnd_dma_ring #(
     output logic               [dnd_pkg::MAX_STREAMS-1:0][15:0] producers_o,
     output logic               [dnd_pkg::MAX_STREAMS-1:0][15:0] consumers_o,
     output logic               [dnd_pkg::MAX_STREAMS-1:0]       ring_switch_o,
-    output logic               [dnd_pkg::MAX_STREAMS-1:0]       ring_adopt_o,
+    output logic               [dnd_pkg::MAX_STREAMS-1:0]       ring_reached_o,
     output logic               [dnd_pkg::MAX_STREAMS-1:0][15:0] old_producers_o
 );
 
@@ -92,7 +93,7 @@ module dnd_dma_ring #(
       assign consumers_o[stream]     = consumer_q;
       assign consumer_nexts[stream]  = consumer_taken ? consumer_data_i : consumer_q;
       assign ring_switch_o[stream]   = switch_q;
-      assign ring_adopt_o[stream]    = switch_i && selected && ring_q.slots == '0;
+      assign ring_reached_o[stream]  = reach_i && selected;
       assign old_producers_o[stream] = old_producer_q;
 
 `ifndef SYNTHESIS
@@ -110,7 +111,7 @@ module dnd_dma_ring #(
       assign consumers_o[stream]     = '0;
       assign consumer_nexts[stream]  = '0;
       assign ring_switch_o[stream]   = 1'b0;
-      assign ring_adopt_o[stream]    = 1'b0;
+      assign ring_reached_o[stream]  = 1'b0;
       assign old_producers_o[stream] = '0;
     end
   end
@@ -126,10 +127,14 @@ module dnd_dma_ring #(
 `ifndef SYNTHESIS
   a_stream_exists :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      switch_i || advance_i |-> int'(stream_i) < BUILD.streams);
+      switch_i || advance_i || reach_i |-> int'(stream_i) < BUILD.streams);
   a_select_matches_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      switch_i || advance_i |-> select_i == MAX_STREAMS'(1) << stream_i);
+      switch_i || advance_i || reach_i |-> select_i == MAX_STREAMS'(1) << stream_i);
+  a_reached_one_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ring_reached_o));
+  a_reached_no_advance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(reach_i && advance_i));
   a_one_command :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(switch_i && advance_i));
 `endif

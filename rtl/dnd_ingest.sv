@@ -29,6 +29,8 @@ module dnd_ingest #(
     // verilator lint_off UNUSEDSIGNAL
     input cfg_t cfg_i,  // active configuration, captured at a first beat
     // verilator lint_on UNUSEDSIGNAL
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_pending_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_epoch_i,
     output logic block_open_o,  // a framed block has begun and not ended (incl. this cycle's beat)
     input dnd_pkg::time_t now_i,
     // Buffer pool
@@ -77,6 +79,7 @@ module dnd_ingest #(
     // Output DMA, one entry per block that leaves a record
     output logic arrival_valid_o,
     output block_ctx_t arrival_o,
+    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_capture_o,  // arrival carries a ring change
     // Counted events
     output dnd_pkg::ingest_events_t events_o
 );
@@ -544,9 +547,23 @@ module dnd_ingest #(
         arrival_o.passes <= cfg_i.passes;
         arrival_o.policy <= cfg_i.policy;
         arrival_o.ring <= cfg_i.ring[stream];
+        arrival_o.ring_change <= ring_pending_i[stream];
+        arrival_o.ring_epoch <= ring_epoch_i[stream];
         arrival_o.multi_header <= header_multi;
         arrival_o.drop_reason  <= admit ? dnd_pkg::DROP_NONE
                                 : !free_valid_i ? dnd_pkg::DROP_NO_BUFFER : dnd_pkg::DROP_NO_BANK;
+      end
+    end
+  end
+
+  // Report the blocks that carry a ring change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_capture_o <= '0;
+    end else begin
+      ring_capture_o <= '0;
+      if ((admit || record_drop) && ring_pending_i[stream]) begin
+        ring_capture_o[stream] <= 1'b1;
       end
     end
   end
@@ -599,6 +616,10 @@ module dnd_ingest #(
   a_tlast_has_timer_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       block_end && beat_store |-> !timer_active_q[beat_bank]);
+  a_capture_with_arrival :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ring_capture_o != '0) == (arrival_valid_o && arrival_o.ring_change)
+          && (ring_capture_o == '0 || ring_capture_o == dnd_pkg::MAX_STREAMS'(1) << arrival_o.stream));
   a_handoff_with_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handoff_valid_o |-> fill_done_o != fill_drop_o && fill_buffer_o == handoff_o.buffer);

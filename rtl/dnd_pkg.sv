@@ -251,6 +251,8 @@ package dnd_pkg;
     logic [PASS_W-1:0]                passes;
     erasure_policy_e [MAX_PASSES-1:0] policy;
     ring_cfg_t                        ring;
+    logic                             ring_change;
+    logic                             ring_epoch;
     logic                             multi_header;
     drop_reason_e                     drop_reason;
   } block_ctx_t;

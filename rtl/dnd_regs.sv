@@ -27,7 +27,11 @@ module dnd_regs #(
     input logic [dnd_pkg::MAX_STREAMS-1:0][15:0] producer_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0][15:0] consumer_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] ring_switch_i,
-    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_adopt_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_capture_i,  // from the ingest
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_reached_i,  // from the output DMA
+    input logic ring_reached_epoch_i,
+    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_pending_o,
+    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_epoch_o,
     input logic [dnd_pkg::MAX_STREAMS-1:0][15:0] old_producer_i,
     output logic [dnd_pkg::STREAM_W-1:0] stats_stream_o,
     input logic [dnd_pkg::STAT_COUNT-1:0][31:0] stats_total_i,
@@ -602,35 +606,38 @@ module dnd_regs #(
       .BUILD(BUILD),
       .cfg_t(cfg_t)
   ) u_config (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .write_i           (write_enable),
-      .write_data_i      (apb_req_i.pwdata),
-      .ctrl_select_i     (target_ctrl),
-      .policy_select_i   (target_policy),
-      .commit_select_i   (target_commit),
-      .threshold_select_i(target_threshold),
-      .base_lo_select_i  (target_base_lo),
-      .base_hi_select_i  (target_base_hi),
-      .slots_select_i    (target_slots),
-      .stride_select_i   (target_stride),
-      .block_open_i      (block_open_i),
-      .ring_switch_i     (ring_switch_i),
-      .switch_clear_i    (switch_clear_q),
-      .ring_adopt_i      (ring_adopt_i),
-      .ring_pending_o    (ring_pending),
-      .shadow_o          (shadow),
-      .active_o          (active),
-      .pending_o         (commit_pending),
-      .done_o            (commit_done),
-      .error_o           (commit_error),
-      .reason_passes_o   (reason_passes),
-      .reason_policy_o   (reason_policy),
-      .reason_layout_o   (reason_layout),
-      .reason_switch_o   (reason_switch)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .write_i             (write_enable),
+      .write_data_i        (apb_req_i.pwdata),
+      .ctrl_select_i       (target_ctrl),
+      .policy_select_i     (target_policy),
+      .commit_select_i     (target_commit),
+      .threshold_select_i  (target_threshold),
+      .base_lo_select_i    (target_base_lo),
+      .base_hi_select_i    (target_base_hi),
+      .slots_select_i      (target_slots),
+      .stride_select_i     (target_stride),
+      .block_open_i        (block_open_i),
+      .ring_switch_i       (ring_switch_i),
+      .ring_capture_i      (ring_capture_i),
+      .ring_reached_i      (ring_reached_i),
+      .ring_reached_epoch_i(ring_reached_epoch_i),
+      .ring_pending_o      (ring_pending),
+      .ring_epoch_o        (ring_epoch_o),
+      .shadow_o            (shadow),
+      .active_o            (active),
+      .pending_o           (commit_pending),
+      .done_o              (commit_done),
+      .error_o             (commit_error),
+      .reason_passes_o     (reason_passes),
+      .reason_policy_o     (reason_policy),
+      .reason_layout_o     (reason_layout),
+      .reason_switch_o     (reason_switch)
   );
 
   assign cfg_o = active;
+  assign ring_pending_o = ring_pending;
 
   // Timebase load value and interrupt enables
   always_ff @(posedge clk_i or negedge rst_ni) begin

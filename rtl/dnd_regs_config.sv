@@ -21,9 +21,11 @@ module dnd_regs_config #(
     input logic [dnd_pkg::MAX_STREAMS-1:0] stride_select_i,
     input logic block_open_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] ring_switch_i,
-    input logic [dnd_pkg::MAX_STREAMS-1:0] switch_clear_i,
-    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_adopt_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_capture_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_reached_i,
+    input logic ring_reached_epoch_i,
     output logic [dnd_pkg::MAX_STREAMS-1:0] ring_pending_o,
+    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_epoch_o,
     output cfg_t shadow_o,
     output cfg_t active_o,
     output logic pending_o,
@@ -74,8 +76,12 @@ module dnd_regs_config #(
   logic                   policy_bad_q;
   logic [MAX_STREAMS-1:0] layout_bad_q;
   logic [MAX_STREAMS-1:0] ring_changed_q;
+  logic [MAX_STREAMS-1:0] ring_slotted_q;
   logic [MAX_STREAMS-1:0] switch_conflict;
   logic [MAX_STREAMS-1:0] ring_pending_q;
+  logic [MAX_STREAMS-1:0] ring_captured_q;
+  logic [MAX_STREAMS-1:0] ring_epoch_q;
+  logic [MAX_STREAMS-1:0] ring_reached;
   logic                   reason_passes_q;
   logic                   reason_policy_q;
   logic [MAX_STREAMS-1:0] reason_layout_q;
@@ -124,6 +130,7 @@ module dnd_regs_config #(
       policy_bad_q     <= 1'b0;
       layout_bad_q     <= '0;
       ring_changed_q   <= '0;
+      ring_slotted_q   <= '0;
     end else begin
       shadow_written_q <= shadow_write;
       passes_bad_q <= shadow_q.passes == '0 || 32'(shadow_q.passes) > MAX_PASSES;
@@ -145,6 +152,7 @@ module dnd_regs_config #(
                 || shadow_q.ring[s].stride[SLOT_ALIGN_BITS-1:0] != '0
                 || shadow_q.ring[s].stride < 32'(MIN_STRIDE));
         ring_changed_q[s] <= shadow_q.ring[s] != active_q.ring[s];
+        ring_slotted_q[s] <= shadow_q.ring[s].slots != '0;
       end
     end
   end
@@ -152,7 +160,7 @@ module dnd_regs_config #(
   // Apply or refuse a commit while no block is open
   assign request = write_i && commit_select_i && write_data_i[COMMIT_REQUEST_LSB];
   assign apply = (pending_q || request) && !block_open_i && !shadow_written_q;
-  assign switch_conflict = ring_changed_q & (ring_switch_i | ring_pending_q);
+  assign switch_conflict = ring_changed_q & (ring_switch_i | ring_captured_q | ring_capture_i);
   assign refuse = passes_bad_q || policy_bad_q || |layout_bad_q || |switch_conflict;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,24 +185,39 @@ module dnd_regs_config #(
     end
   end
 
-  // Hold each ring change until the output adopts it or software clears its switch
-  // The clear is taken in the cycle in which the DMA drops RING_SWITCH, so a commit in the next
-  // cycle sees both bits low together.
+  // Track one ring change per stream from the commit to the output
+  // A capture still on its way from the ingest refuses a commit as a captured change does, because
+  // a block one beat long lets a commit through in the cycle after its first beat. The epoch toggles
+  // at each change that ends at the output, so a later block still carrying that change cannot end
+  // the next one.
+  for (genvar s = 0; s < MAX_STREAMS; s++) begin : gen_reached
+    assign ring_reached[s] = ring_reached_i[s] && ring_reached_epoch_i == ring_epoch_q[s]
+        && ring_pending_q[s];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ring_pending_q <= '0;
+      ring_pending_q  <= '0;
+      ring_captured_q <= '0;
+      ring_epoch_q    <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
         if (apply && !refuse && ring_changed_q[s]) begin
-          ring_pending_q[s] <= 1'b1;
-        end else if (ring_adopt_i[s] || (switch_clear_i[s] && ring_switch_i[s])) begin
-          ring_pending_q[s] <= 1'b0;
+          ring_pending_q[s]  <= ring_slotted_q[s];
+          ring_captured_q[s] <= 1'b0;
+        end else if (ring_reached[s]) begin
+          ring_pending_q[s]  <= 1'b0;
+          ring_captured_q[s] <= 1'b0;
+          ring_epoch_q[s]    <= !ring_epoch_q[s];
+        end else if (ring_capture_i[s] && ring_pending_q[s]) begin
+          ring_captured_q[s] <= 1'b1;
         end
       end
     end
   end
 
   assign ring_pending_o  = ring_pending_q;
+  assign ring_epoch_o    = ring_epoch_q;
   assign shadow_o        = shadow_q;
   assign active_o        = active_q;
   assign pending_o       = pending_q;
@@ -224,14 +247,29 @@ module dnd_regs_config #(
 
   for (genvar s = 0; s < MAX_STREAMS; s++) begin : gen_ring_checks
     ring_change_sets_pending :
-    assert property (disable iff (!rst_ni) done_o && ring_changed_q[s] |=> ring_pending_q[s]);
+    assert property (disable iff (!rst_ni) done_o && ring_changed_q[s] && ring_slotted_q[s]
+        |=> ring_pending_q[s] && !ring_captured_q[s]);
 
-    ring_change_waits :
-    assert property (disable iff (!rst_ni) done_o |-> !(ring_changed_q[s]
-        && (ring_pending_q[s] || ring_switch_i[s])));
+    unslotted_change_ends :
+    assert property (disable iff (!rst_ni) done_o && ring_changed_q[s] && !ring_slotted_q[s]
+        |=> !ring_pending_q[s]);
+
+    captured_change_refused :
+    assert property (disable iff (!rst_ni) apply && ring_changed_q[s]
+        && (ring_captured_q[s] || ring_capture_i[s] || ring_switch_i[s]) |-> error_o);
+
+    captured_only_pending :
+    assert property (disable iff (!rst_ni) ring_captured_q[s] |-> ring_pending_q[s]);
+
+    reached_after_capture :
+    assert property (disable iff (!rst_ni) ring_reached[s] |-> ring_captured_q[s]);
+
+    reached_not_with_commit :
+    assert property (disable iff (!rst_ni) ring_reached[s] |-> !(done_o && ring_changed_q[s]));
 
     unbuilt_ring_idle :
-    assert property (disable iff (!rst_ni) s < STREAMS || !ring_pending_q[s]);
+    assert property (disable iff (!rst_ni) s < STREAMS
+        || !(ring_pending_q[s] || ring_captured_q[s] || ring_epoch_q[s]));
 
     active_ring_aligned :
     assert property (disable iff (!rst_ni) active_q.ring[s].slots == '0

@@ -163,7 +163,11 @@ module dnd_top #(
   logic           [MAX_STREAMS-1:0][          15:0] producer;
   logic           [MAX_STREAMS-1:0][          15:0] consumer;
   logic           [MAX_STREAMS-1:0]                 ring_switch;
-  logic           [MAX_STREAMS-1:0]                 ring_adopt;
+  logic           [MAX_STREAMS-1:0]                 ring_capture;
+  logic           [MAX_STREAMS-1:0]                 ring_reached;
+  logic                                             ring_reached_epoch;
+  logic           [MAX_STREAMS-1:0]                 ring_pending;
+  logic           [MAX_STREAMS-1:0]                 ring_epoch;
   logic           [MAX_STREAMS-1:0][          15:0] old_producer;
   logic                                             record_valid;
   record_t                                          record;
@@ -193,6 +197,8 @@ module dnd_top #(
       .header_req_i        (header_req_i),
       .header_rsp_o        (header_rsp_o),
       .cfg_i               (cfg),
+      .ring_pending_i      (ring_pending),
+      .ring_epoch_i        (ring_epoch),
       .block_open_o        (block_open),
       .now_i               (now),
       .free_valid_i        (free_valid),
@@ -236,6 +242,7 @@ module dnd_top #(
       .handoff_o           (handoff),
       .arrival_valid_o     (arrival_valid),
       .arrival_o           (arrival),
+      .ring_capture_o      (ring_capture),
       .events_o            (ingest_events)
   );
 
@@ -412,33 +419,34 @@ module dnd_top #(
       .axi_req_t     (axi_req_t),
       .axi_rsp_t     (axi_rsp_t)
   ) u_dma (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .now_i             (now),
-      .arrival_valid_i   (arrival_valid),
-      .arrival_i         (arrival),
-      .completion_valid_i(completion_valid),
-      .completion_i      (completion),
-      .fill_drop_i       (fill_drop),
-      .fill_buffer_i     (fill_buffer),
-      .buf_valid_o       (dma_buf_valid),
-      .buf_o             (dma_buf),
-      .buf_rdata_i       (dma_buf_rdata),
-      .drain_done_o      (drain_done),
-      .drain_buffer_o    (drain_buffer),
-      .axi_req_o         (axi_req_o),
-      .axi_rsp_i         (axi_rsp_i),
-      .consumer_write_i  (consumer_write),
-      .consumer_data_i   (consumer_data),
-      .switch_clear_i    (switch_clear),
-      .producer_o        (producer),
-      .consumer_o        (consumer),
-      .ring_switch_o     (ring_switch),
-      .ring_adopt_o      (ring_adopt),
-      .old_producer_o    (old_producer),
-      .record_valid_o    (record_valid),
-      .record_o          (record),
-      .events_o          (dma_events)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .now_i               (now),
+      .arrival_valid_i     (arrival_valid),
+      .arrival_i           (arrival),
+      .completion_valid_i  (completion_valid),
+      .completion_i        (completion),
+      .fill_drop_i         (fill_drop),
+      .fill_buffer_i       (fill_buffer),
+      .buf_valid_o         (dma_buf_valid),
+      .buf_o               (dma_buf),
+      .buf_rdata_i         (dma_buf_rdata),
+      .drain_done_o        (drain_done),
+      .drain_buffer_o      (drain_buffer),
+      .axi_req_o           (axi_req_o),
+      .axi_rsp_i           (axi_rsp_i),
+      .consumer_write_i    (consumer_write),
+      .consumer_data_i     (consumer_data),
+      .switch_clear_i      (switch_clear),
+      .producer_o          (producer),
+      .consumer_o          (consumer),
+      .ring_switch_o       (ring_switch),
+      .ring_reached_o      (ring_reached),
+      .ring_reached_epoch_o(ring_reached_epoch),
+      .old_producer_o      (old_producer),
+      .record_valid_o      (record_valid),
+      .record_o            (record),
+      .events_o            (dma_events)
   );
 
   // Time
@@ -492,7 +500,11 @@ module dnd_top #(
       .producer_i           (producer),
       .consumer_i           (consumer),
       .ring_switch_i        (ring_switch),
-      .ring_adopt_i         (ring_adopt),
+      .ring_capture_i       (ring_capture),
+      .ring_reached_i       (ring_reached),
+      .ring_reached_epoch_i (ring_reached_epoch),
+      .ring_pending_o       (ring_pending),
+      .ring_epoch_o         (ring_epoch),
       .old_producer_i       (old_producer),
       .stats_stream_o       (stats_stream),
       .stats_total_i        (stats_total),

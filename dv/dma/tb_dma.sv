@@ -120,7 +120,8 @@ module tb_dma #(
   logic        [MAX_STREAMS-1:0][15:0] producer;
   logic        [MAX_STREAMS-1:0][15:0] consumer;
   logic        [MAX_STREAMS-1:0]       ring_switch;
-  logic        [MAX_STREAMS-1:0]       ring_adopt;
+  logic        [MAX_STREAMS-1:0]       ring_reached;
+  logic                                ring_reached_epoch;
   logic        [MAX_STREAMS-1:0][15:0] old_producer;
   logic                                record_valid;
   record_t                             record;
@@ -132,33 +133,34 @@ module tb_dma #(
       .axi_req_t     (tb_axi_req_t),
       .axi_rsp_t     (tb_axi_rsp_t)
   ) dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .now_i             (now),
-      .arrival_valid_i   (arrival_valid),
-      .arrival_i         (arrival),
-      .completion_valid_i(completion_valid),
-      .completion_i      (completion),
-      .fill_drop_i       (fill_drop),
-      .fill_buffer_i     (fill_buffer),
-      .buf_valid_o       (buf_valid),
-      .buf_o             (buf_access),
-      .buf_rdata_i       (buf_rdata),
-      .drain_done_o      (drain_done),
-      .drain_buffer_o    (drain_buffer),
-      .axi_req_o         (axi_req),
-      .axi_rsp_i         (axi_rsp),
-      .consumer_write_i  (consumer_write),
-      .consumer_data_i   (consumer_data),
-      .switch_clear_i    (switch_clear),
-      .producer_o        (producer),
-      .consumer_o        (consumer),
-      .ring_switch_o     (ring_switch),
-      .ring_adopt_o      (ring_adopt),
-      .old_producer_o    (old_producer),
-      .record_valid_o    (record_valid),
-      .record_o          (record),
-      .events_o          (events)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .now_i               (now),
+      .arrival_valid_i     (arrival_valid),
+      .arrival_i           (arrival),
+      .completion_valid_i  (completion_valid),
+      .completion_i        (completion),
+      .fill_drop_i         (fill_drop),
+      .fill_buffer_i       (fill_buffer),
+      .buf_valid_o         (buf_valid),
+      .buf_o               (buf_access),
+      .buf_rdata_i         (buf_rdata),
+      .drain_done_o        (drain_done),
+      .drain_buffer_o      (drain_buffer),
+      .axi_req_o           (axi_req),
+      .axi_rsp_i           (axi_rsp),
+      .consumer_write_i    (consumer_write),
+      .consumer_data_i     (consumer_data),
+      .switch_clear_i      (switch_clear),
+      .producer_o          (producer),
+      .consumer_o          (consumer),
+      .ring_switch_o       (ring_switch),
+      .ring_reached_o      (ring_reached),
+      .ring_reached_epoch_o(ring_reached_epoch),
+      .old_producer_o      (old_producer),
+      .record_valid_o      (record_valid),
+      .record_o            (record),
+      .events_o            (events)
   );
 
   // Run-time loop bounds keep the checkers from being unrolled
@@ -212,8 +214,9 @@ module tb_dma #(
   logic          [                 15:0] model_consumer        [ MAX_STREAMS];
   bit                                    model_switch          [ MAX_STREAMS];
   logic          [                 15:0] model_old_producer    [ MAX_STREAMS];
-  int                                    model_adoptions       [ MAX_STREAMS];
-  int                                    seen_adoptions        [ MAX_STREAMS];
+  int                                    model_reaches         [ MAX_STREAMS];
+  int                                    seen_reaches          [ MAX_STREAMS];
+  int                                    reach_order           [           $];
 
   // Block being written, as the reference sees it
   int                                    current;
@@ -349,8 +352,6 @@ module tb_dma #(
           model_switch[stream] = 1'b1;
           model_old_producer[stream] = model_producer[stream];
           switched = 1'b1;
-        end else begin
-          model_adoptions[stream]++;
         end
         model_ring[stream] = blocks[index].ctx.ring;
         model_producer[stream] = '0;
@@ -463,8 +464,9 @@ module tb_dma #(
       model_consumer[stream] = '0;
       model_switch[stream] = 1'b0;
       model_old_producer[stream] = '0;
-      model_adoptions[stream] = seen_adoptions[stream];
+      model_reaches[stream] = seen_reaches[stream];
     end
+    reach_order.delete();
     for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
       buffer_state[buffer] = BUFFER_FREE;
       buffer_due[buffer]   = NEVER;
@@ -684,12 +686,32 @@ module tb_dma #(
       if (events.discarded_ring_full) seen_discards++;
       if (events.dropped_queue_full) seen_refusals++;
       if (events.write_error) seen_errors++;
-      for (int stream = 0; stream < MAX_STREAMS; stream++) begin
-        if (ring_adopt[stream]) seen_adoptions[stream]++;
+      // Ring-change pulses, in block order with the block's epoch
+      if (ring_reached != '0) begin
+        int expected;
+        expected = reach_order.size() > 0 ? reach_order.pop_front() : -1;
+        check($onehot(ring_reached
+              ) && expected >= 0 && ring_reached == MAX_STREAMS'(1) << (expected / 2) &&
+                  ring_reached_epoch == 1'(expected % 2),
+              $sformatf(
+              "ring change reached %b epoch %0d, expected stream and epoch code %0d",
+              ring_reached,
+              ring_reached_epoch,
+              expected
+              ));
+        for (int stream = 0; stream < MAX_STREAMS; stream++) begin
+          if (ring_reached[stream]) seen_reaches[stream]++;
+        end
       end
 
       // New arrivals enter the reference
       if (arrival_valid) begin
+        if (!blocks[arrived_count].refused && blocks[arrived_count].ctx.ring_change) begin
+          reach_order.push_back(
+              2 * int'(blocks[arrived_count].ctx.stream)
+                                + int'(blocks[arrived_count].ctx.ring_epoch));
+          model_reaches[int'(blocks[arrived_count].ctx.stream)]++;
+        end
         blocks[arrived_count].arrived = 1'b1;
         arrived_count++;
         model_step();
@@ -788,6 +810,8 @@ module tb_dma #(
     block.ctx.policy = {MAX_PASSES{ERASE_FAILED}};
     block.ctx.bank = 1'($urandom());
     block.ctx.ring = configured[planned.stream];
+    block.ctx.ring_change = random_range(0, 3) == 0;
+    block.ctx.ring_epoch = 1'($urandom());
     block.ctx.multi_header = random_range(0, 3) == 0;
     block.ctx.drop_reason = planned.has_buffer ? DROP_NONE : planned.reason;
     block.completion = random_completion();
@@ -927,21 +951,21 @@ module tb_dma #(
               producer[stream] == model_producer[stream] && consumer[stream] == model_consumer[stream]
                   && ring_switch[stream] == model_switch[stream]
                   && old_producer[stream] == model_old_producer[stream]
-                  && seen_adoptions[stream] == model_adoptions[stream],
+                  && seen_reaches[stream] == model_reaches[stream],
               $sformatf(
-              "%s: stream %0d ring registers p %0d c %0d s %0d o %0d a %0d, expected %0d %0d %0d %0d %0d",
+              "%s: stream %0d ring registers p %0d c %0d s %0d o %0d r %0d, expected %0d %0d %0d %0d %0d",
               settle_name,
               stream,
               producer[stream],
               consumer[stream],
               ring_switch[stream],
               old_producer[stream],
-              seen_adoptions[stream],
+              seen_reaches[stream],
               model_producer[stream],
               model_consumer[stream],
               model_switch[stream],
               model_old_producer[stream],
-              model_adoptions[stream]
+              model_reaches[stream]
               ));
         end
         check(seen_discards == expected_discards, $sformatf(
@@ -960,12 +984,14 @@ module tb_dma #(
             seen_errors == expected_errors, $sformatf(
             "%s: %0d write errors counted, expected %0d", settle_name, seen_errors, expected_errors
             ));
+        check(reach_order.size() == 0, $sformatf(
+              "%s: %0d ring changes never reached", settle_name, reach_order.size()));
         check(records_seen == records_written, $sformatf(
               "%s: %0d record pulses for %0d records", settle_name, records_seen, records_written));
         $display(
-            "[%0d] %s done: %0d records, %0d discards, %0d refusals, %0d errors, %0d adoptions, %0d passed, %0d failed",
+            "[%0d] %s done: %0d records, %0d discards, %0d refusals, %0d errors, %0d ring changes reached, %0d passed, %0d failed",
             cycle, settle_name, records_written, seen_discards, seen_refusals, seen_errors,
-            seen_adoptions.sum(), passed, failed);
+            seen_reaches.sum(), passed, failed);
         settle_pending = 1'b0;
       end
     end
@@ -1009,7 +1035,7 @@ module tb_dma #(
     service_max = 0;
     seen_discards = 0;
     seen_refusals = 0;
-    for (int stream = 0; stream < MAX_STREAMS; stream++) seen_adoptions[stream] = 0;
+    for (int stream = 0; stream < MAX_STREAMS; stream++) seen_reaches[stream] = 0;
     seen_errors = 0;
     records_seen = 0;
     rst_n = 1'b0;

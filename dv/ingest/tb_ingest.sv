@@ -139,54 +139,57 @@ module tb_ingest;
   end
 
   // Design under test
-  data_req_t                     data_req;
-  stream_rsp_t                   data_rsp;
-  header_req_t                   header_req;
-  stream_rsp_t                   header_rsp;
-  cfg_t                          cfg;
-  logic                          block_open;
-  logic                          free_valid;
-  logic           [BUF_ID_W-1:0] free_buffer;
-  logic                          alloc;
-  logic                          buf_write_valid;
-  buf_write_t                    buf_write;
-  logic                          fill_done;
-  logic                          fill_drop;
-  logic           [BUF_ID_W-1:0] fill_buffer;
-  logic                          bind_valid;
-  logic                          bind_bank;
-  logic                          col_rd_valid;
-  logic                          col_rd_bank;
-  logic           [ INDEX_W-1:0] col_rd_index;
-  syndromes_t                    col_rd_data;
-  logic                          col_wr_valid;
-  logic                          col_wr_bank;
-  logic           [ INDEX_W-1:0] col_wr_index;
-  syndromes_t                    col_wr_data;
-  logic                          row_wr_valid;
-  logic                          row_wr_bank;
-  logic           [ INDEX_W-1:0] row_wr_index;
-  syndromes_t                    row_wr_syndrome;
-  row_info_t                     row_wr_info;
-  logic                          lost_valid;
-  logic                          lost_bank;
-  logic           [ INDEX_W-1:0] lost_index;
-  logic                          missing_valid;
-  logic                          missing_bank;
-  logic           [   INDEX_W:0] missing_from;
-  logic                          first_job_valid;
-  logic                          first_job_ready;
-  job_t                          first_job;
-  logic                          first_result_valid;
-  result_t                       first_result;
-  logic                          engine_release;
-  logic                          bank_release_valid;
-  logic                          bank_release;
-  logic                          handoff_valid;
-  handoff_t                      handoff;
-  logic                          arrival_valid;
-  block_ctx_t                    arrival;
-  ingest_events_t                events;
+  data_req_t                        data_req;
+  stream_rsp_t                      data_rsp;
+  header_req_t                      header_req;
+  stream_rsp_t                      header_rsp;
+  cfg_t                             cfg;
+  logic                             block_open;
+  logic                             free_valid;
+  logic           [   BUF_ID_W-1:0] free_buffer;
+  logic                             alloc;
+  logic                             buf_write_valid;
+  buf_write_t                       buf_write;
+  logic                             fill_done;
+  logic                             fill_drop;
+  logic           [   BUF_ID_W-1:0] fill_buffer;
+  logic                             bind_valid;
+  logic                             bind_bank;
+  logic                             col_rd_valid;
+  logic                             col_rd_bank;
+  logic           [    INDEX_W-1:0] col_rd_index;
+  syndromes_t                       col_rd_data;
+  logic                             col_wr_valid;
+  logic                             col_wr_bank;
+  logic           [    INDEX_W-1:0] col_wr_index;
+  syndromes_t                       col_wr_data;
+  logic                             row_wr_valid;
+  logic                             row_wr_bank;
+  logic           [    INDEX_W-1:0] row_wr_index;
+  syndromes_t                       row_wr_syndrome;
+  row_info_t                        row_wr_info;
+  logic                             lost_valid;
+  logic                             lost_bank;
+  logic           [    INDEX_W-1:0] lost_index;
+  logic                             missing_valid;
+  logic                             missing_bank;
+  logic           [      INDEX_W:0] missing_from;
+  logic                             first_job_valid;
+  logic                             first_job_ready;
+  job_t                             first_job;
+  logic                             first_result_valid;
+  result_t                          first_result;
+  logic                             engine_release;
+  logic                             bank_release_valid;
+  logic                             bank_release;
+  logic                             handoff_valid;
+  handoff_t                         handoff;
+  logic                             arrival_valid;
+  block_ctx_t                       arrival;
+  logic           [MAX_STREAMS-1:0] ring_pending = '0;
+  logic           [MAX_STREAMS-1:0] ring_epoch = '0;
+  logic           [MAX_STREAMS-1:0] ring_capture;
+  ingest_events_t                   events;
 
   dnd_ingest #(
       .BUILD(BUILD)
@@ -198,6 +201,8 @@ module tb_ingest;
       .header_req_i        (header_req),
       .header_rsp_o        (header_rsp),
       .cfg_i               (cfg),
+      .ring_pending_i      (ring_pending),
+      .ring_epoch_i        (ring_epoch),
       .block_open_o        (block_open),
       .now_i               (now),
       .free_valid_i        (free_valid),
@@ -241,6 +246,7 @@ module tb_ingest;
       .handoff_o           (handoff),
       .arrival_valid_o     (arrival_valid),
       .arrival_o           (arrival),
+      .ring_capture_o      (ring_capture),
       .events_o            (events)
   );
 
@@ -296,6 +302,8 @@ module tb_ingest;
     int                  bank;
     int                  next_job_row;
     bit                  done;
+    bit                  ring_change;
+    bit                  ring_epoch;
   } block_t;
 
   block_t blocks          [$];
@@ -535,7 +543,11 @@ module tb_ingest;
           check(
               arrival.header == blocks[index].header && arrival.drop_reason == reason
                 && int'(arrival.stream) == int'(blocks[index].header[63:56])
-                && arrival.arrival_time == now - 1'b1,
+                && arrival.arrival_time == now - 1'b1
+                && arrival.ring_change == blocks[index].ring_change
+                && arrival.ring_epoch == blocks[index].ring_epoch
+                && ring_capture == (blocks[index].ring_change ?
+                    MAX_STREAMS'(1) << blocks[index].header[63:56] : '0),
               $sformatf(
               "arrival of block %0d, drop reason %0d expected %0d",
               blocks[index].number,
@@ -549,6 +561,9 @@ module tb_ingest;
         end
       end
       if (!found) check(1'b0, "arrival without a block");
+    end
+    if (rst_n && !arrival_valid && ring_capture != '0) begin
+      check(1'b0, "ring change capture without an arrival");
     end
   end
 
@@ -728,10 +743,18 @@ module tb_ingest;
     block.done = 1'b0;
     block.expect_keep = 1'b0;
     block.tlast_cycle = 0;
+    block.ring_change = 1'($urandom());
+    block.ring_epoch = 1'($urandom());
     block_count++;
     check_fault_cost(slot, kind, block.number);
 
-    cfg.raw_mode  <= raw_mode;
+    // Mark a ring change on the block's stream, and noise on the others
+    ring_pending <= MAX_STREAMS'($urandom());
+    ring_epoch <= MAX_STREAMS'($urandom());
+    ring_pending[block.header[63:56]] <= block.ring_change;
+    ring_epoch[block.header[63:56]] <= block.ring_epoch;
+
+    cfg.raw_mode <= raw_mode;
     cfg.policy[0] <= use_flags ? ERASE_FLAGS : ERASE_NONE;
 
     for (int pause = 0; pause < gap; pause++) begin

@@ -120,3 +120,57 @@ DPI_EXPORT int dnd_field(const char *field_name, unsigned *shift, unsigned *mask
   *mask = 0;
   return 0;
 }
+
+/* Ring changes, one in flight per stream from the commit to the output */
+#define RING_STREAMS 8
+
+typedef struct {
+  int pending;  /* a change waits for the output */
+  int captured; /* a block carries it */
+  int change;   /* number of the change pending, counted from reset */
+  int ended;    /* changes ended at the output, whose parity is the epoch */
+} ring_state_t;
+
+static ring_state_t ring_state[RING_STREAMS];
+
+DPI_EXPORT void dnd_ring_reset(void) { memset(ring_state, 0, sizeof ring_state); }
+
+/* A commit that changes the ring of the stream is refused */
+DPI_EXPORT int dnd_ring_refuses(int stream, int switch_set) {
+  return switch_set || (ring_state[stream].pending && ring_state[stream].captured);
+}
+
+/* An accepted commit changed the ring of the stream */
+DPI_EXPORT void dnd_ring_commit(int stream, int slots) {
+  ring_state_t *state = &ring_state[stream];
+  state->captured = 0;
+  if (slots != 0) {
+    state->pending = 1;
+    state->change++;
+  } else {
+    state->pending = 0;
+  }
+}
+
+/* A block of the stream is admitted: the change it carries, or -1 */
+DPI_EXPORT int dnd_ring_admit(int stream) {
+  ring_state_t *state = &ring_state[stream];
+  if (!state->pending) return -1;
+  state->captured = 1;
+  return state->change;
+}
+
+/* Epoch that a block admitted now carries with its change */
+DPI_EXPORT int dnd_ring_epoch(int stream) { return ring_state[stream].ended & 1; }
+
+/* The output reaches a block that carries a change */
+DPI_EXPORT void dnd_ring_reach(int stream, int change) {
+  ring_state_t *state = &ring_state[stream];
+  if (state->pending && change == state->change) {
+    state->pending = 0;
+    state->captured = 0;
+    state->ended++;
+  }
+}
+
+DPI_EXPORT int dnd_ring_pending(int stream) { return ring_state[stream].pending; }

@@ -34,6 +34,24 @@ module tb_regs #(
     output int unsigned mask
   );
 
+  // Ring-change reference
+  import "DPI-C" function void dnd_ring_reset();
+  import "DPI-C" function int dnd_ring_refuses(
+    input int stream,
+    input int switch_set
+  );
+  import "DPI-C" function void dnd_ring_commit(
+    input int stream,
+    input int slots
+  );
+  import "DPI-C" function int dnd_ring_admit(input int stream);
+  import "DPI-C" function int dnd_ring_epoch(input int stream);
+  import "DPI-C" function void dnd_ring_reach(
+    input int stream,
+    input int change
+  );
+  import "DPI-C" function int dnd_ring_pending(input int stream);
+
   // Clock, reset and cycle count
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
@@ -58,7 +76,9 @@ module tb_regs #(
   logic           [MAX_STREAMS-1:0][          15:0] producer = '0;
   logic           [MAX_STREAMS-1:0][          15:0] consumer = '0;
   logic           [MAX_STREAMS-1:0]                 ring_switch = '0;
-  logic           [MAX_STREAMS-1:0]                 ring_adopt = '0;
+  logic           [MAX_STREAMS-1:0]                 ring_capture = '0;
+  logic           [MAX_STREAMS-1:0]                 ring_reached = '0;
+  logic                                             ring_reached_epoch = 1'b0;
   logic           [MAX_STREAMS-1:0][          15:0] old_producer = '0;
   logic                                             record_valid = 1'b0;
   record_t                                          record = '0;
@@ -73,6 +93,8 @@ module tb_regs #(
   logic           [MAX_STREAMS-1:0]                 consumer_write;
   logic           [           15:0]                 consumer_data;
   logic           [MAX_STREAMS-1:0]                 switch_clear;
+  logic           [MAX_STREAMS-1:0]                 pending_out;
+  logic           [MAX_STREAMS-1:0]                 epoch_out;
   logic           [   STREAM_W-1:0]                 stats_stream;
   logic           [ STAT_COUNT-1:0][          31:0] stats_total;
   logic           [ STAT_COUNT-1:0][          31:0] stats_window;
@@ -138,7 +160,11 @@ module tb_regs #(
       .producer_i           (producer),
       .consumer_i           (consumer),
       .ring_switch_i        (ring_switch),
-      .ring_adopt_i         (ring_adopt),
+      .ring_capture_i       (ring_capture),
+      .ring_reached_i       (ring_reached),
+      .ring_reached_epoch_i (ring_reached_epoch),
+      .ring_pending_o       (pending_out),
+      .ring_epoch_o         (epoch_out),
       .old_producer_i       (old_producer),
       .stats_stream_o       (stats_stream),
       .stats_total_i        (stats_total),
@@ -153,8 +179,10 @@ module tb_regs #(
   clocking cb @(posedge clk);
     default input #1step output #1;
     output psel, penable, pwrite, paddr, pwdata, block_open, ingest_events, dma_events;
-    output producer, consumer, ring_switch, ring_adopt, old_producer, record_valid, record;
+    output producer, consumer, ring_switch, ring_capture, ring_reached, ring_reached_epoch;
+    output old_producer, record_valid, record;
     input apb_rsp, irq, cfg, now, cycle, consumer_write, consumer_data, switch_clear;
+    input pending_out, epoch_out;
     input threshold_irq;
   endclocking
 
@@ -269,8 +297,22 @@ module tb_regs #(
 
   soft_cfg_t shadow_model;
   soft_cfg_t active_model;
-  logic [MAX_STREAMS-1:0] pending_model = '0;
   logic [MAX_STREAMS-1:0] switch_drive = '0;
+
+  // Blocks between the ingest and the output, and the ring each stream has at the output
+  typedef struct {
+    int stream;
+    logic [63:0] base;
+    logic [15:0] slots;
+    logic [31:0] stride;
+    int change;
+    bit epoch;
+  } flight_t;
+
+  flight_t flight[$];
+  logic [MAX_STREAMS-1:0][63:0] output_base = '0;
+  logic [MAX_STREAMS-1:0][15:0] output_slots = '0;
+  logic [MAX_STREAMS-1:0][31:0] output_stride = '0;
 
   function automatic int unsigned record_offset_bytes();
     return ((BUILD.rows * BUILD.cols + 255) / 256) * 256;
@@ -610,24 +652,69 @@ module tb_regs #(
   endfunction
 
   function automatic void commit_taken(input soft_cfg_t value);
-    pending_model |= ring_changes(value);
+    logic [MAX_STREAMS-1:0] changed = ring_changes(value);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (changed[s]) dnd_ring_commit(s, int'(value.slots[s]));
+    end
     active_model = value;
   endfunction
 
   task automatic check_ring_status(string what);
     for (int s = 0; s < STREAMS; s++) begin
       expect_read(offset("RING_STATUS", s), put("RING_STATUS_SWITCH", switch_drive[s]) | put(
-                  "RING_STATUS_PENDING", pending_model[s]), {what, ": RING_STATUS"});
+                  "RING_STATUS_PENDING", dnd_ring_pending(s)), {what, ": RING_STATUS"});
     end
   endtask
 
-  // Apply the pending changes at the output without a switch, as the first adoption does
-  task automatic output_adopts(input logic [MAX_STREAMS-1:0] streams);
-    cb.ring_adopt <= streams;
+  // Admit a block at the ingest, which carries the change pending at its first beat
+  task automatic admit_block(input int stream);
+    flight_t block;
+    block.stream = stream;
+    block.base   = active_model.base[stream];
+    block.slots  = active_model.slots[stream];
+    block.stride = active_model.stride[stream];
+    block.epoch  = 1'(dnd_ring_epoch(stream));
+    check(cb.pending_out[stream] == 1'(dnd_ring_pending(stream
+          )) && (!cb.pending_out[stream] || cb.epoch_out[stream] == block.epoch), $sformatf(
+          "stream %0d pending %0d epoch %0d at the first beat",
+          stream,
+          cb.pending_out[stream],
+          cb.epoch_out[stream]
+          ));
+    block.change = dnd_ring_admit(stream);
+    if (block.change >= 0) begin
+      cb.ring_capture <= MAX_STREAMS'(1) << stream;
+      @(cb);
+      cb.ring_capture <= '0;
+    end
+    flight.push_back(block);
     @(cb);
-    cb.ring_adopt <= '0;
+  endtask
+
+  // Serve the oldest block at the output, switching or adopting its ring as the DMA does
+  task automatic serve_block();
+    flight_t block = flight.pop_front();
+    int stream = block.stream;
+    bit differs = block.base != output_base[stream] || block.slots != output_slots[stream]
+        || block.stride != output_stride[stream];
+    bit switches = differs && output_slots[stream] != 0;
+    if (switches) check(!switch_drive[stream], "a second switch before software cleared the first");
+    if (block.change >= 0) begin
+      cb.ring_reached <= MAX_STREAMS'(1) << stream;
+      cb.ring_reached_epoch <= block.epoch;
+    end
     @(cb);
-    pending_model &= ~streams;
+    cb.ring_reached <= '0;
+    if (block.change >= 0) dnd_ring_reach(stream, block.change);
+    if (switches) begin
+      switch_drive[stream] = 1'b1;
+      cb.ring_switch <= switch_drive;
+    end
+    output_base[stream]   = block.base;
+    output_slots[stream]  = block.slots;
+    output_stride[stream] = block.stride;
+    idle(2);
+    if (switches) clear_interrupts();
   endtask
 
   // Apply a change at the output with a switch, and clear the interrupt it raises
@@ -643,7 +730,6 @@ module tb_regs #(
     apb_write(offset("RING_STATUS", stream), put("RING_STATUS_SWITCH", 1));
     @(cb);
     check(cb.switch_clear == MAX_STREAMS'(1) << stream, "switch clear pulse");
-    if (switch_drive[stream]) pending_model[stream] = 1'b0;
     switch_drive[stream] = 1'b0;
     cb.ring_switch <= switch_drive;
     @(cb);
@@ -665,7 +751,6 @@ module tb_regs #(
     commit_taken(value);
     check_active("after an immediate commit");
     check_ring_status("after an immediate commit");
-    output_adopts('1);
     expect_read(offset("COMMIT"), 0, "COMMIT after an immediate commit");
     expect_read(offset("ACTIVE_CTRL"), value.ctrl, "ACTIVE_CTRL");
     expect_read(offset("ACTIVE_POLICY"), value.policy, "ACTIVE_POLICY");
@@ -701,7 +786,6 @@ module tb_regs #(
       commit_taken(value);
       check_active("after the block closed");
       expect_read(offset("COMMIT"), 0, "COMMIT after the block closed");
-      output_adopts('1);
     end
 
     // A pulse of block_open between blocks only delays it
@@ -718,7 +802,6 @@ module tb_regs #(
     idle(4);
     check_active("block open again");
     cb.block_open <= 1'b0;
-    output_adopts('1);
 
     // A shadow write right before the boundary delays the commit by one cycle
     value = legal_cfg();
@@ -736,7 +819,6 @@ module tb_regs #(
     @(cb);
     commit_taken(value);
     check_active("commit after the shadow write");
-    output_adopts('1);
     clear_interrupts();
     expect_read(offset("INT_STATUS"), 0, "interrupt status cleared");
   endtask
@@ -755,8 +837,7 @@ module tb_regs #(
     clear_interrupts();
   endtask
 
-  // A ring change stays pending unless the output adopts it at once
-  task automatic accepted_commit(input soft_cfg_t value, string what, input bit adopt = 1'b1);
+  task automatic accepted_commit(input soft_cfg_t value, string what);
     logic [MAX_STREAMS-1:0] changed = ring_changes(value);
     write_shadow(value);
     apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
@@ -766,13 +847,35 @@ module tb_regs #(
     expect_read(offset("COMMIT_STATUS"), 0, {what, ": COMMIT_STATUS"});
     expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), {what, ": cause"});
     clear_interrupts();
-    if (changed != '0) begin
-      check_ring_status({what, ", change pending"});
-      if (adopt) begin
-        output_adopts(changed);
-        check_ring_status({what, ", change adopted"});
-      end
+    if (changed != '0) check_ring_status({what, ", ring changed"});
+  endtask
+
+  // Commit a ring change that the case expects to be taken or refused, and ask the reference
+  task automatic ring_commit(input soft_cfg_t value, input bit accept, string what);
+    logic [MAX_STREAMS-1:0] changed = ring_changes(value);
+    logic [MAX_STREAMS-1:0] refusals = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (changed[s] && dnd_ring_refuses(s, int'(switch_drive[s])) != 0) refusals[s] = 1'b1;
     end
+    check((refusals == '0) == accept, {what, ": the reference agrees with the case"});
+    if (refusals == '0) begin
+      accepted_commit(value, what);
+    end else begin
+      refused_commit(value, put("COMMIT_STATUS_RING_SWITCH", 32'(refusals)), what);
+    end
+    check_ring_status(what);
+  endtask
+
+  // Carry every pending change to the output and clear the switches
+  task automatic settle_rings();
+    for (int s = 0; s < STREAMS; s++) begin
+      if (dnd_ring_pending(s) != 0) admit_block(s);
+    end
+    while (flight.size() > 0) serve_block();
+    for (int s = 0; s < STREAMS; s++) begin
+      if (switch_drive[s]) clear_switch(s);
+    end
+    check_ring_status("rings settled");
   endtask
 
   task automatic test_commit_refused();
@@ -852,61 +955,107 @@ module tb_regs #(
     accepted_commit(value, "ring change after the switch cleared");
   endtask
 
-  // Two ring changes of one stream within a block period
+  // Ring changes carried by blocks from the commit to the output
   task automatic test_ring_pending();
     soft_cfg_t first;
     soft_cfg_t second;
-    logic [31:0] reason;
+    soft_cfg_t third;
     int stream = $urandom_range(STREAMS - 1);
-    $display("[regs] ring changes pending at the output, stream %0d", stream);
+    $display("[regs] ring changes carried to the output, stream %0d", stream);
     cb.block_open <= 1'b0;
-    reason = put("COMMIT_STATUS_RING_SWITCH", 1 << stream);
-    check_ring_status("before the ring changes");
+    settle_rings();
 
-    // Run the first case with software slow to clear, the second with a clear before the switch
+    // Make two ring commits within a block period, with a slow clear and then an early one
     for (int early_clear = 0; early_clear < 2; early_clear++) begin
+      if (early_clear != 0) $display("[regs] two ring commits in a block period, early clear");
+      else $display("[regs] two ring commits in a block period, slow clear");
       first = active_model;
       first.base[stream] = first.base[stream] + 64'h1_0000;
       second = first;
       second.slots[stream] = second.slots[stream] + 1;
-      accepted_commit(first, "first ring change", 1'b0);
+      ring_commit(first, 1'b1, "first ring change");
       if (early_clear != 0) begin
         clear_switch(stream);
         check_ring_status("clear written before the switch");
       end
+      admit_block(stream);
+      check_ring_status("first change captured");
       idle(20);
-      refused_commit(second, reason, "second ring change before the first reached the output");
-      check_ring_status("second ring change refused");
-      output_switches(stream);
+      ring_commit(second, 1'b0, "second change while the first is captured");
+      serve_block();
+      check(switch_drive[stream], "first change switched the output");
       check_ring_status("first change switched");
-      refused_commit(second, reason, "second ring change while RING_SWITCH is set");
+      ring_commit(second, 1'b0, "second change while RING_SWITCH is set");
       if (early_clear == 0) idle(500);
       clear_switch(stream);
-      check_ring_status("switch cleared");
-      accepted_commit(second, "second ring change after the clear", 1'b0);
-      output_switches(stream);
+      ring_commit(second, 1'b1, "second change after the clear");
+      admit_block(stream);
+      serve_block();
+      check(switch_drive[stream], "second change switched the output");
       clear_switch(stream);
       check_ring_status("second change switched and cleared");
     end
 
-    // A clear that meets a new switch leaves the bit and the change in place
+    // Replace the change of an idle stream
+    $display("[regs] change of an idle stream replaced");
     first = active_model;
-    first.stride[stream] = first.stride[stream] + 256;
-    accepted_commit(first, "ring change for a clear that meets the switch", 1'b0);
-    apb_write(offset("RING_STATUS", stream), put("RING_STATUS_SWITCH", 1));
-    @(cb);
-    check(cb.switch_clear == MAX_STREAMS'(1) << stream, "switch clear pulse");
-    switch_drive[stream] = 1'b1;
-    cb.ring_switch <= switch_drive;
-    idle(2);
-    clear_interrupts();
-    check_ring_status("clear in the cycle of the switch");
+    first.base[stream] = first.base[stream] + 64'h2_0000;
     second = first;
     second.stride[stream] = second.stride[stream] + 256;
-    refused_commit(second, reason, "ring change after a clear that met the switch");
+    ring_commit(first, 1'b1, "change of an idle stream");
+    idle(50);
+    ring_commit(second, 1'b1, "second change of the idle stream");
+    admit_block(stream);
+    serve_block();
+    check(output_stride[stream] == second.stride[stream] && switch_drive[stream],
+          "the output switched to the replacing ring");
     clear_switch(stream);
-    check_ring_status("switch cleared after the meeting");
-    accepted_commit(second, "ring change after the later clear");
+    check_ring_status("replacing change switched and cleared");
+
+    // Change to a ring without slots, once alone and once over a pending change
+    $display("[regs] changes to a ring without slots");
+    first = active_model;
+    first.slots[stream] = 0;
+    ring_commit(first, 1'b1, "change to a ring without slots");
+    second = first;
+    second.slots[stream] = 16'd4;
+    second.base[stream] = second.base[stream] + 64'h3_0000;
+    ring_commit(second, 1'b1, "change back to a ring with slots");
+    third = second;
+    third.slots[stream] = 0;
+    ring_commit(third, 1'b1, "change without slots over a pending change");
+    ring_commit(second, 1'b1, "change to a ring with slots again");
+    admit_block(stream);
+    serve_block();
+    clear_switch(stream);
+    check_ring_status("ring with slots switched and cleared");
+
+    // Change back to the ring at the output, carried by two blocks
+    $display("[regs] change back to the output's ring");
+    first = active_model;
+    first.base[stream] = first.base[stream] + 64'h4_0000;
+    second = active_model;
+    ring_commit(first, 1'b1, "change away from the output's ring");
+    ring_commit(second, 1'b1, "change back to the output's ring");
+    admit_block(stream);
+    admit_block(stream);
+    serve_block();
+    check(!switch_drive[stream], "no switch for the output's own ring");
+    check_ring_status("change back ended at the output");
+
+    // Let a later block still carrying that change pass without ending the next change
+    third = active_model;
+    third.stride[stream] = third.stride[stream] + 256;
+    ring_commit(third, 1'b1, "change after one that ended without a switch");
+    admit_block(stream);
+    serve_block();
+    check_ring_status("stale carrier served");
+    ring_commit(first, 1'b0, "change while the next change is captured");
+    serve_block();
+    check(switch_drive[stream], "the next change switched the output");
+    clear_switch(stream);
+    check_ring_status("next change switched and cleared");
+    settle_rings();
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1297,6 +1446,7 @@ module tb_regs #(
     check(!apb_rsp.pready, "PREADY in reset");
     @(negedge clk);
     rst_n = 1'b1;
+    dnd_ring_reset();
     @(cb);
 
     test_reset();
