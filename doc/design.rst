@@ -516,8 +516,11 @@ are stored per buffer, and the head is served once its buffer has completed, or 
 
 The service state machine runs ring, check, data, build and record states. In the ring state
 ``dnd_dma_ring`` applies a ring switch if the head block captured other ring fields than the stream's
-current ones. The check state tests the ring-full rule and computes the next slot and record address. The
-slot address is kept per stream and stepped by the stride, so no multiplier is needed.
+current ones. If the head block carries a pending ring change, ``dnd_dma_ring`` also raises the stream's
+``ring_reached_o`` in that state, with the block's epoch bit on ``ring_reached_epoch_o``, whether the
+ring switches or not. The carried bit and the epoch are registered from the head in the idle state,
+like the ring comparison. The check state tests the ring-full rule and computes the next slot and record
+address. The slot address is kept per stream and stepped by the stride, so no multiplier is needed.
 
 For a decoded block ``dnd_dma_fetch`` walks the data rows of the buffer (192 segments of 172 bytes, each
 starting at ``r * 182``) or the whole block in raw mode. It moves the used bytes of each word to lane 0 and
@@ -537,10 +540,40 @@ Registers, timebase and statistics
 and the error response are registered there, and writes take effect at the end of the access phase.
 ``dnd_regs_config`` holds the shadow and active copies of ``cfg_t``. It checks the shadow one cycle ahead,
 which is why a commit does not apply in the cycle after a shadow write, and copies it when no block is open.
-It also keeps the ``RING_PENDING`` bit of each stream. A commit that changes the stream's ring sets the bit.
-The DMA's adoption pulse (``ring_adopt_o`` of ``dnd_dma_ring``) clears it, and so does the registered
-``RING_SWITCH`` clear in a cycle where the switch bit is still set, which is the cycle in which the DMA
-drops the bit.
+It also tracks one ring change per stream with three bits:
+
+.. list-table:: Ring change state per stream
+   :header-rows: 1
+
+   * - Bit
+     - Set
+     - Cleared
+   * - pending (``RING_PENDING``)
+     - By a commit that changes the ring to one with slots
+     - By a commit that changes the ring to one without slots, or by a reached pulse of the current epoch
+   * - captured
+     - By a capture pulse from the ingest while pending
+     - With pending, and by every commit that changes the ring
+   * - epoch
+     - Toggles when a reached pulse ends the change
+     - Reset only
+
+The ingest reads the pending and epoch bits of the block's stream at the first beat, stores them in the
+block context (``ring_change`` and ``ring_epoch`` of ``block_ctx_t``) for every block that gets a record,
+and raises ``ring_capture_o`` for the stream in the cycle after. A commit that changes a ring is refused
+while ``RING_SWITCH``, captured or that capture pulse is set. The pulse is included because a block one beat
+long closes before its capture is registered, and a commit can apply in that cycle. The epoch is needed
+because every block that gets a record while a change is pending carries it. When a change ends without a switch,
+the next change can be committed and captured while later blocks that carry the old change still wait in
+the queue, and those must not end the new one. Blocks that carry the old change were all admitted before
+the new commit, so they leave the queue before any block of the new change and one bit tells them apart.
+The reached pulse clears pending at the same clock edge at which the DMA sets ``RING_SWITCH``, so no commit
+can slip between the two.
+
+Note that a drop record refused by a full arrival queue is lost together with the change it carries. If
+it was the only carrier, the change stays captured until the next block of the stream reaches the
+output, and ring changes of that stream are refused until then.
+
 The ``LATENCY`` register reads a constant table from ``decode_latency``. Event counters, interrupt status
 and the per-stream live registers are flops. The register map is in the interface specification, section
 Register map.
@@ -690,8 +723,11 @@ stream's ring until software clears ``RING_SWITCH``. A consumer write meant for 
 not free slots of the new one. The switch bit alone did not stop a second change committed before the
 first had reached the output, and the second switch then overwrote the old producer index without a new
 interrupt (review case B2). Each stream now has a ``RING_PENDING`` bit from the commit of a ring change
-until the output has adopted it or software has cleared the switch it caused, and a ring change is
-refused while either bit is set.
+with slots until the output reaches a block that carries the change. A ring change is refused while
+``RING_SWITCH`` is set or while a block has captured the pending change. An uncaptured change can be
+replaced, so a stream without traffic can always be given a new ring. A first version cleared the bit
+only on an adoption or a clear of ``RING_SWITCH``, which locked out idle streams, rings without slots and
+changes back to the output's ring.
 
 The keep rule at ``tlast`` also checks that no kept block of the other bank still waits for its hand-off.
 The pass-1 failure list holds 16 positions and a count. The row syndromes and the row erasure info are two

@@ -651,17 +651,23 @@ cycle, the bit stays set. If a switch and a consumer write meet, the consumer in
 After reset every ring is unconfigured. The first block of a stream adopts the ring it captured, and its
 indices start at 0, without setting ``RING_SWITCH`` and without the record flag.
 
-Only one ring change per stream can be on its way to the output. A commit that changes any of the
-stream's ring fields sets the stream's ``RING_PENDING`` bit. The bit is cleared in one of two ways:
+Only one ring change per stream is on its way to the output at a time. A commit that changes any of
+the stream's ring fields to a ring with at least one slot makes a ring change pending for the stream,
+and the stream's ``RING_PENDING`` bit is set. Every block of the stream that gets a record while the
+change is pending carries it, whether it is admitted or dropped at its first beat for want of a buffer
+or a syndrome bank, and the first such block captures the change. A drop record moves the output to its
+ring like any other record, which is why it carries the change too. The change ends, and
+``RING_PENDING`` clears, when the output reaches a block that carries it. If that block's ring differs
+from the ring the stream has at the output, the output adopts it or switches to it as described above.
+If it is the same ring, nothing else happens.
 
-* The output applies the change without setting ``RING_SWITCH``, as the first block after reset does.
-* You clear ``RING_SWITCH`` while it is set. A clear written before the switch has happened leaves
-  ``RING_PENDING`` set, and so does a clear that meets a switch.
-
-While ``RING_PENDING`` or ``RING_SWITCH`` is set, a commit that changes the stream's ring is refused. Every
-switch therefore raises its own interrupt, and ``OLD_PRODUCER`` always holds the final index of the ring
-the stream used just before the switch. Note that a change to a ring without slots is never applied by
-the output, because the blocks of such a stream are dropped, so it leaves ``RING_PENDING`` set until reset.
+A commit that changes the stream's ring is refused while ``RING_SWITCH`` is set or while a block has
+captured the pending change. Until a block has captured it, you can change the ring again, and the new
+fields replace the pending change. A commit that changes the ring to one without slots makes no change
+pending and ends a change that is pending, because no block of the stream reaches the output while it
+has no slots. Every switch therefore raises its own interrupt, ``OLD_PRODUCER`` always holds the final
+index of the ring the stream used just before the switch, and a stream without traffic can always be
+given a new ring.
 
 Reset
 ~~~~~
@@ -1034,7 +1040,7 @@ Register map
      - RING_SWITCH
      - 23:16
      - 0x0
-     - Streams whose ring changed while a ring change was pending or RING_SWITCH was set
+     - Streams whose ring changed while RING_SWITCH was set or after a block captured the pending ring change
    * - ACTIVE_CTRL
      - ENABLE
      - 0
@@ -1219,7 +1225,7 @@ Register map
      - PENDING
      - 1
      - 0x0
-     - A committed ring change waits for the output or for the clear of SWITCH (read only)
+     - A committed ring change has not yet reached the output (read only)
    * - STAT_WINDOW
      - VALUE
      - 19:0
@@ -1293,8 +1299,8 @@ COMMIT_STATUS. A commit that takes effect sets COMMIT_DONE and clears COMMIT_STA
    * - A stream with a nonzero slot count has a base or a stride that is not a multiple of 256, or a
        stride below MIN_SLOT_STRIDE
      - RING_LAYOUT, one bit per stream
-   * - A stream whose RING_PENDING or RING_SWITCH status is set would change its base, slot count or
-       stride
+   * - A stream whose RING_SWITCH status is set, or whose pending ring change has been captured by a
+       block, would change its base, slot count or stride
      - RING_SWITCH, one bit per stream
 
 After reset both copies hold the reset configuration: decoder disabled, four passes, pass 1 with
@@ -1309,9 +1315,9 @@ is passed to the DMA in the cycle after the access phase (consumer_write_o and c
 The DMA ignores it while the stream's RING_SWITCH status is set. RING_STATUS.SWITCH shows the
 DMA's ring switch status, and writing one to it clears the status in the cycle after the access
 phase (switch_clear_o). RING_STATUS.PENDING shows the stream's RING_PENDING status. It is read
-only, and it is cleared in the same cycle as RING_SWITCH or when the DMA adopts a ring
-(ring_adopt_o). OLD_PRODUCER holds the final producer index of the ring the stream used
-before its last switch.
+only, and it is cleared when the DMA serves a block that carries the change (ring_reached_o). A
+clear of RING_SWITCH has no effect on it. OLD_PRODUCER holds the final producer index of the ring
+the stream used before its last switch.
 
 Interrupts
 ~~~~~~~~~~
@@ -1463,7 +1469,10 @@ Where a case is not listed, the two requests touch different state and their ord
    * - A consumer index write and a ring switch of the stream
      - The switch wins and the consumer index restarts at 0
    * - A write of one to ``RING_SWITCH`` and a new switch of the stream
-     - The bit stays set, and so does ``RING_PENDING``
+     - The bit stays set
+   * - A commit that changes a stream's ring and the first beat of a block of that stream
+     - The beat opens a block, so the commit waits. If the block carries the pending change, the
+       commit is refused
    * - A write of one to an interrupt status bit and a new event of that cause
      - The bit stays set
    * - A write of one to a ``STAT_CROSSED`` bit and a new crossing
