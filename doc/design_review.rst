@@ -168,10 +168,10 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
        Every block that gets a record while it is pending carries it, and the first captures it. The
        change ends when the output reaches a carrying block. A ring change is refused while
        ``RING_SWITCH`` is set or the pending change is captured, and an uncaptured change is replaced.
-     - ``top_commit_refused``, ``regs`` (two ring commits with a slow clear and with a clear before
-       the switch, a replaced change of an idle stream, rings without slots, a change back to the
-       output's ring, a late carrier of an ended change), ``dma_dvd_128`` and ``dma_small_64`` (reached
-       pulses and epochs in block order), ``ingest`` (carried bit and capture pulse)
+     - ``regs`` (two ring commits with a slow clear and with a clear before the switch, a replaced
+       change of an idle stream, rings without slots, a change back to the output's ring, a late
+       carrier of an ended change), ``dma_dvd_128`` and ``dma_small_64`` (reached pulses and epochs in
+       block order), ``ingest`` (carried bit and capture pulse)
    * - B3
      - A row cut short and followed by a held mark was reported to grow the release lag of the rows
        that follow it.

@@ -659,7 +659,8 @@ or a syndrome bank, and the first such block captures the change. A drop record 
 ring like any other record, which is why it carries the change too. The change ends, and
 ``RING_PENDING`` clears, when the output reaches a block that carries it. If that block's ring differs
 from the ring the stream has at the output, the output adopts it or switches to it as described above.
-If it is the same ring, nothing else happens.
+If it is the same ring, nothing else happens. Note that the first ring a stream is given after reset
+is a ring change like any other, so it stays pending until the output reaches the stream's first block.
 
 A commit that changes the stream's ring is refused while ``RING_SWITCH`` is set or while a block has
 captured the pending change. Until a block has captured it, you can change the ring again, and the new
