@@ -287,6 +287,12 @@ static int round_rows(const dnd_geometry_t *geometry, int distance) {
   return rows < 1 ? 1 : rows;
 }
 
+/* Distance to the nearest whole number of rows */
+static int row_error(const dnd_geometry_t *geometry, int distance) {
+  int rest = distance % geometry->cols;
+  return rest < geometry->cols - rest ? rest : geometry->cols - rest;
+}
+
 void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_framed_t *framed) {
   const int accept_distance = dnd_mark_accept_distance(geometry);
   int accepted_beat = 0;
@@ -316,11 +322,15 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
     } else if (mark && !discarding) {
       int next_row = -1;
 
-      // Check the held mark before the last accepted one
-      if (held && beat - held_beat >= accept_distance) {
-        next_row = accepted_row + 1 + round_rows(geometry, beat - held_beat);
-      } else if (beat - accepted_beat >= accept_distance) {
-        next_row = accepted_row + round_rows(geometry, beat - accepted_beat);
+      const int distance = beat - accepted_beat;
+      const int held_distance = beat - held_beat;
+
+      // Take the held mark as a row start only when it fits the row grid better
+      if (held && held_distance >= accept_distance &&
+          row_error(geometry, held_distance) < row_error(geometry, distance)) {
+        next_row = accepted_row + 1 + round_rows(geometry, held_distance);
+      } else if (distance >= accept_distance) {
+        next_row = accepted_row + round_rows(geometry, distance);
       }
 
       if (next_row < 0) {

@@ -337,6 +337,123 @@ static int decodes_clean(const dnd_config_t *config) {
   return decoded.stats.rows_uncorrectable == 0 && decoded.stats.cols_uncorrectable == 0;
 }
 
+/* Every row that is not lost holds its own bytes, at most two rows are lost, and four passes correct the block */
+static void check_slip(const char *name, const dnd_config_t *config) {
+  char text[256];
+  char label[160];
+  int lost = lost_list(text, sizeof(text));
+  int kept_in_place = 1;
+
+  for (int row = 0; row < geo->rows; row++) {
+    if (!framed.lost[row] && memcmp(framed.stored.byte[row], block.byte[row], (size_t)geo->cols) != 0) kept_in_place = 0;
+  }
+  printf("  lost:%s\n", text);
+  snprintf(label, sizeof(label), "%s costs one or two rows", name);
+  check(lost >= 1 && lost <= 2, label);
+  snprintf(label, sizeof(label), "%s keeps every other row in place", name);
+  check(kept_in_place && framed.rows_received == geo->rows, label);
+  snprintf(label, sizeof(label), "%s block corrects in four passes", name);
+  check(decodes_clean(config), label);
+}
+
+static void test_false_marks(void) {
+  static const int false_marks[] = {1, 2, 45, 46, 100};
+  static const int short_rows[] = {50, 91, 100, 120, 136};
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 11;
+  char name[96];
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  // False marks early and late in row 70
+  for (size_t index = 0; index < sizeof(false_marks) / sizeof(false_marks[0]); index++) {
+    snprintf(name, sizeof(name), "false mark %d bytes into row 70", false_marks[index]);
+    printf("framing: %s\n", name);
+    dnd_stream_from_block(geo, &block, &stream);
+    dnd_stream_mark(&stream, dnd_stream_index(geo, 70, false_marks[index]), 1);
+    dnd_frame(geo, &stream, &framed);
+    check_slip(name, &config);
+    check(framed.lost[70], "the row of the false mark is lost");
+  }
+
+  // Mark held high for two bytes, at a row start and in mid-row
+  printf("framing: mark on the first two bytes of row 70\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, 1), 1);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("mark on two bytes at a row start", &config);
+
+  printf("framing: false mark on bytes 60 and 61 of row 70\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, 60), 1);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, 61), 1);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("mark on two bytes in mid-row", &config);
+
+  // One short row followed by full rows
+  for (size_t index = 0; index < sizeof(short_rows) / sizeof(short_rows[0]); index++) {
+    const int length = short_rows[index];
+    snprintf(name, sizeof(name), "row 70 cut to %d bytes", length);
+    printf("framing: %s\n", name);
+    dnd_stream_from_block(geo, &block, &stream);
+    dnd_stream_delete(&stream, dnd_stream_index(geo, 70, length), geo->cols - length);
+    dnd_frame(geo, &stream, &framed);
+    {
+      int lost_rows = 0;
+      for (int row = 0; row < geo->rows; row++) lost_rows += framed.lost[row];
+      check(framed.lost[70] && framed.lost[71] && lost_rows == 2, "the cut row and the next are lost");
+    }
+    for (int row = 0; row < geo->rows; row++) {
+      if (framed.lost[row]) memcpy(framed.stored.byte[row], block.byte[row], (size_t)geo->cols);
+    }
+    check(rows_stored_equal(72, geo->rows - 1), "rows after the cut row keep their positions");
+    dnd_frame(geo, &stream, &framed);
+    check_slip(name, &config);
+  }
+
+  // Slipped bytes and a missing mark
+  printf("framing: inserted, dropped and unmarked rows with the new rule\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_insert(&stream, dnd_stream_index(geo, 70, 10), 0x5a, 0);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("inserted byte", &config);
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 70, 10), 1);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("dropped byte", &config);
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 71, 0), 0);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("missing mark", &config);
+
+  // Cut row 100, then full rows up to row 207
+  printf("framing: row 100 cut to 130 bytes, held mark confirmed a row later\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 100, 130), geo->cols - 130);
+  dnd_frame(geo, &stream, &framed);
+  check(framed.lost[100] && framed.lost[101] && !framed.lost[102] && !framed.lost[207], "rows 100 and 101 lost");
+  check(memcmp(framed.stored.byte[207], block.byte[207], (size_t)geo->cols) == 0, "row 207 stored in place");
+
+  // Held mark confirmed on the tlast beat
+  printf("framing: row 205 cut to 100 bytes, mark of row 207 on the tlast beat\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 205, 100), geo->cols - 100);
+  dnd_stream_truncate(&stream, dnd_stream_index(geo, 207, 0) - (geo->cols - 100) + 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {205, 206, 207};
+    check(only_lost(rows, 3) && framed.rows_received == geo->rows && rows_stored_equal(0, 204),
+          "rows 205 to 207 lost, row 207 opened by the last beat");
+    check(framed.stored.byte[207][0] == block.byte[207][0], "last beat stored at row 207 column 0");
+  }
+  check(decodes_clean(&config), "block with three lost rows at the end corrects");
+
+  dnd_stream_free(&stream);
+}
+
 static void test_framing(void) {
   dnd_stream_t stream;
   dnd_config_t config;
@@ -682,6 +799,7 @@ int main(void) {
   test_words();
   test_shortened_root();
   test_framing();
+  test_false_marks();
   test_schedule();
   test_system();
   test_latency();
