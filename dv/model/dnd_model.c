@@ -597,7 +597,15 @@ void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
   dnd_config_default(&system->active);
 }
 
+/* Make a configuration active, with every changed ring pending until the output applies it */
 void dnd_system_config(dnd_system_t *system, const dnd_config_t *config) {
+  for (int stream = 0; stream < system->geometry.streams; stream++) {
+    const dnd_ring_t *now = &system->active.ring[stream];
+    const dnd_ring_t *next = &config->ring[stream];
+    if (now->base != next->base || now->slots != next->slots || now->stride != next->stride) {
+      system->ring[stream].change_pending = 1;
+    }
+  }
   system->active = *config;
 }
 
@@ -617,8 +625,13 @@ void dnd_system_consumer(dnd_system_t *system, int stream, uint32_t consumer) {
   ring->consumer = consumer;
 }
 
+/* A clear before the output has made the switch does nothing */
 void dnd_system_switch_clear(dnd_system_t *system, int stream) {
-  system->ring[stream].ring_switch = 0;
+  dnd_ring_state_t *ring = &system->ring[stream];
+  if (!ring->switch_status) return;
+  ring->ring_switch = 0;
+  ring->switch_status = 0;
+  ring->change_pending = 0;
 }
 
 /* A buffer returns to the pool once its record has landed and it has been cleared */
@@ -634,6 +647,53 @@ void dnd_system_drop_returned(dnd_system_t *system, uint64_t cycle) {
 
 static int ring_equal(const dnd_ring_t *a, const dnd_ring_t *b) {
   return a->base == b->base && a->slots == b->slots && a->stride == b->stride;
+}
+
+static int policy_legal(int pass, int policy) {
+  if (policy == DND_ERASE_NONE) return 1;
+  if (pass == 1) return policy == DND_ERASE_FLAGS;
+  if (pass % 2 == 0) return policy == DND_ERASE_FAILED;
+  return policy == DND_ERASE_FLAGS || policy == DND_ERASE_FAILED;
+}
+
+/* COMMIT_STATUS that a commit of this shadow copy would leave, zero if it takes effect */
+uint32_t dnd_commit_check(const dnd_system_t *system, const dnd_config_t *config) {
+  const uint64_t min_stride = dnd_min_slot_stride(&system->geometry);
+  uint32_t status = 0;
+
+  if (config->passes < 1 || config->passes > DND_MAX_PASSES) status |= DND_COMMIT_PASSES;
+  for (int pass = 1; pass <= DND_MAX_PASSES; pass++) {
+    if (!policy_legal(pass, config->policy[pass - 1])) status |= DND_COMMIT_POLICY;
+  }
+  for (int stream = 0; stream < system->geometry.streams; stream++) {
+    const dnd_ring_t *ring = &config->ring[stream];
+    const dnd_ring_state_t *state = &system->ring[stream];
+    if (ring->slots != 0 && (ring->base % DND_RECORD_ALIGN != 0 || ring->stride % DND_RECORD_ALIGN != 0 ||
+                             ring->stride < min_stride)) {
+      status |= 1u << (DND_COMMIT_LAYOUT_SHIFT + stream);
+    }
+    if (!ring_equal(ring, &system->active.ring[stream]) && (state->change_pending || state->switch_status)) {
+      status |= 1u << (DND_COMMIT_SWITCH_SHIFT + stream);
+    }
+  }
+  return status;
+}
+
+/* Check a commit, and make it active with every changed ring pending */
+uint32_t dnd_system_commit(dnd_system_t *system, const dnd_config_t *config) {
+  const uint32_t status = dnd_commit_check(system, config);
+  if (status == 0) dnd_system_config(system, config);
+  return status;
+}
+
+/* The output has passed this block, so its ring change is visible in the registers */
+void dnd_system_output(dnd_system_t *system, const dnd_expected_t *expected) {
+  dnd_ring_state_t *ring = &system->ring[expected->stream];
+  if (expected->ring_change == DND_RING_ADOPTED) ring->change_pending = 0;
+  if (expected->ring_change == DND_RING_SWITCHED) {
+    ring->switch_status = 1;
+    ring->switch_rises++;
+  }
 }
 
 static void stats_add(dnd_system_t *system, int stream, const dnd_block_stats_t *block) {
@@ -763,6 +823,7 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
   // Switch to a new ring, then take a slot unless the ring is full
   dnd_ring_state_t *ring = &system->ring[stream_tag];
   if (!ring->ring_valid || !ring_equal(&ring->ring, &config->ring[stream_tag])) {
+    expected->ring_change = ring->ring_valid ? DND_RING_SWITCHED : DND_RING_ADOPTED;
     if (ring->ring_valid) {
       ring->old_producer = ring->producer;
       ring->ring_switch = 1;

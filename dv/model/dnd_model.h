@@ -202,6 +202,15 @@ void dnd_record_pack(const dnd_record_t *record, uint8_t *bytes);
 void dnd_record_unpack(const uint8_t *bytes, dnd_record_t *record);
 
 /* Pairing, admission, rings and statistics */
+enum { DND_RING_KEPT = 0, DND_RING_ADOPTED = 1, DND_RING_SWITCHED = 2 };
+
+enum {
+  DND_COMMIT_PASSES = 1u << 0,
+  DND_COMMIT_POLICY = 1u << 1,
+  DND_COMMIT_LAYOUT_SHIFT = 8,
+  DND_COMMIT_SWITCH_SHIFT = 16
+};
+
 enum {
   DND_OUTCOME_DECODED = 0,
   DND_OUTCOME_DROP_RECORD = 1,
@@ -220,6 +229,7 @@ typedef struct {
   int buffer;
   int open;
   int ring_full;
+  int ring_change;
   dnd_config_t config;
   uint64_t slot_address;
   uint32_t slot;
@@ -249,6 +259,9 @@ typedef struct {
   uint32_t consumer;
   int ring_switch;
   uint32_t old_producer;
+  int change_pending;
+  int switch_status;
+  int switch_rises;
 } dnd_ring_state_t;
 
 typedef struct {
@@ -287,6 +300,9 @@ typedef struct {
 void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
                      const uint32_t *latency, uint32_t handoff_delay);
 void dnd_system_config(dnd_system_t *system, const dnd_config_t *config);
+uint32_t dnd_commit_check(const dnd_system_t *system, const dnd_config_t *config);
+uint32_t dnd_system_commit(dnd_system_t *system, const dnd_config_t *config);
+void dnd_system_output(dnd_system_t *system, const dnd_expected_t *expected);
 void dnd_system_header(dnd_system_t *system, uint64_t cycle, uint64_t value);
 void dnd_system_consumer(dnd_system_t *system, int stream, uint32_t consumer);
 void dnd_system_switch_clear(dnd_system_t *system, int stream);

@@ -749,6 +749,51 @@ static void test_system(void) {
   check(expected.outcome == DND_OUTCOME_DECODED && expected.slot == 2, "slot after a drop record");
   dnd_expected_free(&expected);
 
+  printf("system: ring change pending until the switch is cleared\n");
+  dnd_system_init(system, geo, latency, 340);
+  dnd_config_default(&config);
+  config.enable = 1;
+  config.ring[0].base = 0x100000;
+  config.ring[0].slots = 8;
+  config.ring[0].stride = 0x9500;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending, "first ring taken and pending");
+  config.ring[0].slots = 4;
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "second change refused before adoption");
+  config.ring[0].slots = 8;
+  dnd_system_header(system, 100, 0x0000000000000001ull);
+  dnd_system_block(system, &stream, 100, 100 + 37855, &expected);
+  check(expected.ring_change == DND_RING_ADOPTED, "first block adopts the ring");
+  dnd_system_output(system, &expected);
+  dnd_expected_free(&expected);
+  check(!system->ring[0].change_pending && !system->ring[0].switch_status, "adoption ends the pending change");
+
+  config.ring[0].base = 0x200000;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending, "change to ring Y taken");
+  dnd_system_header(system, 40000, 0x0000000000000002ull);
+  dnd_system_block(system, &stream, 40000, 40000 + 37855, &expected);
+  check(expected.ring_change == DND_RING_SWITCHED && (expected.record.flags & DND_FLAG_RING_SWITCH),
+        "block on ring Y switches");
+  config.ring[0].base = 0x300000;
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "change to ring Z refused before the switch");
+  dnd_system_switch_clear(system, 0);
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "clear before the switch changes nothing");
+  dnd_system_output(system, &expected);
+  dnd_expected_free(&expected);
+  check(system->ring[0].switch_status && system->ring[0].change_pending && system->ring[0].old_producer == 1,
+        "switch visible, old producer kept");
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "change refused while RING_SWITCH is set");
+  dnd_system_switch_clear(system, 0);
+  check(!system->ring[0].switch_status && !system->ring[0].change_pending, "clear after the switch ends the change");
+  config.ring[0].stride = 0x9480;
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_LAYOUT_SHIFT, "stride off the grid refused");
+  config.ring[0].stride = 0x9500;
+  config.passes = 7;
+  config.policy[1] = DND_ERASE_FLAGS;
+  check(dnd_system_commit(system, &config) == (DND_COMMIT_PASSES | DND_COMMIT_POLICY), "passes and policy refused");
+  config.passes = 4;
+  config.policy[1] = DND_ERASE_FAILED;
+  check(dnd_system_commit(system, &config) == 0 && system->active.ring[0].base == 0x300000, "change to ring Z taken");
+
   dnd_stream_free(&stream);
   free(system);
 }
