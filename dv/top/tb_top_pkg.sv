@@ -27,6 +27,8 @@ package tb_top_pkg;
   import "DPI-C" function void tb_block_truncate(input int id, input int count);
   import "DPI-C" function void tb_block_extend(input int id, input int count);
   import "DPI-C" function int tb_block_join(input int first, input int second);
+  import "DPI-C" function void tb_block_exact(input int id);
+  import "DPI-C" function int tb_block_lost_rows(input int id);
 
   // Configuration
   import "DPI-C" function void tb_cfg_enable(input int on);
@@ -43,6 +45,9 @@ package tb_top_pkg;
   import "DPI-C" function void tb_cfg_committed();
   import "DPI-C" function int tb_reg(input int which, input int stream, input int count);
   import "DPI-C" function longint tb_reg_expected(input int which, input int stream, input int count);
+  import "DPI-C" function int tb_commit_expected();
+  import "DPI-C" function int tb_ring_pending_mask();
+  import "DPI-C" function int tb_switch_rises(input int stream);
 
   // Port traffic
   import "DPI-C" function void tb_header(input longint cycle, input longint value);

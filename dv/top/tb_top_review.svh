@@ -1,8 +1,300 @@
 // Review cases, included in the top-level testbench
 
+// Block whose data must come out exact
+function automatic int exact_block();
+  int id;
+  id = tb_block_new();
+  tb_block_exact(id);
+  return id;
+endfunction
+
+// Check the framing cost of a slipped block in the model, then send it
+task automatic send_slipped(input int id, input string name, input int min_lost = 1, input int max_lost = 2);
+  int lost;
+  lost = tb_block_lost_rows(id);
+  $display("[test] %s: %0d lost rows in the model", name, lost);
+  tb_check(lost >= min_lost && lost <= max_lost, $sformatf("%s costs %0d to %0d rows", name, min_lost, max_lost));
+  send(id, 0, 64);
+endtask
+
+task automatic test_b1_false_marks();
+  int marks[5] = '{1, 2, 45, 46, 100};
+  int id;
+  $display("[test] B1: false marks early in a row, slipped bytes, a cut row and a missing mark, four passes");
+  default_config(1, 4);
+
+  foreach (marks[index]) begin
+    id = exact_block();
+    tb_block_mark(id, tb_index(60, marks[index]), 1);
+    tb_block_errors(id, 100, 10);
+    send_slipped(id, $sformatf("false mark %0d bytes into row 60", marks[index]));
+  end
+
+  id = exact_block();
+  tb_block_mark(id, tb_index(61, 1), 1);
+  tb_block_errors(id, 100, 10);
+  send_slipped(id, "mark on the first two bytes of row 61");
+
+  id = exact_block();
+  tb_block_mark(id, tb_index(62, 60), 1);
+  tb_block_mark(id, tb_index(62, 61), 1);
+  tb_block_errors(id, 100, 10);
+  send_slipped(id, "false mark on bytes 60 and 61 of row 62");
+
+  id = exact_block();
+  tb_block_delete(id, tb_index(50, 100), int'(BUILD.cols) - 100);
+  tb_block_errors(id, 100, 10);
+  send_slipped(id, "row 50 cut to 100 bytes");
+
+  id = exact_block();
+  tb_block_insert(id, tb_index(50, 10));
+  tb_block_errors(id, 100, 10);
+  send_slipped(id, "byte inserted in row 50");
+
+  id = exact_block();
+  tb_block_delete(id, tb_index(50, 10), 1);
+  tb_block_errors(id, 100, 10);
+  send_slipped(id, "byte dropped from row 50");
+
+  id = exact_block();
+  tb_block_mark(id, tb_index(51, 0), 0);
+  tb_block_errors(id, 100, 10);
+  send_slipped(id, "mark of row 51 missing");
+
+  wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  check_counters();
+  check_producers(1);
+endtask
+
+task automatic test_b1_short_rows();
+  int lengths[3] = '{91, 120, 136};
+  $display("[test] B1: one short row followed by full rows, four passes");
+  default_config(1, 4);
+  foreach (lengths[index]) begin
+    int id;
+    id = exact_block();
+    tb_block_delete(id, tb_index(60, lengths[index]), int'(BUILD.cols) - lengths[index]);
+    tb_block_errors(id, 100, 10);
+    send_slipped(id, $sformatf("row 60 cut to %0d bytes", lengths[index]));
+  end
+  wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  check_counters();
+  check_producers(1);
+endtask
+
+// RING_STATUS against the model, with the pending field once the register map has one
+task automatic check_ring_status(input int stream, input string name);
+  int value;
+  int mask;
+  longint expected;
+  mask = 1 | tb_ring_pending_mask();
+  reg_read(REG_RING_STATUS, stream, 0, value);
+  expected = tb_reg_expected(REG_RING_STATUS, stream, 0);
+  if (longint'(value & mask) != expected) begin
+    $display("ERROR RING_STATUS of stream %0d reads %h, model %h: %s", stream, value, expected, name);
+  end
+  tb_check(longint'(value & mask) == expected, name);
+endtask
+
+// Commit the shadow copy and compare COMMIT_STATUS with the model
+task automatic model_commit(input string name, input int max_tries = 32);
+  int expected;
+  int value;
+  expected = tb_commit_expected();
+  $display("[test] commit, model expects COMMIT_STATUS %h: %s", expected, name);
+  commit_config(expected != 0, max_tries);
+  reg_read(REG_COMMIT_STATUS, 0, 0, value);
+  if (value != expected) $display("ERROR COMMIT_STATUS reads %h, model %h: %s", value, expected, name);
+  tb_check(value == expected, name);
+  if (expected != 0) clear_causes(1 << INT_COMMIT_ERROR);
+endtask
+
+// INT_STATUS.RING_SWITCH is set exactly when a switch became visible since the last clear
+task automatic check_switch_cause(input int rises_before, input string name);
+  int value;
+  bit expected;
+  expected = tb_switch_rises(0) != rises_before;
+  reg_read(REG_INT_STATUS, 0, 0, value);
+  if (value[INT_RING_SWITCH] != expected) begin
+    $display("ERROR INT_STATUS.RING_SWITCH is %b, model %b: %s", value[INT_RING_SWITCH], expected, name);
+  end
+  tb_check(value[INT_RING_SWITCH] == expected, name);
+  clear_causes(1 << INT_RING_SWITCH);
+endtask
+
+task automatic check_old_producer(input string name);
+  int value;
+  longint expected;
+  reg_read(REG_OLD_PRODUCER, 0, 0, value);
+  expected = tb_reg_expected(REG_OLD_PRODUCER, 0, 0);
+  $display("[test] OLD_PRODUCER reads %0d, model %0d", value, expected);
+  tb_check(expected >= 0 && longint'(value) == expected, name);
+endtask
+
+// Stream 0 on ring X at producer 5, then a commit to ring Y and block B1 on it
+task automatic ring_change_start(output longint ring_y, output longint ring_z, output int rises);
+  ring_y = ring_base(0) + 64'h0080_0000;
+  ring_z = ring_base(0) + 64'h00c0_0000;
+  default_config(1, 2);
+  if (tb_ring_pending_mask() == 0) tb_check(0, "RING_STATUS has a field for a pending ring change");
+  clear_causes(1 << INT_RING_SWITCH);
+  rises = tb_switch_rises(0);
+  for (int index = 0; index < 5; index++) send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+  check_producers(1);
+  check_ring_status(0, "ring X adopted, nothing pending");
+
+  tb_cfg_ring(0, ring_y, 4, RING_STRIDE);
+  model_commit("change to ring Y taken");
+  check_ring_status(0, "change to ring Y pending");
+endtask
+
+task automatic ring_change_finish(input longint ring_z, input int rises);
+  $display("[test] B2: ring Y records landed, switch visible");
+  check_old_producer("OLD_PRODUCER holds the last index of ring X");
+  check_switch_cause(rises, "the switch to ring Y raised RING_SWITCH");
+  check_ring_status(0, "switch to ring Y visible and still pending");
+  rises = tb_switch_rises(0);
+
+  tb_cfg_ring(0, ring_z, 4, RING_STRIDE);
+  model_commit("change to ring Z refused while RING_SWITCH is set");
+
+  $display("[test] B2: software clears RING_SWITCH after the switch");
+  reg_write(REG_RING_STATUS, 0, 1);
+  tb_switch_cleared(0);
+  check_ring_status(0, "clear after the switch ends the pending change");
+  model_commit("change to ring Z taken after the clear");
+  check_ring_status(0, "change to ring Z pending");
+  send(tb_block_new(), 0, 64);
+  send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+  check_old_producer("OLD_PRODUCER holds the last index of ring Y");
+  check_switch_cause(rises, "the switch to ring Z raised RING_SWITCH again");
+  check_ring_status(0, "switch to ring Z visible");
+  check_producers(1);
+  check_counters();
+endtask
+
+// The second commit comes 20 cycles into B1 and is checked at its tlast
+task automatic ring_change_second_commit(input longint ring_z, input bit clear_first);
+  int b1;
+  int seen;
+  b1 = tb_block_new();
+  idle(64);
+  demod.send_header(header_for(0, b1));
+  seen = demod.beats_seen;
+  fork
+    demod.send_block(b1);
+    begin
+      wait (demod.beats_seen > seen);
+      idle(10);
+      if (clear_first) begin
+        $display("[test] B2: software clears RING_SWITCH before the first switch, at %0d", now);
+        reg_write(REG_RING_STATUS, 0, 1);
+        tb_switch_cleared(0);
+      end
+      idle(10);
+      tb_cfg_ring(0, ring_z, 4, RING_STRIDE);
+      model_commit("change to ring Z during B1 refused while the change to Y is pending", 40_000);
+    end
+  join
+  check_ring_status(0, "change to ring Y still pending after the refused commit");
+  send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+endtask
+
+task automatic test_b2_slow_clear();
+  longint ring_y;
+  longint ring_z;
+  int rises;
+  $display("[test] B2: two ring changes within one block period, software slow to clear RING_SWITCH");
+  ring_change_start(ring_y, ring_z, rises);
+  ring_change_second_commit(ring_z, 1'b0);
+  ring_change_finish(ring_z, rises);
+endtask
+
+task automatic test_b2_clear_between();
+  longint ring_y;
+  longint ring_z;
+  int rises;
+  $display("[test] B2: two ring changes within one block period, RING_SWITCH cleared before the first switch");
+  ring_change_start(ring_y, ring_z, rises);
+  ring_change_second_commit(ring_z, 1'b1);
+  ring_change_finish(ring_z, rises);
+endtask
+
+// Row 100 cut to 130 bytes, row 207 failing pass 1, then a clean block
+task automatic test_b3_short_row_tail();
+  int id;
+  $display("[test] B3: row 100 cut to 130 bytes, full rows to row 207, row 207 fails pass 1");
+  default_config(1, 4);
+  id = exact_block();
+  for (int row = 195; row < 207; row++) tb_block_row_errors(id, row, 7 + row % 11, 3, 19, 0);
+  tb_block_row_errors(id, 207, 4, 8, 21, 0);
+  tb_block_delete(id, tb_index(100, 130), int'(BUILD.cols) - 130);
+  send_slipped(id, "row 100 cut to 130 bytes", 2, 2);
+  id = exact_block();
+  tb_block_row_errors(id, 0, 3, 4, 13, 0);
+  send(id, 0, 64);
+  wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  check_counters();
+  check_producers(1);
+endtask
+
+// Mark of row 207 on the tlast beat, the next block's first beat one cycle later
+task automatic test_b4_tlast_mark();
+  int first;
+  int second;
+  int seen;
+  int sent;
+  longint first_tlast;
+  longint second_arrival;
+  $display("[test] B4: row 205 cut to 100 bytes, mark of row 207 on tlast, next block back to back");
+  default_config(1, 4);
+  first = exact_block();
+  tb_block_errors(first, 100, 10);
+  tb_block_delete(first, tb_index(205, 100), int'(BUILD.cols) - 100);
+  tb_block_truncate(first, tb_index(207, 0) - (int'(BUILD.cols) - 100) + 1);
+  tb_check(tb_block_lost_rows(first) == 3, "rows 205, 206 and 207 lost in the model");
+  second = exact_block();
+  tb_block_row_errors(second, 0, 2, 4, 17, 0);
+  tb_block_row_errors(second, 1, 5, 8, 19, 0);
+
+  idle(64);
+  demod.send_header(header_for(0, first));
+  seen = demod.beats_seen;
+  sent = demod.blocks_sent;
+  fork
+    demod.send_block(first);
+    begin
+      wait (demod.beats_seen > seen);
+      demod.send_header(header_for(0, second));
+      demod.send_block(second);
+    end
+    begin
+      wait (demod.blocks_sent > sent);
+      @(negedge clk);
+      first_tlast = demod.last_tlast;
+      @(negedge clk);
+      second_arrival = demod.last_arrival;
+    end
+  join
+  $display("[test] B4: first block ended at %0d, second started at %0d", first_tlast, second_arrival);
+  tb_check(second_arrival == first_tlast + 1, "next block starts in the cycle after the tlast mark");
+  wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  check_counters();
+  check_producers(1);
+endtask
+
 task automatic run_review_test(input string test, output bit found);
   found = 1'b1;
   case (test)
+    "b1_false_marks": test_b1_false_marks();
+    "b1_short_rows": test_b1_short_rows();
+    "b2_slow_clear": test_b2_slow_clear();
+    "b2_clear_between": test_b2_clear_between();
+    "b3_short_row_tail": test_b3_short_row_tail();
+    "b4_tlast_mark": test_b4_tlast_mark();
     default: found = 1'b0;
   endcase
 endtask

@@ -67,6 +67,8 @@ static uint64_t seed_state = 1;
 
 static dnd_stream_t blocks[MAX_BLOCKS];
 static int block_count;
+static uint8_t *exact_data[MAX_BLOCKS];
+static dnd_framed_t lost_framed;
 
 typedef struct {
   dnd_expected_t *item[DND_MAX_EXPECTED];
@@ -199,6 +201,31 @@ int tb_block_new(void) {
   dnd_stream_from_block(geometry, matrix, &blocks[block_count]);
   free(matrix);
   return block_count++;
+}
+
+/* Keep the data bytes of a fresh block, which must come out exact */
+void tb_block_exact(int id) {
+  const dnd_stream_t *stream = block_at(id);
+  const int rows = dnd_data_rows(geometry);
+  const int cols = dnd_data_cols(geometry);
+  uint8_t *data = (uint8_t *)malloc((size_t)rows * (size_t)cols);
+  if (!data) {
+    fprintf(stderr, "top_dpi: out of memory\n");
+    exit(2);
+  }
+  for (int row = 0; row < rows; row++) {
+    for (int col = 0; col < cols; col++) data[row * cols + col] = stream->beat[dnd_stream_index(geometry, row, col)].data;
+  }
+  free(exact_data[id]);
+  exact_data[id] = data;
+}
+
+/* Rows that framing loses in a block as it stands */
+int tb_block_lost_rows(int id) {
+  int count = 0;
+  dnd_frame(geometry, block_at(id), &lost_framed);
+  for (int row = 0; row < geometry->rows; row++) count += lost_framed.lost[row];
+  return count;
 }
 
 int tb_block_beats(int id) {
@@ -371,6 +398,11 @@ int tb_cfg_ctrl_value(void) {
   return (int)ctrl_value(&config);
 }
 
+/* COMMIT_STATUS the model expects from a commit of the shadow copy */
+int tb_commit_expected(void) {
+  return (int)dnd_commit_check(&system_model, &config);
+}
+
 /* Make the committed copy active in the model */
 void tb_cfg_committed(void) {
   dnd_system_config(&system_model, &config);
@@ -460,12 +492,29 @@ int tb_reg(int which, int stream, int count) {
   }
 }
 
+/* Field of RING_STATUS that shows a pending ring change, zero while the register map has none */
+int tb_ring_pending_mask(void) {
+#ifdef DND_RING_STATUS_PENDING_MASK
+  return (int)DND_RING_STATUS_PENDING_MASK;
+#else
+  return 0;
+#endif
+}
+
+/* Switches of a stream the output has made visible so far */
+int tb_switch_rises(int stream) {
+  return system_model.ring[stream].switch_rises;
+}
+
 /* What the model expects a register to read, or -1 where it has no opinion */
 long long tb_reg_expected(int which, int stream, int count) {
   const dnd_system_t *model = &system_model;
   switch (which) {
     case REG_PRODUCER: return model->ring[stream].producer;
     case REG_OLD_PRODUCER: return model->ring[stream].ring_switch ? (long long)model->ring[stream].old_producer : -1;
+    case REG_RING_STATUS:
+      return (model->ring[stream].switch_status ? 1 : 0) |
+             (model->ring[stream].change_pending ? tb_ring_pending_mask() : 0);
     case REG_COUNT_DISABLED: return model->count_disabled;
     case REG_COUNT_NO_HEADER: return model->count_no_header;
     case REG_COUNT_BAD_STREAM: return model->count_bad_stream;
@@ -567,6 +616,14 @@ int tb_block_sent(int id, long long tlast) {
   item->id = id;
   dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, item);
   report(item, "T", tlast);
+  if (exact_data[id] && item->outcome == DND_OUTCOME_DECODED) {
+    if (item->config.raw_mode || memcmp(item->data, exact_data[id], item->data_bytes) != 0) {
+      fail("block %d: the model does not deliver the block exact", id);
+    } else {
+      checks_passed++;
+      if (verbose) printf("[model] block %d delivered exact\n", id);
+    }
+  }
   if (item->ring_full && item->buffer >= 0) {
     dnd_system_buffer_free(&system_model, item->buffer, (uint64_t)tlast + system_model.latency[item->config.passes] +
                                                            DND_CLEAR_CYCLES + 4);
@@ -744,6 +801,18 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
     }
   }
 
+  // Delivered bytes against the block as sent, where it must come out exact
+  if (!dropped && exact_data[item->id]) {
+    int wrong = 0;
+    for (size_t index = 0; index < item->data_bytes; index++) wrong += memory_read(slot_address + index) != exact_data[item->id][index];
+    if (wrong || got.stats.rows_uncorrectable || got.stats.cols_uncorrectable) {
+      fail("block %d: delivered with %d bytes wrong, %d rows and %d columns failed", item->id, wrong,
+           got.stats.rows_uncorrectable, got.stats.cols_uncorrectable);
+    } else if (verbose) {
+      printf("[score] block %d delivered exact\n", item->id);
+    }
+  }
+
   // Delivered bytes of a decoded block
   if (!dropped) {
     int wrong = 0;
@@ -771,6 +840,9 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
              dropped ? "of a drop matches" : "and data match");
     }
   }
+
+  // The output has passed the block and applied its ring change
+  dnd_system_output(&system_model, item);
 
   // The buffer is cleared after the record has landed
   if (item->buffer >= 0) dnd_system_buffer_free(&system_model, item->buffer, time + DND_CLEAR_CYCLES + 4);
@@ -833,7 +905,11 @@ void tb_finish(void) {
       fail("block %d: record for stream %d never arrived", item->id, stream);
     }
   }
-  for (int id = 0; id < block_count; id++) dnd_stream_free(&blocks[id]);
+  for (int id = 0; id < block_count; id++) {
+    dnd_stream_free(&blocks[id]);
+    free(exact_data[id]);
+    exact_data[id] = NULL;
+  }
   memory_clear();
 }
 
