@@ -345,7 +345,8 @@ static void check_slip(const char *name, const dnd_config_t *config) {
   int kept_in_place = 1;
 
   for (int row = 0; row < geo->rows; row++) {
-    if (!framed.lost[row] && memcmp(framed.stored.byte[row], block.byte[row], (size_t)geo->cols) != 0) kept_in_place = 0;
+    if (framed.lost[row]) continue;
+    if (memcmp(framed.stored.byte[row], block.byte[row], (size_t)geo->cols) != 0) kept_in_place = 0;
   }
   printf("  lost:%s\n", text);
   snprintf(label, sizeof(label), "%s costs one or two rows", name);
@@ -774,7 +775,8 @@ static void test_system(void) {
   check(expected.ring_change == DND_RING_SWITCHED && (expected.record.flags & DND_FLAG_RING_SWITCH),
         "block on ring Y switches");
   config.ring[0].base = 0x300000;
-  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "change to ring Z refused before the switch");
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT,
+        "change to ring Z refused before the switch");
   dnd_system_switch_clear(system, 0);
   check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "clear before the switch changes nothing");
   dnd_system_output(system, &expected);

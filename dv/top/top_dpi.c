@@ -214,7 +214,9 @@ void tb_block_exact(int id) {
     exit(2);
   }
   for (int row = 0; row < rows; row++) {
-    for (int col = 0; col < cols; col++) data[row * cols + col] = stream->beat[dnd_stream_index(geometry, row, col)].data;
+    for (int col = 0; col < cols; col++) {
+      data[row * cols + col] = stream->beat[dnd_stream_index(geometry, row, col)].data;
+    }
   }
   free(exact_data[id]);
   exact_data[id] = data;
@@ -804,7 +806,9 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
   // Delivered bytes against the block as sent, where it must come out exact
   if (!dropped && exact_data[item->id]) {
     int wrong = 0;
-    for (size_t index = 0; index < item->data_bytes; index++) wrong += memory_read(slot_address + index) != exact_data[item->id][index];
+    for (size_t index = 0; index < item->data_bytes; index++) {
+      if (memory_read(slot_address + index) != exact_data[item->id][index]) wrong++;
+    }
     if (wrong || got.stats.rows_uncorrectable || got.stats.cols_uncorrectable) {
       fail("block %d: delivered with %d bytes wrong, %d rows and %d columns failed", item->id, wrong,
            got.stats.rows_uncorrectable, got.stats.cols_uncorrectable);
