@@ -613,13 +613,15 @@ int tb_block_sent(int id, long long tlast) {
     memset(&closed, 0, sizeof(closed));
     closed.id = id;
     dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, &closed);
+    if (exact_data[id]) fail("block %d: the model drops a block that must come out exact", id);
     return -1;
   }
   item->id = id;
   dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, item);
   report(item, "T", tlast);
-  if (exact_data[id] && item->outcome == DND_OUTCOME_DECODED) {
-    if (item->config.raw_mode || memcmp(item->data, exact_data[id], item->data_bytes) != 0) {
+  if (exact_data[id]) {
+    if (item->outcome != DND_OUTCOME_DECODED || item->ring_full || item->config.raw_mode ||
+        memcmp(item->data, exact_data[id], item->data_bytes) != 0) {
       fail("block %d: the model does not deliver the block exact", id);
     } else {
       checks_passed++;
