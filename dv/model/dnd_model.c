@@ -293,12 +293,19 @@ static int row_error(const dnd_geometry_t *geometry, int distance) {
   return rest < geometry->cols - rest ? rest : geometry->cols - rest;
 }
 
+static int round_half_up(const dnd_geometry_t *geometry, int distance) {
+  return (2 * distance + geometry->cols) / (2 * geometry->cols);
+}
+
 void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_framed_t *framed) {
   const int accept_distance = dnd_mark_accept_distance(geometry);
   int accepted_beat = 0;
   int accepted_row = 0;
   int held = 0;
   int held_beat = 0;
+  int have_before = 0;
+  int before_beat = 0;
+  int before_row = 0;
   int row = 0;
   int col = 0;
   int row_bytes = 0;
@@ -321,6 +328,7 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
       framed->opened[0] = 1;
     } else if (mark && !discarding) {
       int next_row = -1;
+      int from_held = 0;
 
       const int distance = beat - accepted_beat;
       const int held_distance = beat - held_beat;
@@ -329,17 +337,33 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
       if (held && held_distance >= accept_distance &&
           row_error(geometry, held_distance) < row_error(geometry, distance)) {
         next_row = accepted_row + 1 + round_rows(geometry, held_distance);
+        from_held = 1;
       } else if (distance >= accept_distance) {
         next_row = accepted_row + round_rows(geometry, distance);
       }
 
-      if (next_row < 0) {
+      // Re-anchor an accepted mark that was off the grid of the mark before it
+      int reanchor = 0;
+      if (next_row < 0 && have_before) {
+        const int accepted_error = row_error(geometry, accepted_beat - before_beat);
+        reanchor = accepted_error > 0 && row_error(geometry, beat - before_beat) < accepted_error &&
+                   round_half_up(geometry, beat - before_beat) == accepted_row - before_row;
+      }
+
+      if (reanchor) {
+        row_ignored = 1;
+        held = 0;
+        accepted_beat = beat;
+      } else if (next_row < 0) {
         row_ignored = 1;
         held = 1;
         held_beat = beat;
       } else {
         intact[row] = row_marked && !row_ignored && row_bytes == geometry->cols;
         held = 0;
+        have_before = 1;
+        before_beat = from_held ? held_beat : accepted_beat;
+        before_row = from_held ? accepted_row + 1 : accepted_row;
         accepted_beat = beat;
         accepted_row = next_row;
         row = next_row;

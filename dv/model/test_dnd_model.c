@@ -455,6 +455,94 @@ static void test_false_marks(void) {
   dnd_stream_free(&stream);
 }
 
+/* Lost rows, and whether every row that is not lost holds its own bytes */
+static int slip_cost(int *in_place) {
+  int lost = 0;
+  *in_place = framed.rows_received == geo->rows;
+  for (int row = 0; row < geo->rows; row++) {
+    if (framed.lost[row]) {
+      lost++;
+    } else if (memcmp(framed.stored.byte[row], block.byte[row], (size_t)geo->cols) != 0) {
+      *in_place = 0;
+    }
+  }
+  return lost;
+}
+
+static void test_mark_sweep(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 23;
+  int moved[2] = {0, 0};
+  int costly[2] = {0, 0};
+  int unclean[2] = {0, 0};
+  char name[96];
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  // Sweep a false mark and a short row over row 70
+  for (int kind = 0; kind < 2; kind++) {
+    printf("framing sweep: %s, 1 to %d bytes\n", kind ? "row 70 cut short" : "false mark in row 70", geo->cols - 1);
+    for (int offset = 1; offset < geo->cols; offset++) {
+      int in_place;
+      dnd_stream_from_block(geo, &block, &stream);
+      if (kind) {
+        dnd_stream_delete(&stream, dnd_stream_index(geo, 70, offset), geo->cols - offset);
+      } else {
+        dnd_stream_mark(&stream, dnd_stream_index(geo, 70, offset), 1);
+      }
+      dnd_frame(geo, &stream, &framed);
+      const int lost = slip_cost(&in_place);
+      if (!in_place) moved[kind]++;
+      if (lost < 1 || lost > 2) costly[kind]++;
+      if (!decodes_clean(&config)) unclean[kind]++;
+      if (!in_place || lost < 1 || lost > 2) printf("  offset %d: %d rows lost, rows %s\n", offset, lost, in_place ? "in place" : "moved");
+    }
+    printf("  %d moved, %d costing more than two rows, %d not corrected\n", moved[kind], costly[kind], unclean[kind]);
+    snprintf(name, sizeof(name), "%s: no later row moves", kind ? "every short row" : "every false mark");
+    check(moved[kind] == 0, name);
+    snprintf(name, sizeof(name), "%s: one or two rows lost", kind ? "every short row" : "every false mark");
+    check(costly[kind] == 0, name);
+    snprintf(name, sizeof(name), "%s: corrected in four passes", kind ? "every short row" : "every false mark");
+    check(unclean[kind] == 0, name);
+  }
+
+  // Start mark on the byte before a row start as well
+  printf("framing: marks on the last byte of row 70 and the first of row 71\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, geo->cols - 1), 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {70, 71};
+    check(only_lost(rows, 2) && rows_stored_equal(72, geo->rows - 1), "rows 70 and 71 lost, row 72 in place");
+  }
+
+  // Re-anchored row takes its bytes at the next columns
+  printf("framing: false mark 150 bytes into row 70, true mark of row 71 re-anchors\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, 150), 1);
+  dnd_frame(geo, &stream, &framed);
+  check(framed.lost[70] && framed.lost[71] && framed.stored.byte[71][0] == block.byte[70][150] &&
+            framed.stored.byte[71][32] == block.byte[71][0] && framed.stored.byte[71][181] == block.byte[71][149],
+        "row 71 holds the tail of row 70, then its own bytes from column 32");
+
+  // Off-grid mark kept when the ignored mark falls in another row
+  printf("framing: false mark 150 bytes into row 70 and another 30 bytes into row 71\n");
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 71, 0), 0);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 71, 30), 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int lost = 0;
+    for (int row = 0; row < geo->rows; row++) lost += framed.lost[row];
+    check(framed.lost[70] && framed.lost[71] && rows_stored_equal(72, geo->rows - 1) && lost == 2,
+          "mark 212 bytes after row 70 held, row 72 in place");
+  }
+
+  dnd_stream_free(&stream);
+}
+
 static void test_framing(void) {
   dnd_stream_t stream;
   dnd_config_t config;
@@ -847,6 +935,7 @@ int main(void) {
   test_shortened_root();
   test_framing();
   test_false_marks();
+  test_mark_sweep();
   test_schedule();
   test_system();
   test_latency();
