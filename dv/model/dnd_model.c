@@ -621,14 +621,18 @@ void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
   dnd_config_default(&system->active);
 }
 
-/* Make a configuration active, with every changed ring pending until the output applies it */
+/* Make a configuration active, with every changed ring pending until the output reaches it */
 void dnd_system_config(dnd_system_t *system, const dnd_config_t *config) {
   for (int stream = 0; stream < system->geometry.streams; stream++) {
     const dnd_ring_t *now = &system->active.ring[stream];
     const dnd_ring_t *next = &config->ring[stream];
-    if (now->base != next->base || now->slots != next->slots || now->stride != next->stride) {
-      system->ring[stream].change_pending = 1;
-    }
+    dnd_ring_state_t *ring = &system->ring[stream];
+    if (now->base == next->base && now->slots == next->slots && now->stride == next->stride) continue;
+
+    // Replace an uncaptured change, or end it with a ring that has no slots
+    ring->change_pending = next->slots != 0;
+    ring->change_captured = 0;
+    ring->change_id++;
   }
   system->active = *config;
 }
@@ -655,7 +659,6 @@ void dnd_system_switch_clear(dnd_system_t *system, int stream) {
   if (!ring->switch_status) return;
   ring->ring_switch = 0;
   ring->switch_status = 0;
-  ring->change_pending = 0;
 }
 
 /* A buffer returns to the pool once its record has landed and it has been cleared */
@@ -696,7 +699,8 @@ uint32_t dnd_commit_check(const dnd_system_t *system, const dnd_config_t *config
                              ring->stride < min_stride)) {
       status |= 1u << (DND_COMMIT_LAYOUT_SHIFT + stream);
     }
-    if (!ring_equal(ring, &system->active.ring[stream]) && (state->change_pending || state->switch_status)) {
+    if (!ring_equal(ring, &system->active.ring[stream]) &&
+        ((state->change_pending && state->change_captured) || state->switch_status)) {
       status |= 1u << (DND_COMMIT_SWITCH_SHIFT + stream);
     }
   }
@@ -710,10 +714,13 @@ uint32_t dnd_system_commit(dnd_system_t *system, const dnd_config_t *config) {
   return status;
 }
 
-/* The output has passed this block, so its ring change is visible in the registers */
+/* The output has reached this block, so its ring change is visible in the registers */
 void dnd_system_output(dnd_system_t *system, const dnd_expected_t *expected) {
   dnd_ring_state_t *ring = &system->ring[expected->stream];
-  if (expected->ring_change == DND_RING_ADOPTED) ring->change_pending = 0;
+  if (expected->carries_change && ring->change_pending && expected->change_id == ring->change_id) {
+    ring->change_pending = 0;
+    ring->change_captured = 0;
+  }
   if (expected->ring_change == DND_RING_SWITCHED) {
     ring->switch_status = 1;
     ring->switch_rises++;
@@ -844,9 +851,16 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
     system->drops_waiting++;
   }
 
-  // Switch to a new ring, then take a slot unless the ring is full
+  // Carry a pending ring change to the output
   dnd_ring_state_t *ring = &system->ring[stream_tag];
-  if (!ring->ring_valid || !ring_equal(&ring->ring, &config->ring[stream_tag])) {
+  if (ring->change_pending) {
+    expected->carries_change = 1;
+    expected->change_id = ring->change_id;
+    ring->change_captured = 1;
+  }
+
+  // Adopt or switch to the carried ring, then take a slot unless the ring is full
+  if (!ring->ring_valid || (expected->carries_change && !ring_equal(&ring->ring, &config->ring[stream_tag]))) {
     expected->ring_change = ring->ring_valid ? DND_RING_SWITCHED : DND_RING_ADOPTED;
     if (ring->ring_valid) {
       ring->old_producer = ring->producer;

@@ -230,6 +230,8 @@ typedef struct {
   int open;
   int ring_full;
   int ring_change;
+  int carries_change;
+  uint32_t change_id;
   dnd_config_t config;
   uint64_t slot_address;
   uint32_t slot;
@@ -260,6 +262,8 @@ typedef struct {
   int ring_switch;
   uint32_t old_producer;
   int change_pending;
+  int change_captured;
+  uint32_t change_id;
   int switch_status;
   int switch_rises;
 } dnd_ring_state_t;

@@ -838,7 +838,7 @@ static void test_system(void) {
   check(expected.outcome == DND_OUTCOME_DECODED && expected.slot == 2, "slot after a drop record");
   dnd_expected_free(&expected);
 
-  printf("system: ring change pending until the switch is cleared\n");
+  printf("system: ring change pending until the output reaches a block that carries it\n");
   dnd_system_init(system, geo, latency, 340);
   dnd_config_default(&config);
   config.enable = 1;
@@ -847,11 +847,17 @@ static void test_system(void) {
   config.ring[0].stride = 0x9500;
   check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending, "first ring taken and pending");
   config.ring[0].slots = 4;
-  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "second change refused before adoption");
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending,
+        "second change before any block replaces the first");
   config.ring[0].slots = 8;
+  check(dnd_system_commit(system, &config) == 0, "third change before any block taken");
   dnd_system_header(system, 100, 0x0000000000000001ull);
   dnd_system_block(system, &stream, 100, 100 + 37855, &expected);
-  check(expected.ring_change == DND_RING_ADOPTED, "first block adopts the ring");
+  check(expected.ring_change == DND_RING_ADOPTED && expected.carries_change && expected.slot_address == 0x100000,
+        "first block carries the change and adopts the last ring");
+  config.ring[0].base = 0x180000;
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "change refused once captured");
+  config.ring[0].base = 0x100000;
   dnd_system_output(system, &expected);
   dnd_expected_free(&expected);
   check(!system->ring[0].change_pending && !system->ring[0].switch_status, "adoption ends the pending change");
@@ -864,16 +870,16 @@ static void test_system(void) {
         "block on ring Y switches");
   config.ring[0].base = 0x300000;
   check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT,
-        "change to ring Z refused before the switch");
+        "change to ring Z refused once ring Y is captured");
   dnd_system_switch_clear(system, 0);
   check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "clear before the switch changes nothing");
   dnd_system_output(system, &expected);
   dnd_expected_free(&expected);
-  check(system->ring[0].switch_status && system->ring[0].change_pending && system->ring[0].old_producer == 1,
-        "switch visible, old producer kept");
+  check(system->ring[0].switch_status && !system->ring[0].change_pending && system->ring[0].old_producer == 1,
+        "switch visible, change ended, old producer kept");
   check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "change refused while RING_SWITCH is set");
   dnd_system_switch_clear(system, 0);
-  check(!system->ring[0].switch_status && !system->ring[0].change_pending, "clear after the switch ends the change");
+  check(!system->ring[0].switch_status && !system->ring[0].change_pending, "clear after the switch");
   config.ring[0].stride = 0x9480;
   check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_LAYOUT_SHIFT, "stride off the grid refused");
   config.ring[0].stride = 0x9500;
@@ -883,6 +889,34 @@ static void test_system(void) {
   config.passes = 4;
   config.policy[1] = DND_ERASE_FAILED;
   check(dnd_system_commit(system, &config) == 0 && system->active.ring[0].base == 0x300000, "change to ring Z taken");
+
+  printf("system: a ring without slots ends an uncaptured change\n");
+  config.ring[0].slots = 0;
+  check(dnd_system_commit(system, &config) == 0 && !system->ring[0].change_pending, "change to no slots not pending");
+  config.ring[0].slots = 8;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending, "change back to ring Z pending");
+  dnd_system_header(system, 80000, 0x0000000000000003ull);
+  dnd_system_block(system, &stream, 80000, 80000 + 37855, &expected);
+  check(expected.carries_change && expected.ring_change == DND_RING_SWITCHED && expected.slot_address == 0x300000,
+        "block switches to ring Z");
+  dnd_system_output(system, &expected);
+  dnd_expected_free(&expected);
+  dnd_system_switch_clear(system, 0);
+
+  printf("system: a change back to the output ring before any block\n");
+  config.ring[0].base = 0x400000;
+  check(dnd_system_commit(system, &config) == 0, "change to ring W taken");
+  config.ring[0].base = 0x300000;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending, "change back to ring Z pending");
+  dnd_system_header(system, 120000, 0x0000000000000004ull);
+  dnd_system_block(system, &stream, 120000, 120000 + 37855, &expected);
+  check(expected.carries_change && expected.ring_change == DND_RING_KEPT && expected.slot == 1 &&
+            !(expected.record.flags & DND_FLAG_RING_SWITCH),
+        "block carries the change and stays in ring Z");
+  dnd_system_output(system, &expected);
+  dnd_expected_free(&expected);
+  check(!system->ring[0].change_pending && !system->ring[0].switch_status && system->ring[0].switch_rises == 2,
+        "change ends without a switch");
 
   dnd_stream_free(&stream);
   free(system);

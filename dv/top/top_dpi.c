@@ -582,6 +582,9 @@ int tb_block_start(int id, long long arrival) {
   dnd_system_start(&system_model, (uint64_t)arrival, item);
   item->id = id;
   report(item, "arrival", arrival);
+
+  // A block discarded for a full ring reaches the output without a record
+  if (item->ring_full) dnd_system_output(&system_model, item);
   if (queued(item)) {
     expect_queue_t *queue = &expected[item->stream];
     if (queue->count == DND_MAX_EXPECTED) {
