@@ -1112,14 +1112,18 @@ module tb #(
     check_producers(2);
   endtask
 
-  task automatic refused_commit(input int status, input string name);
+  task automatic refused_commit(input string name);
     int value;
     int active;
     int shadow;
+    int status;
+    status = tb_commit_expected();
+    $display("[test] model expects COMMIT_STATUS %h: %s", status, name);
+    tb_check(status != 0, {"the model refuses the commit: ", name});
     reg_read(REG_ACTIVE_CTRL, 0, 0, active);
     commit_config(1'b1);
     reg_read(REG_COMMIT_STATUS, 0, 0, value);
-    if (value != status) $display("ERROR COMMIT_STATUS reads %h, expected %h: %s", value, status, name);
+    if (value != status) $display("ERROR COMMIT_STATUS reads %h, model %h: %s", value, status, name);
     tb_check(value == status, name);
     reg_read(REG_ACTIVE_CTRL, 0, 0, value);
     tb_check(value == active, "refused commit leaves the active copy");
@@ -1139,16 +1143,17 @@ module tb #(
     stride = int'(tb_record_offset());
     tb_cfg_passes(3);
     tb_cfg_ring(1, ring_base(1), 4, stride);
-    refused_commit(1 << (COMMIT_STATUS_LAYOUT_LSB + 1), "stride below the smallest slot stride refused");
+    refused_commit("stride below the smallest slot stride refused");
     tb_cfg_ring(1, ring_base(1), 4, RING_STRIDE + 16);
-    refused_commit(1 << (COMMIT_STATUS_LAYOUT_LSB + 1), "stride off the 256-byte grid refused");
+    refused_commit("stride off the 256-byte grid refused");
     tb_cfg_ring(1, ring_base(1) + 128, 4, RING_STRIDE);
-    refused_commit(1 << (COMMIT_STATUS_LAYOUT_LSB + 1), "base off the 256-byte grid refused");
+    refused_commit("base off the 256-byte grid refused");
 
     $display("[test] refused commits: a stream without slots is not checked");
     tb_cfg_passes(1);
     tb_cfg_ring(1, ring_base(1), RING_SLOTS, RING_STRIDE);
     tb_cfg_ring(2, ring_base(2) + 16, 0, 16);
+    tb_check(tb_commit_expected() == 0, "the model takes a ring without slots off the grid");
     commit_config();
     reg_read(REG_COMMIT_STATUS, 0, 0, value);
     tb_check(value == 0, "a commit that takes effect clears COMMIT_STATUS");
@@ -1156,8 +1161,10 @@ module tb #(
 
     $display("[test] refused commits: ring change while RING_SWITCH is set");
     send(tb_block_new(), 0, 64);
+    wait_records(longint'(latency_of(1)) + 20_000);
     moved = ring_base(0) + 64'h0080_0000;
     tb_cfg_ring(0, moved, 4, RING_STRIDE);
+    tb_check(tb_commit_expected() == 0, "the model takes the move once the first ring is adopted");
     commit_config();
     send(tb_block_new(), 0, 64);
     wait_records(longint'(latency_of(1)) + 20_000);
@@ -1165,12 +1172,13 @@ module tb #(
     tb_check(value[0] == 1'b1, "stream 0 switched to its new ring");
     tb_cfg_passes(2);
     tb_cfg_ring(0, moved + 64'h0010_0000, 4, RING_STRIDE);
-    refused_commit(1 << COMMIT_STATUS_SWITCH_LSB, "ring change refused while RING_SWITCH is set");
+    refused_commit("ring change refused while RING_SWITCH is set");
     tb_cfg_ring(0, moved, 8, RING_STRIDE);
-    refused_commit(1 << COMMIT_STATUS_SWITCH_LSB, "slot count change refused while RING_SWITCH is set");
+    refused_commit("slot count change refused while RING_SWITCH is set");
 
     $display("[test] refused commits: other changes go through while RING_SWITCH is set");
     tb_cfg_ring(0, moved, 4, RING_STRIDE);
+    tb_check(tb_commit_expected() == 0, "the model takes a commit that keeps the ring");
     commit_config();
     send(tb_block_new(), 0, 64);
     wait_records(longint'(latency_of(2)) + 20_000);
@@ -1179,6 +1187,7 @@ module tb #(
     reg_write(REG_RING_STATUS, 0, 1);
     tb_switch_cleared(0);
     tb_cfg_ring(0, moved + 64'h0010_0000, 4, RING_STRIDE);
+    tb_check(tb_commit_expected() == 0, "the model takes the change after the clear");
     commit_config();
     send(tb_block_new(), 0, 64);
     wait_records(longint'(latency_of(2)) + 20_000);

@@ -66,6 +66,32 @@ task automatic test_b1_false_marks();
   check_producers(1);
 endtask
 
+task automatic test_b1_early_marks();
+  int marks[5] = '{137, 150, 170, 180, 181};
+  int rows[2] = '{1, 207};
+  int id;
+  $display("[test] B1: false marks late in a row and start marks repeated on the byte before, four passes");
+  default_config(1, 4);
+
+  foreach (marks[index]) begin
+    id = exact_block();
+    tb_block_mark(id, tb_index(60, marks[index]), 1);
+    tb_block_errors(id, 100, 10);
+    send_slipped(id, $sformatf("false mark %0d bytes into row 60", marks[index]));
+  end
+
+  foreach (rows[index]) begin
+    id = exact_block();
+    tb_block_mark(id, tb_index(rows[index], 0) - 1, 1);
+    tb_block_errors(id, 100, 10);
+    send_slipped(id, $sformatf("start mark of row %0d on two bytes, the early one first", rows[index]));
+  end
+
+  wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  check_counters();
+  check_producers(1);
+endtask
+
 task automatic test_b1_short_rows();
   int lengths[3] = '{91, 120, 136};
   $display("[test] B1: one short row followed by full rows, four passes");
@@ -96,6 +122,10 @@ task automatic check_ring_status(input int stream, input string name);
   tb_check(longint'(value & mask) == expected, name);
 endtask
 
+task automatic require_pending_field();
+  if (tb_ring_pending_mask() == 0) tb_check(0, "RING_STATUS has a field for a pending ring change");
+endtask
+
 // Commit the shadow copy and compare COMMIT_STATUS with the model
 task automatic model_commit(input string name, input int max_tries = 32);
   int expected;
@@ -110,10 +140,10 @@ task automatic model_commit(input string name, input int max_tries = 32);
 endtask
 
 // INT_STATUS.RING_SWITCH is set exactly when a switch became visible since the last clear
-task automatic check_switch_cause(input int rises_before, input string name);
+task automatic check_switch_cause(input int rises_before, input string name, input int stream = 0);
   int value;
   bit expected;
-  expected = tb_switch_rises(0) != rises_before;
+  expected = tb_switch_rises(stream) != rises_before;
   reg_read(REG_INT_STATUS, 0, 0, value);
   if (value[INT_RING_SWITCH] != expected) begin
     $display("ERROR INT_STATUS.RING_SWITCH is %b, model %b: %s", value[INT_RING_SWITCH], expected, name);
@@ -122,12 +152,12 @@ task automatic check_switch_cause(input int rises_before, input string name);
   clear_causes(1 << INT_RING_SWITCH);
 endtask
 
-task automatic check_old_producer(input string name);
+task automatic check_old_producer(input string name, input int stream = 0);
   int value;
   longint expected;
-  reg_read(REG_OLD_PRODUCER, 0, 0, value);
-  expected = tb_reg_expected(REG_OLD_PRODUCER, 0, 0);
-  $display("[test] OLD_PRODUCER reads %0d, model %0d", value, expected);
+  reg_read(REG_OLD_PRODUCER, stream, 0, value);
+  expected = tb_reg_expected(REG_OLD_PRODUCER, stream, 0);
+  $display("[test] OLD_PRODUCER of stream %0d reads %0d, model %0d", stream, value, expected);
   tb_check(expected >= 0 && longint'(value) == expected, name);
 endtask
 
@@ -136,7 +166,7 @@ task automatic ring_change_start(output longint ring_y, output longint ring_z, o
   ring_y = ring_base(0) + 64'h0080_0000;
   ring_z = ring_base(0) + 64'h00c0_0000;
   default_config(1, 2);
-  if (tb_ring_pending_mask() == 0) tb_check(0, "RING_STATUS has a field for a pending ring change");
+  require_pending_field();
   clear_causes(1 << INT_RING_SWITCH);
   rises = tb_switch_rises(0);
   for (int index = 0; index < 5; index++) send(tb_block_new(), 0, 64);
@@ -153,7 +183,7 @@ task automatic ring_change_finish(input longint ring_z, input int rises);
   $display("[test] B2: ring Y records landed, switch visible");
   check_old_producer("OLD_PRODUCER holds the last index of ring X");
   check_switch_cause(rises, "the switch to ring Y raised RING_SWITCH");
-  check_ring_status(0, "switch to ring Y visible and still pending");
+  check_ring_status(0, "switch to ring Y visible, its change ended");
   rises = tb_switch_rises(0);
 
   tb_cfg_ring(0, ring_z, 4, RING_STRIDE);
@@ -162,7 +192,7 @@ task automatic ring_change_finish(input longint ring_z, input int rises);
   $display("[test] B2: software clears RING_SWITCH after the switch");
   reg_write(REG_RING_STATUS, 0, 1);
   tb_switch_cleared(0);
-  check_ring_status(0, "clear after the switch ends the pending change");
+  check_ring_status(0, "clear after the switch leaves nothing pending");
   model_commit("change to ring Z taken after the clear");
   check_ring_status(0, "change to ring Z pending");
   send(tb_block_new(), 0, 64);
@@ -195,10 +225,10 @@ task automatic ring_change_second_commit(input longint ring_z, input bit clear_f
       end
       idle(10);
       tb_cfg_ring(0, ring_z, 4, RING_STRIDE);
-      model_commit("change to ring Z during B1 refused while the change to Y is pending", 40_000);
+      model_commit("change to ring Z during B1, after B1 captured the change to Y", 40_000);
     end
   join
-  check_ring_status(0, "change to ring Y still pending after the refused commit");
+  check_ring_status(0, "change to ring Y pending after the second commit");
   send(tb_block_new(), 0, 64);
   wait_records(longint'(latency_of(2)) + 20_000);
 endtask
@@ -221,6 +251,115 @@ task automatic test_b2_clear_between();
   ring_change_start(ring_y, ring_z, rises);
   ring_change_second_commit(ring_z, 1'b1);
   ring_change_finish(ring_z, rises);
+endtask
+
+// Ring of stream 1 after traffic, stream 2 never used
+function automatic longint idle_ring(input int stream, input int step);
+  return ring_base(stream) + longint'(step) * 64'h0040_0000;
+endfunction
+
+task automatic test_b2_idle_stream();
+  int rises[3];
+  $display("[test] B2: ring changed twice on idle streams, then traffic on them");
+  default_config(int'(BUILD.streams), 2);
+  require_pending_field();
+  clear_causes(1 << INT_RING_SWITCH);
+  for (int index = 0; index < 3; index++) send(tb_block_new(), 1, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+  check_producers(3);
+  for (int stream = 1; stream < 3; stream++) check_ring_status(stream, $sformatf("stream %0d before the changes", stream));
+
+  for (int step = 1; step <= 2; step++) begin
+    tb_cfg_ring(1, idle_ring(1, step), 8, RING_STRIDE);
+    tb_cfg_ring(2, idle_ring(2, step), 8, RING_STRIDE);
+    tb_check(tb_commit_expected() == 0, $sformatf("the model takes change %0d", step));
+    model_commit($sformatf("change %0d of the rings of idle streams 1 and 2", step));
+    for (int stream = 1; stream < 3; stream++) check_ring_status(stream, $sformatf("stream %0d after change %0d", stream, step));
+  end
+
+  for (int stream = 1; stream < 3; stream++) rises[stream] = tb_switch_rises(stream);
+  $display("[test] B2: traffic on streams 1 and 2 after the changes");
+  for (int index = 0; index < 2; index++) begin
+    send(tb_block_new(), 1, 64);
+    send(tb_block_new(), 2, 64);
+  end
+  wait_records(longint'(latency_of(2)) + 20_000);
+  for (int stream = 1; stream < 3; stream++) begin
+    $display("[test] B2: stream %0d made %0d switches", stream, tb_switch_rises(stream) - rises[stream]);
+    check_ring_status(stream, $sformatf("stream %0d after its traffic", stream));
+    if (tb_reg_expected(REG_OLD_PRODUCER, stream, 0) >= 0) check_old_producer("OLD_PRODUCER after the switch", stream);
+  end
+  check_switch_cause(rises[1], "the switch of stream 1 raised RING_SWITCH", 1);
+  check_producers(3);
+  check_counters();
+endtask
+
+task automatic test_b2_no_slots();
+  int rises;
+  $display("[test] B2: ring changed to one without slots and back, with traffic");
+  default_config(1, 2);
+  require_pending_field();
+  clear_causes(1 << INT_RING_SWITCH);
+  rises = tb_switch_rises(0);
+  for (int index = 0; index < 3; index++) send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+
+  tb_cfg_ring(0, ring_base(0), 0, RING_STRIDE);
+  model_commit("change to the same base without slots");
+  check_ring_status(0, "a ring without slots leaves nothing pending");
+  send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+  check_counters();
+
+  tb_cfg_ring(0, ring_base(0), RING_SLOTS, RING_STRIDE);
+  model_commit("change back to the ring of the output");
+  check_ring_status(0, "change back pending");
+  for (int index = 0; index < 2; index++) send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+  check_ring_status(0, "change back reached the output");
+  check_switch_cause(rises, "no switch for the same ring");
+
+  $display("[test] B2: no slots again, then a new ring");
+  tb_cfg_ring(0, ring_base(0), 0, RING_STRIDE);
+  model_commit("change to no slots again");
+  tb_cfg_ring(0, idle_ring(0, 1), 4, RING_STRIDE);
+  model_commit("change to a new ring with slots");
+  check_ring_status(0, "new ring pending");
+  rises = tb_switch_rises(0);
+  for (int index = 0; index < 2; index++) send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+  check_ring_status(0, "new ring reached the output");
+  check_switch_cause(rises, "the switch to the new ring raised RING_SWITCH");
+  check_old_producer("OLD_PRODUCER holds the last index of the first ring");
+  check_producers(1);
+  check_counters();
+endtask
+
+task automatic test_b2_same_ring();
+  int rises;
+  $display("[test] B2: ring changed and changed back before any block captured it");
+  default_config(1, 2);
+  require_pending_field();
+  clear_causes(1 << INT_RING_SWITCH);
+  rises = tb_switch_rises(0);
+  for (int index = 0; index < 3; index++) send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+
+  tb_cfg_ring(0, idle_ring(0, 1), 4, RING_STRIDE);
+  model_commit("change to ring Y");
+  tb_cfg_ring(0, ring_base(0), RING_SLOTS, RING_STRIDE);
+  model_commit("change back to ring X before any block");
+  check_ring_status(0, "change back pending");
+  for (int index = 0; index < 2; index++) send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+  check_ring_status(0, "change back reached the output");
+  check_switch_cause(rises, "no switch for the same ring");
+
+  tb_cfg_ring(0, idle_ring(0, 2), 4, RING_STRIDE);
+  model_commit("a later change is taken");
+  check_ring_status(0, "later change pending");
+  check_producers(1);
+  check_counters();
 endtask
 
 // Row 100 cut to 130 bytes, row 207 failing pass 1, then a clean block
@@ -290,9 +429,13 @@ task automatic run_review_test(input string test, output bit found);
   found = 1'b1;
   case (test)
     "b1_false_marks": test_b1_false_marks();
+    "b1_early_marks": test_b1_early_marks();
     "b1_short_rows": test_b1_short_rows();
     "b2_slow_clear": test_b2_slow_clear();
     "b2_clear_between": test_b2_clear_between();
+    "b2_idle_stream": test_b2_idle_stream();
+    "b2_no_slots": test_b2_no_slots();
+    "b2_same_ring": test_b2_same_ring();
     "b3_short_row_tail": test_b3_short_row_tail();
     "b4_tlast_mark": test_b4_tlast_mark();
     default: found = 1'b0;
