@@ -1,0 +1,223 @@
+Dandenong-ECC test plan
+=======================
+
+The decoder is verified mainly at the top level. The top-level testbench drives the data and header
+streams, answers the AXI write master from a memory model and programs the registers over APB. Every
+block it sends is also given to the C reference model, which frames, decodes and pairs the block as the
+interface specification describes, and every record and data area that lands in memory is compared with
+the model byte for byte. Counters, producer indices and statistics are compared with the model where a
+test reads them. The unit testbenches under ``dv/`` check each unit against a reference of its own.
+
+A corner case counts as tested only if the test shows that its stimulus produced the case. Where the
+case is a property of the decode (an erasure count, an error count or a pass outcome), the test asks the
+model for its trace of the block and fails if the trace does not show the case. The trace gives, for
+every pass and codeword, the erasures ``f``, the errors ``e`` of an accepted word, the register length
+``L_r`` and the outcome, together with each pass's failures, the length of its erasure list and the lost
+rows that entered it. Where the case is visible inside the design, a cover point at the end of
+``dv/top/tb_top.sv`` shows that it happened.
+
+Running the tests
+-----------------
+
+You build the top-level testbench once and run a test named ``top_NAME`` below with::
+
+    make JOBS=2 build-top
+    make run-top_NAME
+
+You run a build variant (``top_p4`` and the others) with ``make JOBS=2 test-top_p4``. Every top-level
+test prints its progress and the model's view of each case, in lines that start with ``[case]``, and
+ends with a line of the form ``N passed, N failed``. ``make coverage`` reports every cover point as hit
+or missed. The corner tests place their errors by row and column of the default geometry, so you should
+not run them in the small-geometry build.
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Tests
+     - Shown by
+   * - A row with exactly ten flagged erasures under FLAGS in pass 1, and under FLAGS in pass 3 after
+       errors-only passes 1 and 2. A row with ten flags of which only six are wrong is corrected with
+       four fixes of value zero.
+     - ``top_row_10_erasures``
+     - trace (``f = 10``, accepted), ``c_row_full_erasures``
+   * - A row with eleven flags decodes errors only, in pass 1 and in pass 3. The eleventh flag carries
+       an error, so a decoder that used the first ten flags would fail the row.
+     - ``top_row_11_erasures``
+     - trace (``f = 0``, five errors corrected)
+   * - A column in pass 2 with ten failed rows as erasures and three errors, ``2e + f = 16``, is
+       corrected. The three errors come from row codewords that pass 1 cannot see.
+     - ``top_col_2e_f_16``
+     - trace (``f = 10``, ``e = 3``, accepted)
+   * - The same column with eleven failed rows, ``2e + f = 17``, is not accepted and pass 3 corrects
+       it with the failed column as an erasure.
+     - ``top_col_2e_f_17``
+     - trace (``f = 11``, failed)
+   * - A lost row is kept through pass 2, which ends with eleven failed columns, fails pass 3 without a
+       decode, and is cleared by pass 4. Twenty rows with seven errors are corrected only in pass 3.
+       At three passes the lost row is reported failed.
+     - ``top_lost_row_third_pass``
+     - trace, ``c_lost_row_later_pass``, ``c_lost_row_cleared``
+   * - Errors in parity bytes: parity columns, parity rows and both, and parity errors whose only
+       nonzero syndrome is the first, which give the locator 1 with register length 1.
+     - ``top_parity_errors``, ``top_s4``
+     - trace (``L_r = 1``, degree 0, failed)
+   * - A candidate whose root lies in the shortened part of the row code, at the first and the last
+       shortened position, and a two-root candidate with one valid root.
+     - ``top_shortened_root``
+     - trace (roots counted over the valid and the unshortened positions)
+   * - Seventeen failed rows force an errors-only column pass.
+     - ``top_17_failed_rows`` (the same test as ``top_r5``)
+     - trace (17 failures, erasure list of pass 2 empty)
+   * - Reset in mid-block while the next block's header has already been accepted and another is
+       presented through the reset.
+     - ``top_reset_mid_block`` (the same test as ``top_reset``), ``top_reset_busy``
+     - test checks at the reset edges
+   * - A block for a stream without a ring is dropped without a record, as is a tag past the stream
+       count, and the stream's next block is decoded once it has a ring.
+     - ``top_stream_without_ring``
+     - ``c_drop_stream_without_ring``, ``c_drop_bad_stream``
+   * - Parameter ends: four and sixteen Chien lanes, one stream, 64 and 256-bit AXI, and the small
+       geometry.
+     - ``top_p4``, ``top_p16``, ``top_streams1``, ``top_axi64``, ``top_axi256``, ``top_small``
+     - the variant's own tests
+   * - Long back-to-back runs at four and at six passes.
+     - ``top_long_b2b4``, ``top_long_b2b6``
+     - records compared with the model
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Invariant
+     - Tests
+     - Shown by
+   * - 1. A word reported correct has zero syndromes.
+     - the invariant checker, in every top-level test
+     - the checker's count of words checked
+   * - 2. The updated syndromes equal syndromes recomputed from the buffer at every pass boundary.
+     - the invariant checker, in every top-level test
+     - the checker's count of barriers
+   * - 3. ``2e + f`` never exceeds the parity count.
+     - the engine's assertion in every test, ``top_col_2e_f_16`` at the bound
+     - trace (``2e + f = 16``)
+
+Review cases
+------------
+
+The cases are those of the design review findings. ``scheduler_sweep``, ``corrector`` and the other
+unit tests named in that table are not repeated here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Review case
+     - Tests
+     - Shown by
+   * - R1, header pairing after enable, late, extra and lost ``tlast``
+     - ``top_r1``, ``top_r1_enable``
+     - ``c_discard_disabled``, ``c_stale_header``, ``c_record_multi_header``
+   * - R2, syndrome banks change hands at short gaps
+     - ``top_r2``
+     - records compared with the model
+   * - R3, a truncated block dropped for ``ENGINE_BUSY``
+     - ``top_r3``
+     - ``c_drop_engine_busy``
+   * - R4, four Chien lanes
+     - ``top_p4``
+     - exact ``L`` in every record
+   * - R5, bitmaps of the delivered block
+     - ``top_r5``, ``top_17_failed_rows``
+     - trace
+   * - R6, next-block rows against the later passes
+     - ``top_r6``
+     - exact ``L`` in every record
+   * - R7, a lost row's write meets a pass-1 result
+     - ``top_r7``
+     - ``c_record_lost_rows``
+   * - R8, two fixes in one buffer word
+     - ``top_r8``
+     - records compared with the model
+   * - L1, missing rows after a truncated block
+     - ``top_l1``
+     - ``c_record_lost_rows``
+   * - L2, lost ``tlast`` and the next block's header
+     - ``top_l2``
+     - ``c_stale_header``
+   * - L3, ring change and raw mode
+     - ``top_l3``, ``top_raw_boundary``, ``top_commit_refused``
+     - ``c_ring_switch``, ``c_record_ring_switch``, ``c_commit_refused``
+   * - L4, statistics window after reset
+     - ``top_errors``
+     - statistics compared with the model
+   * - L5, slipped byte and false mark
+     - ``top_l5``
+     - ``c_record_lost_rows``
+   * - S1, lost header
+     - ``top_s1``
+     - ``c_drop_no_header``
+   * - S2, ``tvalid`` pause in mid-row
+     - ``top_s2``
+     - records compared with the model
+   * - S3, lost rows full of zeros
+     - ``top_s3``, ``top_lost_row_third_pass``
+     - ``c_lost_row_cleared``, ``c_row_forced_fail``
+   * - S4, parity errors giving the locator 1
+     - ``top_s4``, ``top_parity_errors``
+     - trace (``L_r = 1``, degree 0)
+   * - S5, short rows
+     - ``top_s5``
+     - ``c_record_lost_rows``
+   * - S6, ring change while ``RING_SWITCH`` is set
+     - ``top_commit_refused``, ``top_l3``
+     - ``c_ring_switch``, ``c_commit_refused``
+   * - B1, false marks and short rows under the held-mark and re-anchor rules
+     - ``top_b1_false_marks``, ``top_b1_early_marks``, ``top_b1_short_rows``
+     - ``c_record_lost_rows``
+   * - B2, ring changes that are pending, captured and reached
+     - ``top_b2_slow_clear``, ``top_b2_clear_between``, ``top_b2_idle_stream``, ``top_b2_no_slots``,
+       ``top_b2_same_ring``, ``top_commit_refused``
+     - ``c_commit_refused``, ``c_ring_switch``
+   * - B3, bytes after a held mark at the tail of a short row
+     - ``top_b3_short_row_tail``, also in the sixteen-lane build
+     - records compared with the model
+   * - B4, a mark on a ``tlast`` beat
+     - ``top_b4_tlast_mark``
+     - records compared with the model
+
+Cover points
+------------
+
+The three cover points below were missed by the regression before the corner tests were added. The
+hits were counted by ``scripts/coverage.py`` over the ten corner tests alone, at seed 1, and the full
+``make coverage`` has not been run again with them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hits
+     - Tests that hit it
+   * - ``c_row_full_erasures``
+     - 2
+     - ``top_row_10_erasures`` and ``top_row_11_erasures``, one pass-3 row each
+   * - ``c_lost_row_later_pass``
+     - 2
+     - ``top_lost_row_third_pass``, pass 3 of each block
+   * - ``c_drop_stream_without_ring``
+     - 1
+     - ``top_stream_without_ring``
+
+Note that ``c_row_full_erasures`` watches the row jobs of the later passes only. A pass-1 row with ten
+erasures does not hit it, so the pass-1 case of ``top_row_10_erasures`` is shown by the model's trace
+alone. ``c_drop_stream_without_ring`` takes the stream tag from the newest header accepted before the
+drop, which is the dropped block's own header as long as no other header arrives between its first beat
+and the drop.
