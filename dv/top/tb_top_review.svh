@@ -337,6 +337,7 @@ endtask
 
 task automatic test_b2_same_ring();
   int rises;
+  int sent;
   $display("[test] B2: ring changed and changed back before any block captured it");
   default_config(1, 2);
   require_pending_field();
@@ -350,14 +351,37 @@ task automatic test_b2_same_ring();
   tb_cfg_ring(0, ring_base(0), RING_SLOTS, RING_STRIDE);
   model_commit("change back to ring X before any block");
   check_ring_status(0, "change back pending");
-  for (int index = 0; index < 2; index++) send(tb_block_new(), 0, 64);
-  wait_records(longint'(latency_of(2)) + 20_000);
-  check_ring_status(0, "change back reached the output");
-  check_switch_cause(rises, "no switch for the same ring");
+  sent = demod.blocks_sent;
 
-  tb_cfg_ring(0, idle_ring(0, 2), 4, RING_STRIDE);
-  model_commit("a later change is taken");
-  check_ring_status(0, "later change pending");
+  // Commit ring Z once the first carrier has reached the output, while the second still waits
+  fork
+    begin
+      send(tb_block_new(), 0, 64);
+      send(tb_block_new(), 0, 64);
+    end
+    begin
+      while ((tb_reg_expected(REG_RING_STATUS, 0, 0) & tb_ring_pending_mask()) != 0 || demod.blocks_sent == sent) begin
+        @(posedge clk);
+      end
+      $display("[test] B2: first carrier reached the output at %0d", now);
+      check_ring_status(0, "change back ended by the first carrier");
+      check_switch_cause(rises, "no switch for the same ring");
+      tb_check(tb_expected_pending() > 0, "the second carrier is still on its way at the commit");
+      tb_cfg_ring(0, idle_ring(0, 2), 4, RING_STRIDE);
+      model_commit("change to ring Z while the second carrier of the old change waits", 40_000);
+    end
+  join
+  rises = tb_switch_rises(0);
+
+  $display("[test] B2: a block captures ring Z after the second carrier of the old change");
+  send(tb_block_new(), 0, 64);
+  check_ring_status(0, "ring Z still pending after the old carrier");
+  tb_cfg_ring(0, idle_ring(0, 3), 4, RING_STRIDE);
+  model_commit("change after ring Z was captured");
+  wait_records(longint'(latency_of(2)) + 20_000);
+  check_ring_status(0, "ring Z reached the output");
+  check_switch_cause(rises, "the switch to ring Z raised RING_SWITCH");
+  check_old_producer("OLD_PRODUCER holds the last index of ring X");
   check_producers(1);
   check_counters();
 endtask
