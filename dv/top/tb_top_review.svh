@@ -253,11 +253,12 @@ task automatic test_b2_clear_between();
   ring_change_finish(ring_z, rises);
 endtask
 
-// Ring of stream 1 after traffic, stream 2 never used
+// Ring base moved on by whole steps
 function automatic longint idle_ring(input int stream, input int step);
   return ring_base(stream) + longint'(step) * 64'h0040_0000;
 endfunction
 
+// Stream 1 idle after traffic, stream 2 never used
 task automatic test_b2_idle_stream();
   int rises[3];
   $display("[test] B2: ring changed twice on idle streams, then traffic on them");
