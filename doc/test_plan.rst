@@ -179,11 +179,12 @@ unit tests named in that table are not repeated here.
    * - S6, ring change while ``RING_SWITCH`` is set
      - ``top_commit_refused``, ``top_l3``
      - ``c_ring_switch``, ``c_commit_refused``
-   * - B1, false marks and short rows under the held-mark rule
-     - ``top_b1_false_marks``, ``top_b1_short_rows``
+   * - B1, false marks and short rows under the held-mark and re-anchor rules
+     - ``top_b1_false_marks``, ``top_b1_early_marks``, ``top_b1_short_rows``
      - ``c_record_lost_rows``
-   * - B2, a second ring change before the first switch
-     - ``top_b2_slow_clear``, ``top_b2_clear_between``
+   * - B2, ring changes that are pending, captured and reached
+     - ``top_b2_slow_clear``, ``top_b2_clear_between``, ``top_b2_idle_stream``, ``top_b2_no_slots``,
+       ``top_b2_same_ring``, ``top_commit_refused``
      - ``c_commit_refused``, ``c_ring_switch``
    * - B3, bytes after a held mark at the tail of a short row
      - ``top_b3_short_row_tail``, also in the sixteen-lane build

@@ -294,12 +294,25 @@ static int round_rows(const dnd_geometry_t *geometry, int distance) {
   return rows < 1 ? 1 : rows;
 }
 
+/* Distance to the nearest whole number of rows */
+static int row_error(const dnd_geometry_t *geometry, int distance) {
+  int rest = distance % geometry->cols;
+  return rest < geometry->cols - rest ? rest : geometry->cols - rest;
+}
+
+static int round_half_up(const dnd_geometry_t *geometry, int distance) {
+  return (2 * distance + geometry->cols) / (2 * geometry->cols);
+}
+
 void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_framed_t *framed) {
   const int accept_distance = dnd_mark_accept_distance(geometry);
   int accepted_beat = 0;
   int accepted_row = 0;
   int held = 0;
   int held_beat = 0;
+  int have_before = 0;
+  int before_beat = 0;
+  int before_row = 0;
   int row = 0;
   int col = 0;
   int row_bytes = 0;
@@ -322,21 +335,42 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
       framed->opened[0] = 1;
     } else if (mark && !discarding) {
       int next_row = -1;
+      int from_held = 0;
 
-      // Check the held mark before the last accepted one
-      if (held && beat - held_beat >= accept_distance) {
-        next_row = accepted_row + 1 + round_rows(geometry, beat - held_beat);
-      } else if (beat - accepted_beat >= accept_distance) {
-        next_row = accepted_row + round_rows(geometry, beat - accepted_beat);
+      const int distance = beat - accepted_beat;
+      const int held_distance = beat - held_beat;
+
+      // Take the held mark as a row start only when it fits the row grid better
+      if (held && held_distance >= accept_distance &&
+          row_error(geometry, held_distance) < row_error(geometry, distance)) {
+        next_row = accepted_row + 1 + round_rows(geometry, held_distance);
+        from_held = 1;
+      } else if (distance >= accept_distance) {
+        next_row = accepted_row + round_rows(geometry, distance);
       }
 
-      if (next_row < 0) {
+      // Re-anchor an accepted mark that was off the grid of the mark before it
+      int reanchor = 0;
+      if (next_row < 0 && have_before) {
+        const int accepted_error = row_error(geometry, accepted_beat - before_beat);
+        reanchor = accepted_error > 0 && row_error(geometry, beat - before_beat) < accepted_error &&
+                   round_half_up(geometry, beat - before_beat) == accepted_row - before_row;
+      }
+
+      if (reanchor) {
+        row_ignored = 1;
+        held = 0;
+        accepted_beat = beat;
+      } else if (next_row < 0) {
         row_ignored = 1;
         held = 1;
         held_beat = beat;
       } else {
         intact[row] = row_marked && !row_ignored && row_bytes == geometry->cols;
         held = 0;
+        have_before = 1;
+        before_beat = from_held ? held_beat : accepted_beat;
+        before_row = from_held ? accepted_row + 1 : accepted_row;
         accepted_beat = beat;
         accepted_row = next_row;
         row = next_row;
@@ -607,7 +641,19 @@ void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
   dnd_config_default(&system->active);
 }
 
+/* Make a configuration active, with every changed ring pending until the output reaches it */
 void dnd_system_config(dnd_system_t *system, const dnd_config_t *config) {
+  for (int stream = 0; stream < system->geometry.streams; stream++) {
+    const dnd_ring_t *now = &system->active.ring[stream];
+    const dnd_ring_t *next = &config->ring[stream];
+    dnd_ring_state_t *ring = &system->ring[stream];
+    if (now->base == next->base && now->slots == next->slots && now->stride == next->stride) continue;
+
+    // Replace an uncaptured change, or end it with a ring that has no slots
+    ring->change_pending = next->slots != 0;
+    ring->change_captured = 0;
+    ring->change_id++;
+  }
   system->active = *config;
 }
 
@@ -627,8 +673,12 @@ void dnd_system_consumer(dnd_system_t *system, int stream, uint32_t consumer) {
   ring->consumer = consumer;
 }
 
+/* A clear before the output has made the switch does nothing */
 void dnd_system_switch_clear(dnd_system_t *system, int stream) {
-  system->ring[stream].ring_switch = 0;
+  dnd_ring_state_t *ring = &system->ring[stream];
+  if (!ring->switch_status) return;
+  ring->ring_switch = 0;
+  ring->switch_status = 0;
 }
 
 /* A buffer returns to the pool once its record has landed and it has been cleared */
@@ -644,6 +694,57 @@ void dnd_system_drop_returned(dnd_system_t *system, uint64_t cycle) {
 
 static int ring_equal(const dnd_ring_t *a, const dnd_ring_t *b) {
   return a->base == b->base && a->slots == b->slots && a->stride == b->stride;
+}
+
+static int policy_legal(int pass, int policy) {
+  if (policy == DND_ERASE_NONE) return 1;
+  if (pass == 1) return policy == DND_ERASE_FLAGS;
+  if (pass % 2 == 0) return policy == DND_ERASE_FAILED;
+  return policy == DND_ERASE_FLAGS || policy == DND_ERASE_FAILED;
+}
+
+/* COMMIT_STATUS that a commit of this shadow copy would leave, zero if it takes effect */
+uint32_t dnd_commit_check(const dnd_system_t *system, const dnd_config_t *config) {
+  const uint64_t min_stride = dnd_min_slot_stride(&system->geometry);
+  uint32_t status = 0;
+
+  if (config->passes < 1 || config->passes > DND_MAX_PASSES) status |= DND_COMMIT_PASSES;
+  for (int pass = 1; pass <= DND_MAX_PASSES; pass++) {
+    if (!policy_legal(pass, config->policy[pass - 1])) status |= DND_COMMIT_POLICY;
+  }
+  for (int stream = 0; stream < system->geometry.streams; stream++) {
+    const dnd_ring_t *ring = &config->ring[stream];
+    const dnd_ring_state_t *state = &system->ring[stream];
+    if (ring->slots != 0 && (ring->base % DND_RECORD_ALIGN != 0 || ring->stride % DND_RECORD_ALIGN != 0 ||
+                             ring->stride < min_stride)) {
+      status |= 1u << (DND_COMMIT_LAYOUT_SHIFT + stream);
+    }
+    if (!ring_equal(ring, &system->active.ring[stream]) &&
+        ((state->change_pending && state->change_captured) || state->switch_status)) {
+      status |= 1u << (DND_COMMIT_SWITCH_SHIFT + stream);
+    }
+  }
+  return status;
+}
+
+/* Check a commit, and make it active with every changed ring pending */
+uint32_t dnd_system_commit(dnd_system_t *system, const dnd_config_t *config) {
+  const uint32_t status = dnd_commit_check(system, config);
+  if (status == 0) dnd_system_config(system, config);
+  return status;
+}
+
+/* The output has reached this block, so its ring change is visible in the registers */
+void dnd_system_output(dnd_system_t *system, const dnd_expected_t *expected) {
+  dnd_ring_state_t *ring = &system->ring[expected->stream];
+  if (expected->carries_change && ring->change_pending && expected->change_id == ring->change_id) {
+    ring->change_pending = 0;
+    ring->change_captured = 0;
+  }
+  if (expected->ring_change == DND_RING_SWITCHED) {
+    ring->switch_status = 1;
+    ring->switch_rises++;
+  }
 }
 
 static void stats_add(dnd_system_t *system, int stream, const dnd_block_stats_t *block) {
@@ -770,9 +871,17 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
     system->drops_waiting++;
   }
 
-  // Switch to a new ring, then take a slot unless the ring is full
+  // Carry a pending ring change to the output
   dnd_ring_state_t *ring = &system->ring[stream_tag];
-  if (!ring->ring_valid || !ring_equal(&ring->ring, &config->ring[stream_tag])) {
+  if (ring->change_pending) {
+    expected->carries_change = 1;
+    expected->change_id = ring->change_id;
+    ring->change_captured = 1;
+  }
+
+  // Adopt or switch to the carried ring, then take a slot unless the ring is full
+  if (!ring->ring_valid || (expected->carries_change && !ring_equal(&ring->ring, &config->ring[stream_tag]))) {
+    expected->ring_change = ring->ring_valid ? DND_RING_SWITCHED : DND_RING_ADOPTED;
     if (ring->ring_valid) {
       ring->old_producer = ring->producer;
       ring->ring_switch = 1;

@@ -337,6 +337,212 @@ static int decodes_clean(const dnd_config_t *config) {
   return decoded.stats.rows_uncorrectable == 0 && decoded.stats.cols_uncorrectable == 0;
 }
 
+/* Every row that is not lost holds its own bytes, at most two rows are lost, and four passes correct the block */
+static void check_slip(const char *name, const dnd_config_t *config) {
+  char text[256];
+  char label[160];
+  int lost = lost_list(text, sizeof(text));
+  int kept_in_place = 1;
+
+  for (int row = 0; row < geo->rows; row++) {
+    if (framed.lost[row]) continue;
+    if (memcmp(framed.stored.byte[row], block.byte[row], (size_t)geo->cols) != 0) kept_in_place = 0;
+  }
+  printf("  lost:%s\n", text);
+  snprintf(label, sizeof(label), "%s costs one or two rows", name);
+  check(lost >= 1 && lost <= 2, label);
+  snprintf(label, sizeof(label), "%s keeps every other row in place", name);
+  check(kept_in_place && framed.rows_received == geo->rows, label);
+  snprintf(label, sizeof(label), "%s block corrects in four passes", name);
+  check(decodes_clean(config), label);
+}
+
+static void test_false_marks(void) {
+  static const int false_marks[] = {1, 2, 45, 46, 100};
+  static const int short_rows[] = {50, 91, 100, 120, 136};
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 11;
+  char name[96];
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  // False marks early and late in row 70
+  for (size_t index = 0; index < sizeof(false_marks) / sizeof(false_marks[0]); index++) {
+    snprintf(name, sizeof(name), "false mark %d bytes into row 70", false_marks[index]);
+    printf("framing: %s\n", name);
+    dnd_stream_from_block(geo, &block, &stream);
+    dnd_stream_mark(&stream, dnd_stream_index(geo, 70, false_marks[index]), 1);
+    dnd_frame(geo, &stream, &framed);
+    check_slip(name, &config);
+    check(framed.lost[70], "the row of the false mark is lost");
+  }
+
+  // Mark held high for two bytes, at a row start and in mid-row
+  printf("framing: mark on the first two bytes of row 70\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, 1), 1);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("mark on two bytes at a row start", &config);
+
+  printf("framing: false mark on bytes 60 and 61 of row 70\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, 60), 1);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, 61), 1);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("mark on two bytes in mid-row", &config);
+
+  // One short row followed by full rows
+  for (size_t index = 0; index < sizeof(short_rows) / sizeof(short_rows[0]); index++) {
+    const int length = short_rows[index];
+    snprintf(name, sizeof(name), "row 70 cut to %d bytes", length);
+    printf("framing: %s\n", name);
+    dnd_stream_from_block(geo, &block, &stream);
+    dnd_stream_delete(&stream, dnd_stream_index(geo, 70, length), geo->cols - length);
+    dnd_frame(geo, &stream, &framed);
+    {
+      int lost_rows = 0;
+      for (int row = 0; row < geo->rows; row++) lost_rows += framed.lost[row];
+      check(framed.lost[70] && framed.lost[71] && lost_rows == 2, "the cut row and the next are lost");
+    }
+    for (int row = 0; row < geo->rows; row++) {
+      if (framed.lost[row]) memcpy(framed.stored.byte[row], block.byte[row], (size_t)geo->cols);
+    }
+    check(rows_stored_equal(72, geo->rows - 1), "rows after the cut row keep their positions");
+    dnd_frame(geo, &stream, &framed);
+    check_slip(name, &config);
+  }
+
+  // Slipped bytes and a missing mark
+  printf("framing: inserted, dropped and unmarked rows with the new rule\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_insert(&stream, dnd_stream_index(geo, 70, 10), 0x5a, 0);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("inserted byte", &config);
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 70, 10), 1);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("dropped byte", &config);
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 71, 0), 0);
+  dnd_frame(geo, &stream, &framed);
+  check_slip("missing mark", &config);
+
+  // Cut row 100, then full rows up to row 207
+  printf("framing: row 100 cut to 130 bytes, held mark confirmed a row later\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 100, 130), geo->cols - 130);
+  dnd_frame(geo, &stream, &framed);
+  check(framed.lost[100] && framed.lost[101] && !framed.lost[102] && !framed.lost[207], "rows 100 and 101 lost");
+  check(memcmp(framed.stored.byte[207], block.byte[207], (size_t)geo->cols) == 0, "row 207 stored in place");
+
+  // Held mark confirmed on the tlast beat
+  printf("framing: row 205 cut to 100 bytes, mark of row 207 on the tlast beat\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 205, 100), geo->cols - 100);
+  dnd_stream_truncate(&stream, dnd_stream_index(geo, 207, 0) - (geo->cols - 100) + 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {205, 206, 207};
+    check(only_lost(rows, 3) && framed.rows_received == geo->rows && rows_stored_equal(0, 204),
+          "rows 205 to 207 lost, row 207 opened by the last beat");
+    check(framed.stored.byte[207][0] == block.byte[207][0], "last beat stored at row 207 column 0");
+  }
+  check(decodes_clean(&config), "block with three lost rows at the end corrects");
+
+  dnd_stream_free(&stream);
+}
+
+/* Lost rows, and whether every row that is not lost holds its own bytes */
+static int slip_cost(int *in_place) {
+  int lost = 0;
+  *in_place = framed.rows_received == geo->rows;
+  for (int row = 0; row < geo->rows; row++) {
+    if (framed.lost[row]) {
+      lost++;
+    } else if (memcmp(framed.stored.byte[row], block.byte[row], (size_t)geo->cols) != 0) {
+      *in_place = 0;
+    }
+  }
+  return lost;
+}
+
+static void test_mark_sweep(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 23;
+  int moved[2] = {0, 0};
+  int costly[2] = {0, 0};
+  int unclean[2] = {0, 0};
+  char name[96];
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  // Sweep a false mark and a short row over row 70
+  for (int kind = 0; kind < 2; kind++) {
+    printf("framing sweep: %s, 1 to %d bytes\n", kind ? "row 70 cut short" : "false mark in row 70", geo->cols - 1);
+    for (int offset = 1; offset < geo->cols; offset++) {
+      int in_place;
+      dnd_stream_from_block(geo, &block, &stream);
+      if (kind) {
+        dnd_stream_delete(&stream, dnd_stream_index(geo, 70, offset), geo->cols - offset);
+      } else {
+        dnd_stream_mark(&stream, dnd_stream_index(geo, 70, offset), 1);
+      }
+      dnd_frame(geo, &stream, &framed);
+      const int lost = slip_cost(&in_place);
+      if (!in_place) moved[kind]++;
+      if (lost < 1 || lost > 2) costly[kind]++;
+      if (!decodes_clean(&config)) unclean[kind]++;
+      if (!in_place || lost < 1 || lost > 2) printf("  offset %d: %d rows lost, rows %s\n", offset, lost, in_place ? "in place" : "moved");
+    }
+    printf("  %d moved, %d costing more than two rows, %d not corrected\n", moved[kind], costly[kind], unclean[kind]);
+    snprintf(name, sizeof(name), "%s: no later row moves", kind ? "every short row" : "every false mark");
+    check(moved[kind] == 0, name);
+    snprintf(name, sizeof(name), "%s: one or two rows lost", kind ? "every short row" : "every false mark");
+    check(costly[kind] == 0, name);
+    snprintf(name, sizeof(name), "%s: corrected in four passes", kind ? "every short row" : "every false mark");
+    check(unclean[kind] == 0, name);
+  }
+
+  // Start mark on the byte before a row start as well
+  printf("framing: marks on the last byte of row 70 and the first of row 71\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, geo->cols - 1), 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {70, 71};
+    check(only_lost(rows, 2) && rows_stored_equal(72, geo->rows - 1), "rows 70 and 71 lost, row 72 in place");
+  }
+
+  // Re-anchored row takes its bytes at the next columns
+  printf("framing: false mark 150 bytes into row 70, true mark of row 71 re-anchors\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, 150), 1);
+  dnd_frame(geo, &stream, &framed);
+  check(framed.lost[70] && framed.lost[71] && framed.stored.byte[71][0] == block.byte[70][150] &&
+            framed.stored.byte[71][32] == block.byte[71][0] && framed.stored.byte[71][181] == block.byte[71][149],
+        "row 71 holds the tail of row 70, then its own bytes from column 32");
+
+  // Off-grid mark kept when the ignored mark falls in another row
+  printf("framing: false mark 150 bytes into row 70 and another 30 bytes into row 71\n");
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 71, 0), 0);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 71, 30), 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int lost = 0;
+    for (int row = 0; row < geo->rows; row++) lost += framed.lost[row];
+    check(framed.lost[70] && framed.lost[71] && rows_stored_equal(72, geo->rows - 1) && lost == 2,
+          "mark 212 bytes after row 70 held, row 72 in place");
+  }
+
+  dnd_stream_free(&stream);
+}
+
 static void test_framing(void) {
   dnd_stream_t stream;
   dnd_config_t config;
@@ -632,6 +838,86 @@ static void test_system(void) {
   check(expected.outcome == DND_OUTCOME_DECODED && expected.slot == 2, "slot after a drop record");
   dnd_expected_free(&expected);
 
+  printf("system: ring change pending until the output reaches a block that carries it\n");
+  dnd_system_init(system, geo, latency, 340);
+  dnd_config_default(&config);
+  config.enable = 1;
+  config.ring[0].base = 0x100000;
+  config.ring[0].slots = 8;
+  config.ring[0].stride = 0x9500;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending, "first ring taken and pending");
+  config.ring[0].slots = 4;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending,
+        "second change before any block replaces the first");
+  config.ring[0].slots = 8;
+  check(dnd_system_commit(system, &config) == 0, "third change before any block taken");
+  dnd_system_header(system, 100, 0x0000000000000001ull);
+  dnd_system_block(system, &stream, 100, 100 + 37855, &expected);
+  check(expected.ring_change == DND_RING_ADOPTED && expected.carries_change && expected.slot_address == 0x100000,
+        "first block carries the change and adopts the last ring");
+  config.ring[0].base = 0x180000;
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "change refused once captured");
+  config.ring[0].base = 0x100000;
+  dnd_system_output(system, &expected);
+  dnd_expected_free(&expected);
+  check(!system->ring[0].change_pending && !system->ring[0].switch_status, "adoption ends the pending change");
+
+  config.ring[0].base = 0x200000;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending, "change to ring Y taken");
+  dnd_system_header(system, 40000, 0x0000000000000002ull);
+  dnd_system_block(system, &stream, 40000, 40000 + 37855, &expected);
+  check(expected.ring_change == DND_RING_SWITCHED && (expected.record.flags & DND_FLAG_RING_SWITCH),
+        "block on ring Y switches");
+  config.ring[0].base = 0x300000;
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT,
+        "change to ring Z refused once ring Y is captured");
+  dnd_system_switch_clear(system, 0);
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "clear before the switch changes nothing");
+  dnd_system_output(system, &expected);
+  dnd_expected_free(&expected);
+  check(system->ring[0].switch_status && !system->ring[0].change_pending && system->ring[0].old_producer == 1,
+        "switch visible, change ended, old producer kept");
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "change refused while RING_SWITCH is set");
+  dnd_system_switch_clear(system, 0);
+  check(!system->ring[0].switch_status && !system->ring[0].change_pending, "clear after the switch");
+  config.ring[0].stride = 0x9480;
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_LAYOUT_SHIFT, "stride off the grid refused");
+  config.ring[0].stride = 0x9500;
+  config.passes = 7;
+  config.policy[1] = DND_ERASE_FLAGS;
+  check(dnd_system_commit(system, &config) == (DND_COMMIT_PASSES | DND_COMMIT_POLICY), "passes and policy refused");
+  config.passes = 4;
+  config.policy[1] = DND_ERASE_FAILED;
+  check(dnd_system_commit(system, &config) == 0 && system->active.ring[0].base == 0x300000, "change to ring Z taken");
+
+  printf("system: a ring without slots ends an uncaptured change\n");
+  config.ring[0].slots = 0;
+  check(dnd_system_commit(system, &config) == 0 && !system->ring[0].change_pending, "change to no slots not pending");
+  config.ring[0].slots = 8;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending, "change back to ring Z pending");
+  dnd_system_header(system, 80000, 0x0000000000000003ull);
+  dnd_system_block(system, &stream, 80000, 80000 + 37855, &expected);
+  check(expected.carries_change && expected.ring_change == DND_RING_SWITCHED && expected.slot_address == 0x300000,
+        "block switches to ring Z");
+  dnd_system_output(system, &expected);
+  dnd_expected_free(&expected);
+  dnd_system_switch_clear(system, 0);
+
+  printf("system: a change back to the output ring before any block\n");
+  config.ring[0].base = 0x400000;
+  check(dnd_system_commit(system, &config) == 0, "change to ring W taken");
+  config.ring[0].base = 0x300000;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending, "change back to ring Z pending");
+  dnd_system_header(system, 120000, 0x0000000000000004ull);
+  dnd_system_block(system, &stream, 120000, 120000 + 37855, &expected);
+  check(expected.carries_change && expected.ring_change == DND_RING_KEPT && expected.slot == 1 &&
+            !(expected.record.flags & DND_FLAG_RING_SWITCH),
+        "block carries the change and stays in ring Z");
+  dnd_system_output(system, &expected);
+  dnd_expected_free(&expected);
+  check(!system->ring[0].change_pending && !system->ring[0].switch_status && system->ring[0].switch_rises == 2,
+        "change ends without a switch");
+
   dnd_stream_free(&stream);
   free(system);
 }
@@ -682,6 +968,8 @@ int main(void) {
   test_words();
   test_shortened_root();
   test_framing();
+  test_false_marks();
+  test_mark_sweep();
   test_schedule();
   test_system();
   test_latency();
