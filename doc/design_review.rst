@@ -158,7 +158,7 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
        mark is dropped. A false mark 137 to 181 bytes into a row is accepted, and the true mark that
        follows re-anchors the row when it lies nearer the row grid of the mark before. Both compares are
        registered one beat ahead.
-     - ``top_b1_false_marks``, ``top_b1_short_rows``, ``ingest`` (false marks 1, 2, 45, 46, 100, 137,
+     - ``top_b1_false_marks``, ``top_b1_early_marks``, ``top_b1_short_rows``, ``ingest`` (false marks 1, 2, 45, 46, 100, 137,
        150, 170, 180 and 181 bytes into a row, a start mark on two consecutive bytes in either order,
        rows cut to 50, 91, 100, 120 and 136 bytes), ``framing_sweep`` (the framing rules against every
        false mark and short row of 1 to 181 bytes, and every inserted and dropped byte)
@@ -172,7 +172,8 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
        Every block that gets a record while it is pending carries it, and the first captures it. The
        change ends when the output reaches a carrying block. A ring change is refused while
        ``RING_SWITCH`` is set or the pending change is captured, and an uncaptured change is replaced.
-     - ``regs`` (two ring commits with a slow clear and with a clear before the switch, a replaced
+     - ``top_b2_slow_clear``, ``top_b2_clear_between``, ``top_b2_idle_stream``, ``top_b2_no_slots``,
+       ``top_b2_same_ring``, ``top_commit_refused``, ``regs`` (two ring commits with a slow clear and with a clear before the switch, a replaced
        change of an idle stream, rings without slots, a change back to the output's ring, a late
        carrier of an ended change), ``dma_dvd_128`` and ``dma_small_64`` (reached pulses and epochs in
        block order), ``ingest`` (carried bit and capture pulse)
@@ -191,3 +192,14 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - None. An accepted mark on the ``tlast`` beat ends the current row and the row it opens in the
        same cycle, so two row-end records are written.
      - ``top_b4_tlast_mark``, ``ingest`` (mark on the ``tlast`` beat of a truncated block)
+   * - B5
+     - The syndrome store relied on the register-file macros returning the old word when a read meets a
+       write of the same word, and on the one-port macros holding their read data through write and idle
+       cycles. The macros' timing libraries state neither.
+     - medium
+     - Every collision is forwarded around or cannot occur, and each carries an assertion. The two-port
+       wrapper drops a read that meets a write of the same word. The simulation models return an
+       unknown word (X in the four-state simulator, a random word in Verilator) wherever the macros
+       define no read data. The write-mask polarity remains an assumption.
+     - the whole regression on those models, ``storage_parts`` (undefined read data), ``sim_top_smoke``
+       and ``sim_top_errors`` (unknown words as X)
