@@ -51,7 +51,9 @@ Build parameters
      - Write data width; ``axi_req_t`` and ``axi_rsp_t`` must match it
 
 The rest of this document uses the default geometry in its figures. Every figure that depends on the
-geometry is given as a formula too.
+geometry is given as a formula too. The small geometry (``ROWS`` = 24, ``COLS`` = 20, ``ROW_PARITY`` = 4,
+``COL_PARITY`` = 6, ``CHIEN_LANES`` = 4, ``STREAMS`` = 2) is the smallest build that is tested and used by the
+proofs.
 
 Ports
 -----
