@@ -68,8 +68,15 @@ coverage:
 # which the language discards. M26 sets the data field of a read request, which the buffer pool never
 # reads for the drain port.
 MUTANT_WAIVE := M05,M26
-mutants:
-	$(PYTHON) scripts/mutants.py run --jobs 4 --waive $(MUTANT_WAIVE)
+
+# Survivors proved equivalent to the design by a miter each in formal/, rerun before every mutant run
+MUTANT_PROVED := M07,M11,M12
+mutants: mutant-proofs
+	$(PYTHON) scripts/mutants.py run --jobs 4 --waive $(MUTANT_WAIVE) --proved $(MUTANT_PROVED)
+
+.PHONY: mutant-proofs
+mutant-proofs:
+	$(PYTHON) scripts/mutant_proofs.py --build $(abspath $(BUILD_DIR))/formal $(MUTANT_PROVED)
 
 # Proofs at the small geometry, each must end in PASS
 .PHONY: formal

@@ -247,14 +247,17 @@ def run(args):
     killed = sum(1 for _, verdict in results if verdict == "killed")
     survived = [row["id"] for row, verdict in results if verdict.startswith("survived")]
     waived = set(args.waive.split(",")) if args.waive else set()
+    proved = set(args.proved.split(",")) if args.proved else set()
     known = known_survivors()
     for name in survived:
         if name in waived:
             print(f"waived: {name}")
+        elif name in proved:
+            print(f"proved equivalent: {name}")
         elif name in known:
             print(f"known issue: {name}: {known[name]}")
-    failing = [name for name in survived if name not in waived and name not in known]
-    print(f"{killed} passed, {len(survived) - len(waived & set(survived))} failed")
+    failing = [name for name in survived if name not in waived | proved and name not in known]
+    print(f"{killed} passed, {len(set(survived) - waived - proved)} failed")
     if failing:
         print("unlisted survivors: " + ", ".join(failing))
     return 1 if failing else 0
@@ -272,6 +275,7 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
     run_parser.add_argument("--waive", default=os.environ.get("MUTANT_WAIVE", ""))
+    run_parser.add_argument("--proved", default=os.environ.get("MUTANT_PROVED", ""))
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--keep", action="store_true")
     run_parser.add_argument("--table", default=str(TABLE))

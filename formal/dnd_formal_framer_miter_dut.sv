@@ -1,0 +1,109 @@
+// Framer and its planted fault side by side
+
+module dnd_formal_framer_miter_dut (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              beat_valid_i,
+    input  logic         [dnd_pkg::SYM_W-1:0] beat_data_i,
+    input  logic                              beat_erasure_i,
+    input  logic                              beat_mark_i,
+    input  logic                              beat_last_i,
+    input  logic                              beat_first_i,
+    input  logic                              beat_store_i,
+    input  logic                              beat_bank_i,
+    output logic                              outputs_match_o,
+    output logic                              beat_match_o,
+    output logic                              valid_match_o,
+    output logic                              mutant_holds_reset_beat_o,
+    output logic                              frame_match_o,
+    output logic                              open_o,
+    output logic                              held_o,
+    output logic                              accepted_match_o,
+    output logic                              held_distance_match_o
+);
+
+  typedef struct packed {
+    logic                         placed_valid;
+    dnd_ingest_pkg::placed_byte_t placed;
+    logic                         mark_valid;
+    dnd_ingest_pkg::row_end_t     mark_row;
+    logic                         last_valid;
+    dnd_ingest_pkg::row_end_t     last_row;
+    logic                         over_length;
+  } framer_out_t;
+
+  framer_out_t reference_out;
+  framer_out_t mutant_out;
+
+  dnd_ingest_framer #(
+      .BUILD(dnd_pkg::BUILD_SMALL)
+  ) u_reference (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (beat_valid_i),
+      .beat_data_i   (beat_data_i),
+      .beat_erasure_i(beat_erasure_i),
+      .beat_mark_i   (beat_mark_i),
+      .beat_last_i   (beat_last_i),
+      .beat_first_i  (beat_first_i),
+      .beat_store_i  (beat_store_i),
+      .beat_bank_i   (beat_bank_i),
+      .placed_valid_o(reference_out.placed_valid),
+      .placed_o      (reference_out.placed),
+      .before_valid_o(reference_out.mark_valid),
+      .before_o      (reference_out.mark_row),
+      .after_valid_o (reference_out.last_valid),
+      .after_o       (reference_out.last_row),
+      .over_length_o (reference_out.over_length)
+  );
+
+  dnd_ingest_framer_mutant #(
+      .BUILD(dnd_pkg::BUILD_SMALL)
+  ) u_mutant (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (beat_valid_i),
+      .beat_data_i   (beat_data_i),
+      .beat_erasure_i(beat_erasure_i),
+      .beat_mark_i   (beat_mark_i),
+      .beat_last_i   (beat_last_i),
+      .beat_first_i  (beat_first_i),
+      .beat_store_i  (beat_store_i),
+      .beat_bank_i   (beat_bank_i),
+      .placed_valid_o(mutant_out.placed_valid),
+      .placed_o      (mutant_out.placed),
+      .before_valid_o(mutant_out.mark_valid),
+      .before_o      (mutant_out.mark_row),
+      .after_valid_o (mutant_out.last_valid),
+      .after_o       (mutant_out.last_row),
+      .over_length_o (mutant_out.over_length)
+  );
+
+  assign outputs_match_o = reference_out == mutant_out;
+
+  // Compare the registered beat
+  assign beat_match_o = u_reference.data_q == u_mutant.data_q
+                     && u_reference.erasure_q == u_mutant.erasure_q
+                     && u_reference.mark_q == u_mutant.mark_q
+                     && u_reference.last_q == u_mutant.last_q
+                     && u_reference.first_q == u_mutant.first_q
+                     && u_reference.store_q == u_mutant.store_q
+                     && u_reference.bank_q == u_mutant.bank_q;
+  assign valid_match_o = u_reference.valid_q == u_mutant.valid_q;
+  assign mutant_holds_reset_beat_o = !u_reference.valid_q && u_mutant.valid_q
+                                  && !u_reference.store_q && !u_reference.first_q
+                                  && !u_reference.last_q;
+
+  // Compare the framing state
+  assign frame_match_o = u_reference.block_bank_q == u_mutant.block_bank_q
+                      && u_reference.open_q == u_mutant.open_q
+                      && u_reference.row_q == u_mutant.row_q
+                      && u_reference.count_q == u_mutant.count_q
+                      && u_reference.intact_q == u_mutant.intact_q
+                      && u_reference.held_q == u_mutant.held_q;
+  assign open_o = u_reference.open_q;
+  assign held_o = u_reference.held_q;
+  assign accepted_match_o = u_reference.from_accepted_q == u_mutant.from_accepted_q;
+  assign held_distance_match_o = u_reference.from_held_q == u_mutant.from_held_q;
+
+endmodule
