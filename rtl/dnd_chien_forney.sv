@@ -359,6 +359,9 @@ module dnd_chien_forney #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && word_i.kind == CW_COL |=> !word_ready_o [* COL_GROUPS - 1] ##1 word_ready_o);
 
+  a_ready_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && !busy_q |-> word_ready_o);
+
   a_root_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       collect_done_q |-> root_count_q <= collect_word_q.degree);

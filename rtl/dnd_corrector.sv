@@ -553,6 +553,38 @@ module dnd_corrector #(
   assert property (@(posedge clk_i) disable iff (in_reset)
     pending_q |-> !cross_read);
 
+  int unsigned outstanding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= 0;
+    end else begin
+      outstanding_q <= outstanding_q + 32'(accept) - 32'(done_valid_o);
+    end
+  end
+
+  a_row_window :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    accept && result_i.kind == CW_ROW |=> !result_ready_o [* ROW_SLOTS - 1] ##1 result_ready_o);
+
+  a_col_window :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    accept && result_i.kind == CW_COL |=> !result_ready_o [* COL_SLOTS - 1] ##1 result_ready_o);
+
+  a_row_done_delay :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    accept && result_i.kind == CW_ROW |=> !idle_o [* ROW_SLOTS + 3] ##1 done_valid_o);
+
+  a_col_done_delay :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    accept && result_i.kind == CW_COL |=> !idle_o [* COL_SLOTS + 3] ##1 done_valid_o);
+
+  a_ready_when_free :
+  assert property (@(posedge clk_i) disable iff (in_reset) running_q && gap_q == '0 |-> result_ready_o);
+
+  a_done_expected :
+  assert property (@(posedge clk_i) disable iff (in_reset) done_valid_o |-> outstanding_q != 0);
+
   a_ready_low_in_reset :
   assert property (@(posedge clk_i) in_reset |-> !result_ready_o);
   // verilog_format: on

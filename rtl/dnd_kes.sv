@@ -288,6 +288,17 @@ module dnd_kes #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && job_i.kind == CW_COL |-> ##(BUILD.col_parity + 1) result_valid_o);
 
+  a_row_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && job_i.kind == CW_ROW |=> !job_ready_o [* BUILD.row_parity - 1] ##1 job_ready_o);
+
+  a_col_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && job_i.kind == CW_COL |=> !job_ready_o [* BUILD.col_parity - 1] ##1 job_ready_o);
+
+  a_ready_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && !busy_q |-> job_ready_o);
+
   a_gamma_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> gamma_q != '0);
 
