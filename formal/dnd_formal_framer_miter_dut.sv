@@ -1,25 +1,25 @@
 // Framer and its planted fault side by side
 
 module dnd_formal_framer_miter_dut (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              beat_valid_i,
-    input  logic         [dnd_pkg::SYM_W-1:0] beat_data_i,
-    input  logic                              beat_erasure_i,
-    input  logic                              beat_mark_i,
-    input  logic                              beat_last_i,
-    input  logic                              beat_first_i,
-    input  logic                              beat_store_i,
-    input  logic                              beat_bank_i,
-    output logic                              outputs_match_o,
-    output logic                              beat_match_o,
-    output logic                              valid_match_o,
-    output logic                              mutant_holds_reset_beat_o,
-    output logic                              frame_match_o,
-    output logic                              open_o,
-    output logic                              held_o,
-    output logic                              accepted_match_o,
-    output logic                              held_distance_match_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      beat_valid_i,
+    input  logic [dnd_pkg::SYM_W-1:0] beat_data_i,
+    input  logic                      beat_erasure_i,
+    input  logic                      beat_mark_i,
+    input  logic                      beat_last_i,
+    input  logic                      beat_first_i,
+    input  logic                      beat_store_i,
+    input  logic                      beat_bank_i,
+    output logic                      outputs_match_o,
+    output logic                      beat_match_o,
+    output logic                      valid_match_o,
+    output logic                      mutant_holds_reset_beat_o,
+    output logic                      frame_match_o,
+    output logic                      open_o,
+    output logic                      held_o,
+    output logic                      accepted_match_o,
+    output logic                      held_distance_match_o
 );
 
   typedef struct packed {

@@ -1,19 +1,19 @@
 // Ingest writer and its planted fault side by side
 
 module dnd_formal_writer_miter_dut (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic                                                   in_valid_i,
-    input  dnd_ingest_pkg::release_t                               in_i,
-    input  logic                     [dnd_pkg::SYM_W-1:0]          in_data_i,
-    input  logic                     [1:0][dnd_pkg::BUF_ID_W-1:0]  buffer_i,
-    input  logic                     [1:0]                         raw_mode_i,
-    output logic                                                   valid_match_o,
-    output logic                                                   write_valid_o,
-    output logic                                                   write_match_o,
-    output logic                                                   busy_match_o,
-    output logic                                                   word_match_o,
-    output logic                                                   bank_match_o
+    input  logic                                                                 clk_i,
+    input  logic                                                                 rst_ni,
+    input  logic                                                                 in_valid_i,
+    input  dnd_ingest_pkg::release_t                                             in_i,
+    input  logic                     [dnd_pkg::SYM_W-1:0]                        in_data_i,
+    input  logic                     [               1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
+    input  logic                     [               1:0]                        raw_mode_i,
+    output logic                                                                 valid_match_o,
+    output logic                                                                 write_valid_o,
+    output logic                                                                 write_match_o,
+    output logic                                                                 busy_match_o,
+    output logic                                                                 word_match_o,
+    output logic                                                                 bank_match_o
 );
 
   logic                [1:0] reference_busy;
@@ -52,7 +52,7 @@ module dnd_formal_writer_miter_dut (
   assign valid_match_o = reference_valid == mutant_valid;
   assign write_valid_o = reference_valid;
   assign write_match_o = reference_write == mutant_write;
-  assign busy_match_o  = reference_busy == mutant_busy;
+  assign busy_match_o = reference_busy == mutant_busy;
 
   // Compare the word being gathered
   assign word_match_o = u_reference.word_valid_q == u_mutant.word_valid_q
