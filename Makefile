@@ -82,7 +82,7 @@ mutant-proofs:
 .PHONY: formal
 formal:
 	@passed=0; failed=0; \
-	for proof in pool queue dma scheduler; do \
+	for proof in pool queue dma scheduler engine corrector bound; do \
 	  echo "[formal] $$proof"; \
 	  if (cd formal && sby -f $$proof.sby -d $(abspath $(BUILD_DIR))/formal/$$proof > /dev/null); then \
 	    passed=$$((passed + 1)); \
