@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Prove planted faults of the mutant table equivalent to the design, one SymbiYosys miter each.
-
-The mutated module is written under a new name into a staged copy of rtl/ and formal/ in the build
-folder, so the product's RTL is never changed and no second version of a module is committed.
-"""
+"""Equivalence proofs of surviving planted faults"""
 import argparse
 import pathlib
 import re
@@ -23,6 +19,7 @@ def stage(row, tree):
         shutil.copytree(ROOT / folder, tree / folder)
 
     # Apply the fault to a renamed copy of the module
+    # The copy exists only in the staged tree, so the product RTL is never changed.
     source = ROOT / row["file"]
     lines = source.read_text().splitlines()
     number = locate(lines, int(row["line"]), row["old"])
@@ -45,6 +42,7 @@ def prove(row, build, timeout):
     proof = ROOT / "formal" / f"{name}.sby"
     if not proof.exists():
         return "no proof", 0.0
+    # Stage the tree and run the miter there
     tree = build / "tree"
     number = stage(row, tree)
     print(f"[mutant-proof] {row['id']} {row['file']}:{number}: {row['old']} -> {row['new']}", flush=True)
@@ -55,6 +53,7 @@ def prove(row, build, timeout):
     except subprocess.TimeoutExpired:
         return "timed out", time.monotonic() - start
     elapsed = time.monotonic() - start
+    # Accept only a finished proof
     (build / "sby.log").write_text(result.stdout + result.stderr)
     status = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else "no output"
     if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", status):
@@ -69,6 +68,7 @@ def main():
     parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
 
+    # Prove each listed fault in turn
     rows = {row["id"]: row for row in read_table()}
     passed = failed = 0
     for mutant in [name for item in args.ids for name in item.split(",") if name]:
