@@ -62,7 +62,8 @@ module dnd_formal_framer_miter (
       a_outputs_match : assert (outputs_match);
 
       // Hold the same state, apart from the distances of a row not yet opened
-      // After reset the mutant's beat flop reads valid over the reset beat for one cycle, which only steps the distances.
+      // After reset the mutant's beat flop reads valid over the reset beat for one cycle, which only
+      // steps the distances.
       a_beat_match : assert (beat_match);
       a_valid_match : assert (valid_match || mutant_holds_reset_beat && !open && !held);
       a_frame_match : assert (frame_match);

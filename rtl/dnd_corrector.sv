@@ -580,7 +580,8 @@ module dnd_corrector #(
     accept && result_i.kind == CW_COL |=> !idle_o [* COL_SLOTS + 3] ##1 done_valid_o);
 
   a_ready_when_free :
-  assert property (@(posedge clk_i) disable iff (in_reset) running_q && gap_q == '0 |-> result_ready_o);
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    running_q && gap_q == '0 |-> result_ready_o);
 
   a_done_expected :
   assert property (@(posedge clk_i) disable iff (in_reset) done_valid_o |-> outstanding_q != 0);
