@@ -79,8 +79,15 @@ coverage:
 # which the language discards. M26 sets the data field of a read request, which the buffer pool never
 # reads for the drain port.
 MUTANT_WAIVE := M05,M26
-mutants:
-	$(PYTHON) scripts/mutants.py run --jobs 4 --waive $(MUTANT_WAIVE)
+
+# Survivors proved equivalent to the design by a miter each in formal/, rerun before every mutant run
+MUTANT_PROVED := M07,M11,M12
+mutants: mutant-proofs
+	$(PYTHON) scripts/mutants.py run --jobs 4 --waive $(MUTANT_WAIVE) --proved $(MUTANT_PROVED)
+
+.PHONY: mutant-proofs
+mutant-proofs:
+	$(PYTHON) scripts/mutant_proofs.py --build $(abspath $(BUILD_DIR))/formal $(MUTANT_PROVED)
 
 # Deliberate test bugs that the syndrome invariant checker of the top-level testbench must catch.
 # A fault counts only if the checker's own message is in its log.
@@ -99,7 +106,7 @@ checker-faults:
 .PHONY: formal
 formal:
 	@passed=0; failed=0; \
-	for proof in pool queue dma scheduler; do \
+	for proof in pool queue dma scheduler engine corrector bound; do \
 	  echo "[formal] $$proof"; \
 	  if (cd formal && sby -f $$proof.sby -d $(abspath $(BUILD_DIR))/formal/$$proof > /dev/null); then \
 	    passed=$$((passed + 1)); \
