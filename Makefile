@@ -36,9 +36,8 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_f
 UNIT_TESTS = codec model engine_p4 engine_p8 engine_p16 storage_pool storage_store storage_store_small \
 	storage_parts ingest framing_sweep corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep dma_dvd_128 \
 	dma_dvd_256 dma_small_64 regs
-TOP_TESTS = $(addprefix top_,$(TOP_RUNS)) $(TOP_VARIANTS)
 SIM_TESTS = sim_engine_p8 sim_top_smoke sim_top_errors sim_top_r2 sim_top_s3 sim_top_reset_busy sim_top_sync
-TESTS ?= $(UNIT_TESTS) $(TOP_TESTS) $(SIM_TESTS)
+TESTS ?= $(TOP_VARIANTS) $(UNIT_TESTS) $(SIM_TESTS) $(addprefix top_,$(TOP_RUNS))
 
 .PHONY: all lint elab test $(addprefix lint-,$(BUILDS)) mutants synth clean
 

@@ -6,6 +6,7 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 
@@ -43,26 +44,39 @@ def main():
         shutil.rmtree(data, ignore_errors=True)
         data.mkdir(parents=True)
 
-    # Build the shared testbench once
-    unbuilt = set()
-    if args.first:
+    # Build the shared testbench beside the first tests; the tests that need it wait for it
+    needs_first = set(args.first_needed_by.split()) if args.first else set()
+    first_done = threading.Event()
+    first_ok = [True]
+
+    def build_first():
         print(f"[test] building {args.first}", flush=True)
         log = logs / f"{args.first}.log"
         with log.open("w") as out:
             result = subprocess.run(["make", "--no-print-directory", args.first], stdout=out,
                                     stderr=subprocess.STDOUT)
         if result.returncode != 0:
-            unbuilt = set(args.first_needed_by.split())
+            first_ok[0] = False
             print(f"[test] {args.first} FAILED, log {log}", flush=True)
             for line in log.read_text().splitlines()[-25:]:
                 print(f"    {line}")
+        else:
+            print(f"[test] {args.first} built", flush=True)
+        first_done.set()
+
+    if args.first:
+        threading.Thread(target=build_first, daemon=True).start()
+    else:
+        first_done.set()
 
     def run_one(name):
         log = logs / f"{name}.log"
         start = time.time()
-        if name in unbuilt:
-            log.write_text(f"not run: {args.first} failed\n")
-            return name, False, 0.0, log
+        if name in needs_first:
+            first_done.wait()
+            if not first_ok[0]:
+                log.write_text(f"not run: {args.first} failed\n")
+                return name, False, 0.0, log
         print(f"[test] {name} started", flush=True)
         with log.open("w") as out:
             try:
