@@ -189,6 +189,10 @@ def main():
         failures.append(f"branch coverage {branch_percent:.1f}% is under {args.minimum:.0f}%")
     if missing:
         failures.append("runs without coverage data: " + " ".join(missing))
+    if not covers:
+        failures.append("no cover points in the coverage data")
+    if missed:
+        failures.append("cover points missed: " + " ".join(label for _, label in sorted(missed)))
     if stale:
         failures.append(f"{stale} exclusions match nothing")
     print(f"[coverage] annotated sources in {out_dir / 'annotated'}, {time.time() - start:.0f} s in all")
