@@ -1,5 +1,7 @@
 // APB4 register driver
 
+/* verilator coverage_off */
+
 module tb_apb_driver #(
     parameter type apb_req_t = dnd_pkg::apb_req_t,
     parameter type apb_rsp_t = dnd_pkg::apb_rsp_t

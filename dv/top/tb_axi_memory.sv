@@ -1,5 +1,7 @@
 // AXI4 write memory model
 
+/* verilator coverage_off */
+
 module tb_axi_memory #(
     parameter int unsigned DATA_W = 128,
     parameter type axi_req_t = dnd_pkg::axi_req_t,

@@ -1,5 +1,7 @@
 // Demodulator model
 
+/* verilator coverage_off */
+
 module tb_demod #(
     parameter type data_req_t = dnd_pkg::data_req_t,
     parameter type header_req_t = dnd_pkg::header_req_t,

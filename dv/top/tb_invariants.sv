@@ -1,5 +1,7 @@
 // Syndrome invariant checker
 
+/* verilator coverage_off */
+
 module tb_invariants #(
     parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT
 ) (

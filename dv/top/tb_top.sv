@@ -1,5 +1,9 @@
 // Top-level testbench
 
+// Count coverage of the design only, because instrumenting the test tasks makes the testbench too
+// slow to compile
+/* verilator coverage_off */
+
 `include "dnd_typedef.svh"
 
 module tb #(
@@ -1364,6 +1368,7 @@ module tb #(
   end
 
   // Test plan cover points
+  /* verilator coverage_on */
 `ifndef DND_GATE_LEVEL
   c_drop_no_header :
   cover property (@(posedge clk) disable iff (!rst_n) dut.ingest_events.dropped_no_header);

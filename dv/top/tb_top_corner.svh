@@ -1,5 +1,7 @@
 // Corner cases of the requirements
 
+/* verilator coverage_off */
+
   // Trace helpers
 
   function automatic string word_state_name(input int state);

@@ -1,5 +1,7 @@
 // Long runs, included in the top-level testbench
 
+/* verilator coverage_off */
+
 localparam int unsigned LONG_BLOCKS = 40;
 localparam int unsigned LONG_RESPONSE_DELAY = 256;
 

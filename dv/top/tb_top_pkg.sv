@@ -1,5 +1,7 @@
 // Top-level testbench model interface
 
+/* verilator coverage_off */
+
 package tb_top_pkg;
 
   // Model set-up

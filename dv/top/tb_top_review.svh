@@ -1,5 +1,7 @@
 // Review cases, included in the top-level testbench
 
+/* verilator coverage_off */
+
 // Block whose data must come out exact
 function automatic int exact_block();
   int id;
