@@ -191,3 +191,127 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - None. An accepted mark on the ``tlast`` beat ends the current row and the row it opens in the
        same cycle, so two row-end records are written.
      - ``top_b4_tlast_mark``, ``ingest`` (mark on the ``tlast`` beat of a truncated block)
+
+Review of the changed framing and ring rules
+--------------------------------------------
+
+A further review took the rules that changed after the review above, namely the nearer-mark rule and the
+re-anchor of section Framing, the ring change rules of sections Ring change and Configuration and commit,
+and the memory contract of the design description. It worked concrete cases through the interface
+specification and the design description only. Beat numbers count from the block's first beat (beat 0),
+row starts lie on multiples of 182 unless a case says otherwise, and ``e(x)`` is the edge distance of
+section Framing.
+
+Several cases were worked and found to hold. Two false marks in one row cost only that row and the row
+after it, in any order and at any distance. A one-beat block and a row-start mark on the ``tlast`` beat of
+a truncated block behave as stated. A ring change and a change back, two streams changing in one commit,
+a clear of ``RING_SWITCH`` that meets a switch, and carriers of an ended change that still wait in the
+queue all end as section Ring change says, and the epoch bit of the design description tells the two
+changes apart. The read, read, write, write pairing of the corrector and the forwarding in the column
+accumulator and the corrector never use read data that the macros leave undefined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Suggested fix
+     - Covered by
+   * - C1
+     - A block starts with one stray byte, so the first beat carries no mark and the true start of row 0
+       comes on beat 1. That mark is one byte after the first beat, so it is ignored and held, and no
+       re-anchor is possible because the block has no mark ``P`` yet. The mark on beat 183 is 182 bytes
+       after the held mark and 183 bytes after the first beat. Because ``e(182) = 0`` is less than
+       ``e(183) = 1``, the held mark takes row 1 and beat 183 opens row 2. Every later row is stored one
+       row late, true row 207 falls past the last row and the block is flagged over-length. The shifted
+       rows are still row codewords and are reported good while the columns fail. Any 1 to 136 stray
+       bytes ahead of row 0 do the same. The rules should lose row 0 only, as the statement that a slipped
+       byte costs one or two rows promises.
+     - high
+     - When the first beat carries no mark, let the first mark less than 137 bytes after it re-anchor
+       row 0 in the same way as an off-grid accepted mark is re-anchored. Row 0 stays lost.
+     -
+   * - C2
+     - Row ``r`` opens at ``A`` with its start mark repeated on the next byte, and row ``r`` also holds
+       one inserted byte, so row ``r + 1`` starts at ``A + 183``. The repeat at ``A + 1`` is held. At
+       ``A + 183`` the held mark is 182 bytes back and ``A`` is 183 bytes back, so the held mark takes row
+       ``r + 1`` and the true start of row ``r + 1`` opens row ``r + 2``. The shift lasts to the end of
+       the block, as in C1. A false mark at ``A + 181`` with the same inserted byte ends the same way,
+       because the true mark at ``A + 183`` is not nearer the grid of ``A`` (``e(183) = e(181) = 1``),
+       so it is held and wins at the next row. The marks of the first case are the same as those of row
+       ``r`` cut to one byte, which the framing examples resolve in this way, so the marks alone cannot
+       decide. Section Framing names only runs of short rows as a cause of shifted rows.
+     - high
+     - Decide which reading wins and state it. Either add a slipped byte next to a false mark to the
+       caveat after the framing examples, or prefer the accepted mark when the held mark lies within two
+       bytes of it, so that a row cut to one or two bytes costs the shift instead. The second case is
+       removed by letting a mark re-anchor on a tie (``e(M - P) <= e(A - P)``).
+     -
+   * - C3
+     - Row 4 is cut to 150 bytes, so row 5 opens at beat 878, 150 bytes after ``P`` (beat 728) with
+       ``e(A - P) = 32``. A false mark at beat 938, 60 bytes into row 5, lies 210 bytes after ``P``.
+       Because ``e(210) = 28`` is below 32 and ``round(210 / 182) = 1``, it re-anchors row 5. The true
+       start of row 6 at beat 1060 is then only 122 bytes after the anchor, so it is ignored. It does not
+       re-anchor (``e(332) = 32``), so it is held, and at beat 1242 it takes row 6. Row 6 receives no
+       bytes, because the bytes after a held mark stay in the current row, and it is lost although it
+       arrived intact. Had the false mark been held instead, beat 1060 would have opened row 6 and only
+       rows 4 and 5 would be lost. Every row cut to ``n`` bytes (137 to 158) followed by a false mark 46
+       to ``363 - 2n`` bytes into the next row loses the third row in this way.
+     - medium
+     - Re-anchor only when the ignored mark lies within two bytes of the grid of ``P``
+       (``e(M - P) <= 2``) as well as nearer it than ``A``. The true row start after a false accepted
+       mark lies there, even with two slipped bytes. A third row is then lost only for ``n = 137`` with a
+       false mark 46 or 47 bytes in and for ``n = 138`` with one 46 bytes in.
+     -
+   * - C4
+     - A block of exactly 208 rows has a row-start mark on its ``tlast`` beat, which is the next block's
+       row 0 mark seen one byte early. The mark lies 181 bytes after the start of row 207, so it is
+       accepted and opens row 208. The ``tlast`` byte is discarded, row 207 is lost with 181 bytes, and
+       the block is flagged over-length and counted in ``COUNT_OVER_LENGTH`` although it has exactly
+       ``ROWS * COLS`` beats. A false mark 137 to 181 bytes into row 207 does the same. At most row 207
+       should be lost, and the block should not be flagged.
+     - medium
+     - Flag a block over-length only when it has more than ``ROWS * COLS`` beats, and disregard a mark
+       on the ``tlast`` beat, because the row it would open can receive no byte.
+     -
+   * - C5
+     - A commit gives stream ``s`` a new ring, so a change is pending. The next block of ``s`` is dropped
+       for want of a buffer while twelve drop records wait, so its drop record is refused and it gets no
+       record. Section Ring change lets only a block that gets a record carry and capture the change, so
+       the change should stay uncaptured and a later commit could replace it. The design description
+       (Registers, timebase and statistics) lets the refused block capture the change, so every later
+       ring commit for ``s`` is refused until another block of ``s`` reaches the output. If ``s`` sends
+       no further block, ring commits for ``s`` are refused until reset, against the statement that a
+       stream without traffic can always be given a new ring. ``RING_PENDING`` reads one in both
+       outcomes, so software cannot tell them apart.
+     - high
+     - Decide queue room in the ingest at the first beat, where the admission table already places the
+       decision, and raise no capture for a drop record that will be refused. The two documents must
+       then say the same.
+     -
+   * - C6
+     - Blocks arrive back to back, each first beat in the cycle after the previous ``tlast``, which
+       section Data stream allows. A commit takes effect only at the end of a cycle in which no block is
+       open. The design description lets a commit apply in the cycle after a one-beat block's ``tlast``,
+       so the ``tlast`` cycle counts as open. With no idle cycle between blocks, no cycle is ever free of
+       an open block, and ``COMMIT`` reads one for as long as the traffic runs. Software then cannot
+       enable the decoder, change a ring or end a pending change. The specification does not say whether
+       the ``tlast`` cycle is open, so the outcome is left open for verification.
+     - high
+     - Either require at least one cycle without a beat between a ``tlast`` and the next first beat, or
+       let a commit take effect at the end of a ``tlast`` cycle. The second needs the capture of a ring
+       change to be known in the cycle of the first beat, because a one-beat block would otherwise close
+       before its capture is seen.
+     -
+   * - C7
+     - The design description gives as the reason why the row FIFO cannot collide that a byte leaves it
+       less than ``D0`` cycles after it arrives. With ``tvalid`` low for 1,000 cycles in mid-row, the
+       first byte of that row waits for the row's end and its pass-1 result, far longer than ``D0``
+       cycles. No collision follows, because no byte arrives during the pause, but the stated reason does
+       not hold.
+     - low
+     - State the bound in bytes, as fewer than ``D0`` later bytes arriving before a byte leaves, and keep
+       ``a_bytes_no_collision`` as the check.
+     -
