@@ -1357,14 +1357,46 @@ module tb #(
       "first_cycle": test_first_cycle();
       "sync": test_sync();
       default: begin
-        bit found;
-        run_review_test(test, found);
-        if (!found) run_corner_test(test, found);
-        if (!found) run_long_test(test, found);
-        if (!found) tb_check(0, {"unknown test ", test});
+        group_test = test;
+        ->group_start;
+        wait (groups_done == GROUPS);
+        if (!group_found) tb_check(0, {"unknown test ", test});
       end
     endcase
     finish_test();
+  end
+
+  // Run the test groups from their own processes
+  // Each group becomes a process of its own in the compiled testbench. One process holding every test
+  // took the C++ compiler over ten minutes.
+  localparam int GROUPS = 3;
+  string group_test;
+  event group_start;
+  int groups_done = 0;
+  bit group_found = 1'b0;
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_review_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_corner_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_long_test(group_test, found);
+    group_found |= found;
+    groups_done++;
   end
 
   // Test plan cover points
