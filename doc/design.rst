@@ -227,7 +227,7 @@ assumption until it is checked against the PDK's own models.
        ``a_corr_col_collision``, ``a_corr_row_collision`` (store)
    * - Row FIFO bytes
      - A read meets a write of the same entry when the array is full
-     - Cannot occur, because a byte leaves the FIFO less than ``D0`` cycles after it arrives and the
+     - Cannot occur, because fewer than ``D0`` later bytes arrive before a byte leaves the FIFO and the
        array has at least ``D0`` entries
      - ``a_bytes_no_collision``
    * - Statistics history

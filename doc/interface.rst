@@ -693,7 +693,9 @@ the stream's ring fields to a ring with at least one slot makes a ring change pe
 and the stream's ``RING_PENDING`` bit is set. Every block of the stream that gets a record while the
 change is pending carries it, whether it is admitted or dropped at its first beat for want of a buffer
 or a syndrome bank, and the first such block captures the change. A drop record moves the output to its
-ring like any other record, which is why it carries the change too. The change ends, and
+ring like any other record, which is why it carries the change too. A block whose drop record is then
+refused because the queue is full has captured the change at its first beat but never reaches the
+output, so the change ends only with the stream's next block that does. The change ends, and
 ``RING_PENDING`` clears, when the output reaches a block that carries it. If that block's ring differs
 from the ring the stream has at the output, the output adopts it or switches to it as described above.
 If it is the same ring, nothing else happens. Note that the first ring a stream is given after reset
@@ -703,9 +705,9 @@ A commit that changes the stream's ring is refused while ``RING_SWITCH`` is set 
 captured the pending change. Until a block has captured it, you can change the ring again, and the new
 fields replace the pending change. A commit that changes the ring to one without slots makes no change
 pending and ends a change that is pending, because no block of the stream reaches the output while it
-has no slots. Every switch therefore raises its own interrupt, ``OLD_PRODUCER`` always holds the final
-index of the ring the stream used just before the switch, and a stream without traffic can always be
-given a new ring.
+has no slots. Every switch therefore raises its own interrupt, and ``OLD_PRODUCER`` always holds the
+final index of the ring the stream used just before the switch. A stream without traffic can be given
+a new ring as long as no block has captured its pending change.
 
 Reset
 ~~~~~
@@ -1308,8 +1310,11 @@ without effect on the decoder. The active copy drives the decoder, and every blo
 its first beat. ACTIVE_CTRL and ACTIVE_POLICY show the active copy of CTRL and POLICY.
 
 To apply the shadow copy, write one to COMMIT. The commit takes effect at the end of the first
-cycle, counted from the access phase of that write, in which no block is open. If no block is open
-during the access phase, the new configuration is therefore active in the next cycle. COMMIT reads
+cycle, counted from the access phase of that write, in which no block is open. A block is open from
+its first beat up to and including its ``tlast`` beat. If no block is open during the access phase, the
+new configuration is therefore active in the next cycle. Note that blocks sent back to back, each
+first beat in the cycle after the previous ``tlast``, leave no such cycle, so a commit waits until the
+source leaves at least one cycle without a beat between two blocks. COMMIT reads
 one until the commit has taken effect or has been refused. A second request while one is pending
 is merged with it.
 
