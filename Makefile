@@ -101,21 +101,25 @@ checker-faults:
 	  fi; \
 	done
 
-# Proofs at the small geometry, each must end in PASS
-.PHONY: formal
+# Proofs at the small geometry, run side by side, each must end in PASS
+PROOFS := pool queue dma scheduler engine corrector bound
+.PHONY: formal $(addprefix proof-,$(PROOFS))
 formal:
-	@passed=0; failed=0; \
-	for proof in pool queue dma scheduler engine corrector bound; do \
-	  echo "[formal] $$proof"; \
-	  if (cd formal && sby -f $$proof.sby -d $(abspath $(BUILD_DIR))/formal/$$proof > /dev/null); then \
-	    passed=$$((passed + 1)); \
-	  else \
-	    failed=$$((failed + 1)); \
-	  fi; \
-	  tail -n 1 $(BUILD_DIR)/formal/$$proof/logfile.txt; \
-	done; \
+	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
+	-@$(MAKE) --no-print-directory -k -j $(words $(PROOFS)) $(addprefix proof-,$(PROOFS))
+	@passed=$$(ls $(BUILD_DIR)/formal/results | grep -c '\.pass$$'); \
+	failed=$$(( $(words $(PROOFS)) - passed )); \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+$(addprefix proof-,$(PROOFS)): proof-%:
+	@echo "[formal] $* started"
+	@mkdir -p $(BUILD_DIR)/formal/results
+	@if (cd formal && sby -f $*.sby -d $(abspath $(BUILD_DIR))/formal/$* > /dev/null); then \
+	  touch $(BUILD_DIR)/formal/results/$*.pass; \
+	fi; \
+	echo "[formal] $*: $$(tail -n 1 $(BUILD_DIR)/formal/$*/logfile.txt 2>/dev/null || echo 'no log')"; \
+	test -f $(BUILD_DIR)/formal/results/$*.pass
 
 synth:
 	$(SYNTH_RUN)
