@@ -37,6 +37,7 @@ module dnd_ingest_framer #(
   localparam int unsigned PHASE_W = $clog2(COLS);
   localparam int unsigned ROUNDS_W = INDEX_W;
   localparam logic [ROUNDS_W-1:0] ROUNDS_MAX = '1;
+  localparam int unsigned GRID_SLACK = 2;
 
   typedef struct packed {
     logic [SPAN_W-1:0]   span;
@@ -89,11 +90,14 @@ module dnd_ingest_framer #(
     return edge_gap(first) < edge_gap(second);
   endfunction
 
-  // An early mark re-anchors the row when it lies nearer the grid of the mark before
+  // An early mark re-anchors the row when it lies nearer the grid of the mark before, and within
+  // GRID_SLACK bytes of it
   function automatic logic reanchor_allowed(logic valid, grid_t from_previous,
                                             logic [INDEX_W-1:0] row_gap,
                                             logic [PHASE_W-1:0] anchor_gap);
-    return valid && anchor_gap != '0 && edge_gap(from_previous.phase) < anchor_gap &&
+    logic [PHASE_W-1:0] gap;
+    gap = edge_gap(from_previous.phase);
+    return valid && anchor_gap != '0 && gap < anchor_gap && gap <= PHASE_W'(GRID_SLACK) &&
         from_previous.rounds == ROUNDS_W'(row_gap);
   endfunction
 
@@ -130,6 +134,7 @@ module dnd_ingest_framer #(
   logic      [       INDEX_W-1:0] row_gap_q;
   logic      [       PHASE_W-1:0] anchor_gap_q;
   logic                           reanchor_ok_q;
+  logic                           unanchored_q;
 
   logic                           open_d;
   logic      [       INDEX_W-1:0] row_d;
@@ -144,6 +149,7 @@ module dnd_ingest_framer #(
   logic      [       INDEX_W-1:0] row_gap_d;
   logic      [       PHASE_W-1:0] anchor_gap_d;
   logic                           reanchor_ok_d;
+  logic                           unanchored_d;
   logic                           bank;
 
   // Outcome of this beat
@@ -158,6 +164,8 @@ module dnd_ingest_framer #(
   logic                           accept_held;
   logic                           accept_direct;
   logic                           reanchor;
+  logic                           first_mark;
+  logic                           first_in_row0;
   logic      [        CALC_W-1:0] new_row;
   logic                           past_end;
 
@@ -188,10 +196,15 @@ module dnd_ingest_framer #(
 
   assign bank = first_q ? bank_q : block_bank_q;
 
+  // Place the first mark after an unmarked first beat by its rounded distance alone
+  assign first_mark = mark_q && unanchored_q;
+  assign first_in_row0 = first_mark && from_accepted_q.rounds == '0;
+
   // Take the held mark as a row start only when it lies nearer a row boundary
   assign accept_held = mark_q && held_q && held_nearer_q && from_held_q.span == SPAN_W'(ACCEPT);
-  assign accept_direct = mark_q && !accept_held && from_accepted_q.span == SPAN_W'(ACCEPT);
-  assign reanchor = mark_q && !accept_held && !accept_direct && reanchor_ok_q;
+  assign accept_direct = mark_q && !accept_held && !first_in_row0 &&
+      (from_accepted_q.span == SPAN_W'(ACCEPT) || first_mark);
+  assign reanchor = mark_q && !accept_held && !accept_direct && (reanchor_ok_q || first_in_row0);
   assign new_row = accept_held ? CALC_W'(row_q) + 1'b1 + at_least_one(
       from_held_q.rounds
   ) : CALC_W'(row_q) + at_least_one(
@@ -211,6 +224,7 @@ module dnd_ingest_framer #(
     from_previous_d = step_grid(from_previous_q.phase, from_previous_q.rounds);
     row_gap_d       = row_gap_q;
     anchor_gap_d    = anchor_gap_q;
+    unanchored_d    = unanchored_q;
     place           = 1'b0;
     place_col       = INDEX_W'(count_q);
     mark_end        = 1'b0;
@@ -228,9 +242,14 @@ module dnd_ingest_framer #(
       from_accepted_d = DISTANCE_ONE;
       held_d          = 1'b0;
       has_previous_d  = 1'b0;
+      unanchored_d    = !mark_q;
       place           = 1'b1;
       place_col       = '0;
     end else if (valid_q && store_q && open_q) begin
+      if (mark_q) begin
+        unanchored_d = 1'b0;
+      end
+
       if (accept_held || accept_direct) begin
         // End the current row at an accepted mark
         mark_end = 1'b1;
@@ -320,6 +339,7 @@ module dnd_ingest_framer #(
       row_gap_q       <= '0;
       anchor_gap_q    <= '0;
       reanchor_ok_q   <= 1'b0;
+      unanchored_q    <= 1'b0;
     end else if (valid_q) begin
       if (first_q) begin
         block_bank_q <= bank_q;
@@ -337,6 +357,7 @@ module dnd_ingest_framer #(
       row_gap_q       <= row_gap_d;
       anchor_gap_q    <= anchor_gap_d;
       reanchor_ok_q   <= reanchor_ok_d;
+      unanchored_q    <= unanchored_d;
     end
   end
 
@@ -398,8 +419,20 @@ module dnd_ingest_framer #(
   ));
   a_reanchor_nearer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q && store_q && open_q && !first_q && reanchor |->
+      valid_q && store_q && open_q && !first_q && reanchor && !unanchored_q |->
       anchor_gap_d < anchor_gap_q && row_d == row_q);
+  a_reanchor_near_grid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && store_q && open_q && !first_q && reanchor && !unanchored_q |->
+      anchor_gap_d <= PHASE_W'(GRID_SLACK));
+  a_first_mark_in_row0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && store_q && open_q && !first_q && first_in_row0 |->
+      reanchor && !mark_end && row_d == '0 && !held_d && !has_previous_d && !intact_d);
+  a_first_mark_by_rounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && store_q && open_q && !first_q && first_mark && !first_in_row0 |->
+      mark_end && (past_end || new_row == CALC_W'(from_accepted_q.rounds)));
   a_rows_end_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_end |-> int'(mark_row.row) + int'(mark_row.skip) < ROWS);
