@@ -80,12 +80,28 @@ static void missing_mark(int fault_row) {
   check_stream("missing mark in row", fault_row);
 }
 
+static void stray_start(int count) {
+  int index;
+  build_count = 0;
+  for (index = 0; index < count; index++) emit((uint8_t)(0x3c + index), 0, 0);
+  emit_rows(0, ROWS);
+  check_stream("stray bytes before row 0:", count);
+}
+
 int main(int argc, char **argv) {
   static const int fault_rows[] = {0, 1, FAULT_ROW, ROWS - 3};
   int index, size;
 
   ingest_ref_seed(argc > 1 ? atoi(argv[1]) : 1);
   make_clean_block();
+
+  /* Run the stray bytes as their own test, apart from the single faults */
+  if (argc > 2 && strcmp(argv[2], "stray") == 0) {
+    printf("[sweep] stray bytes before row 0\n");
+    for (size = 1; size < COLS; size++) stray_start(size);
+    printf("[sweep] %d streams, %d failed\n", checked, failures);
+    return failures != 0 || checked == 0;
+  }
 
   for (index = 0; index < (int)(sizeof(fault_rows) / sizeof(fault_rows[0])); index++) {
     int fault_row = fault_rows[index];

@@ -52,7 +52,15 @@ enum {
   KIND_FALSE_170 = 27,
   KIND_FALSE_180 = 28,
   KIND_FALSE_181 = 29,
-  KIND_EARLY_DOUBLE = 30
+  KIND_EARLY_DOUBLE = 30,
+  KIND_STRAY_1 = 31,
+  KIND_STRAY_50 = 32,
+  KIND_STRAY_90 = 33,
+  KIND_STRAY_91 = 34,
+  KIND_STRAY_136 = 35,
+  KIND_STRAY_150 = 36,
+  KIND_STRAY_181 = 37,
+  KIND_CUT_THEN_FALSE = 38
 };
 
 /* Row states after framing */
@@ -205,12 +213,27 @@ static int cut_length(int kind) {
   }
 }
 
+/* Unmarked bytes ahead of the row 0 mark */
+static int stray_bytes(int kind) {
+  switch (kind) {
+    case KIND_STRAY_1: return 1;
+    case KIND_STRAY_50: return 50;
+    case KIND_STRAY_90: return 90;
+    case KIND_STRAY_91: return 91;
+    case KIND_STRAY_136: return 136;
+    case KIND_STRAY_150: return 150;
+    case KIND_STRAY_181: return 181;
+    default: return 0;
+  }
+}
+
 static void build_stream(int kind) {
   uint8_t row_bytes[COLS];
   uint8_t flags[COLS];
   int row, col, k;
 
   build_count = 0;
+  for (k = 0; k < stray_bytes(kind); k++) emit((uint8_t)(0x3c + k), 0, 0);
   for (row = 0; row < ROWS; row++) {
     memcpy(row_bytes, clean[row], COLS);
     memset(flags, 0, COLS);
@@ -259,6 +282,14 @@ static void build_stream(int kind) {
     }
     if (kind == KIND_EARLY_DOUBLE && (row == 0 || row == 149)) {
       for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == COLS - 1);
+      continue;
+    }
+    if (kind == KIND_CUT_THEN_FALSE && row == 4) {
+      emit_row(row_bytes, 150, flags);
+      continue;
+    }
+    if (kind == KIND_CUT_THEN_FALSE && row == 5) {
+      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == 60);
       continue;
     }
     if (cut_length(kind) > 0 && row == 80) {
@@ -315,6 +346,7 @@ static void frame(slot_t *slot) {
   const int accept_distance = (3 * COLS + 3) / 4;
   int row = 0, count = 0, intact, open = 1, accepted_at = 0, held_at = -1;
   int previous_at = -1, previous_row = 0;
+  int unanchored;
   int index;
 
   memset(slot->stored, 0, sizeof(slot->stored));
@@ -325,6 +357,7 @@ static void frame(slot_t *slot) {
   slot->over_length = 0;
 
   intact = slot->beat[0].mark;
+  unanchored = !slot->beat[0].mark;
   for (index = 0; index < slot->beats; index++) {
     const beat_t *beat = &slot->beat[index];
     if (!open) continue;
@@ -335,7 +368,12 @@ static void frame(slot_t *slot) {
       int from_previous = index - previous_at;
       int anchor_gap = previous_at >= 0 ? edge_gap(accepted_at - previous_at) : 0;
       int by_held = 0;
-      if (held_at >= 0 && from_held >= accept_distance &&
+      int first_in_row0 = unanchored && rounded_rows(from_accepted) == 0;
+      int first_mark = unanchored;
+      unanchored = 0;
+      if (first_mark) {
+        if (!first_in_row0) next = row + rounded_rows(from_accepted);
+      } else if (held_at >= 0 && from_held >= accept_distance &&
           edge_gap(from_held) < edge_gap(from_accepted)) {
         next = row + 1 + rows_for(from_held);
         by_held = 1;
@@ -360,9 +398,11 @@ static void frame(slot_t *slot) {
         row = next;
         count = 0;
         intact = 1;
-      } else if (anchor_gap > 0 && edge_gap(from_previous) < anchor_gap &&
-                 rounded_rows(from_previous) == row - previous_row) {
-        /* Re-anchor the row on a mark nearer the grid of the mark before */
+      } else if (first_in_row0 ||
+                 (anchor_gap > 0 && edge_gap(from_previous) < anchor_gap &&
+                  edge_gap(from_previous) <= 2 &&
+                  rounded_rows(from_previous) == row - previous_row)) {
+        /* Re-anchor row 0 at the first mark, or the row at a mark near the grid before */
         intact = 0;
         accepted_at = index;
         held_at = -1;

@@ -44,6 +44,14 @@ module tb_ingest;
   localparam int KIND_FALSE_180 = 28;
   localparam int KIND_FALSE_181 = 29;
   localparam int KIND_EARLY_DOUBLE = 30;
+  localparam int KIND_STRAY_1 = 31;
+  localparam int KIND_STRAY_50 = 32;
+  localparam int KIND_STRAY_90 = 33;
+  localparam int KIND_STRAY_91 = 34;
+  localparam int KIND_STRAY_136 = 35;
+  localparam int KIND_STRAY_150 = 36;
+  localparam int KIND_STRAY_181 = 37;
+  localparam int KIND_CUT_THEN_FALSE = 38;
 
   localparam int ROW_INTACT = 1;
   localparam int ROW_LOST = 2;
@@ -276,6 +284,8 @@ module tb_ingest;
       KIND_CUT_50, KIND_CUT_91, KIND_CUT_100, KIND_CUT_120, KIND_CUT_136: return 2;
       KIND_FALSE_137, KIND_FALSE_150, KIND_FALSE_170, KIND_FALSE_180, KIND_FALSE_181: return 2;
       KIND_EARLY_DOUBLE: return 4;
+      KIND_STRAY_1, KIND_STRAY_50, KIND_STRAY_90: return 1;
+      KIND_CUT_THEN_FALSE: return 2;
       default: return -1;
     endcase
   endfunction
@@ -892,6 +902,20 @@ module tb_ingest;
     drain();
     send_block(KIND_FALSE_181, 64, 1, 0, 0, 1);
     send_block(KIND_EARLY_DOUBLE, 64, 1, 0, 1, 1);
+    drain();
+
+    // Stray bytes ahead of the row 0 mark, and a cut row followed by a false mark
+    send_block(KIND_STRAY_1, 64, 1, 0, 0, 1);
+    send_block(KIND_STRAY_50, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_STRAY_90, 64, 1, 0, 0, 1);
+    send_block(KIND_STRAY_91, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_STRAY_136, 64, 1, 0, 0, 1);
+    send_block(KIND_STRAY_150, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_STRAY_181, 64, 1, 0, 0, 1);
+    send_block(KIND_CUT_THEN_FALSE, 64, 1, 0, 0, 1);
     drain();
 
     // A row-start mark on the tlast beat ends two rows in one cycle
