@@ -332,10 +332,17 @@ A third record, without a span, runs from the accepted mark before the last one.
 the framer loads it from the record that measured the new mark (the held record if the held mark opened
 a row) and keeps the row gap and the edge distance ``|phase - 91|`` that the new mark had from it. An
 ignored mark re-anchors the row when this record shows a smaller edge distance than the stored one, the
-stored one is nonzero, and its rounds count equals the row gap. The compare is again made on the
-next-state side and registered (``reanchor_ok_q``), and an assertion keeps the flag in step. A re-anchor
-restarts the accepted record, clears the held mark and marks the row lost, while the column count runs
-on.
+stored one is nonzero, the edge distance is at most 2 (``GRID_SLACK``) and its rounds count equals the row
+gap. The compare is again made on the next-state side and registered (``reanchor_ok_q``), and an
+assertion keeps the flag in step. A re-anchor restarts the accepted record, clears the held mark and marks
+the row lost, while the column count runs on.
+
+A first beat without a mark sets ``unanchored_q``, and the next mark clears it. While the flag is set, the
+accepted record is the distance from the first beat and no mark can be held, so its rounds count is the
+row that the mark opens. A count of zero re-anchors row 0 without a mark before it, and any other count
+accepts the mark at that row with the first beat as the mark before. The decision uses only the flag and
+a zero test of the registered rounds count. Assertions check both outcomes and that every other re-anchor
+lies within two bytes of the grid.
 
 The framer emits each placed byte with its row and column, and a row-end record when a row ends at an
 accepted mark or at ``tlast``. The record gives the bytes stored, the lost flag, the number of rows
@@ -803,6 +810,13 @@ whole number of rows than the distance from the accepted mark. A false mark late
 accepted, most often a start mark also seen on the byte before the true one, still held the true mark,
 and the held mark then won at the next row. The true mark now re-anchors the row when it lies nearer the
 row grid of the mark before, so the shift is gone.
+
+Two framing cases of the later review changed the framer again. Stray bytes ahead of the row 0 mark made
+the row 0 mark a held mark, which then took row 1 and shifted the block (review case C1). The first mark
+after an unmarked first beat is now placed by its rounded distance alone. A false mark after a row cut to
+137 to 158 bytes could re-anchor far off the grid and push the true start of the next row into the held
+slot, which lost a third row (review case C3). A re-anchor now also needs the mark within two bytes of the
+grid of the mark before.
 
 A ring switch now latches. The plan restarted the indices and reported the switch. The built DMA also
 keeps the old ring's final producer index, ignores consumer writes and refuses commits that change the

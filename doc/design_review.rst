@@ -244,7 +244,9 @@ accumulator and the corrector never use read data that the macros leave undefine
      - high
      - When the first beat carries no mark, let the first mark less than 137 bytes after it re-anchor
        row 0 in the same way as an off-grid accepted mark is re-anchored. Row 0 stays lost.
-     -
+     - ``ingest`` (1, 50, 90, 91, 136, 150 and 181 stray bytes), ``framing_sweep_stray`` (1 to 181 stray
+       bytes, failing from 91 bytes on as section Framing states, listed as a known failure),
+       ``top_c1_stray_bytes``
    * - C2
      - Row ``r`` opens at ``A`` with its start mark repeated on the next byte, and row ``r`` also holds
        one inserted byte, so row ``r + 1`` starts at ``A + 183``. The repeat at ``A + 1`` is held. At
@@ -276,7 +278,8 @@ accumulator and the corrector never use read data that the macros leave undefine
        (``e(M - P) <= 2``) as well as nearer it than ``A``. The true row start after a false accepted
        mark lies there, even with two slipped bytes. A third row is then lost only for ``n = 137`` with a
        false mark 46 or 47 bytes in and for ``n = 138`` with one 46 bytes in.
-     -
+     - ``ingest`` (row 4 cut to 150 bytes, false mark 60 bytes into row 5), ``framing_sweep``,
+       ``top_c3_cut_then_false_mark``
    * - C4
      - A block of exactly 208 rows has a row-start mark on its ``tlast`` beat, which is the next block's
        row 0 mark seen one byte early. The mark lies 181 bytes after the start of row 207, so it is

@@ -155,10 +155,18 @@ does not shift the rest of the block. The rules are as follows:
   * ``A`` was accepted off the row grid of ``P``, that is ``e(A - P) > 0``.
   * ``M`` lies nearer that grid than ``A`` did, that is ``e(M - P) < e(A - P)``.
   * ``M`` falls in row ``rA`` counted from ``P``, that is ``round((M - P) / 182) = rA - rP``.
+  * ``M`` lies within two bytes of that grid, that is ``e(M - P) <= 2``.
 
   ``M`` then replaces ``A`` as the accepted mark of row ``rA``. Later distances are measured from ``M``,
   ``P`` is kept, and a held mark is dropped. Row ``rA`` stays lost because it saw an ignored mark, and its
   bytes continue at the next columns. An ignored mark that does not re-anchor is held.
+* When the first beat carries no mark, the first mark of the block is placed by its distance ``d`` from
+  the first beat alone. It has no minimum distance and is never ignored, and it opens row
+  ``round(d / 182)``, which can be row 0. If it rounds to row 0, it re-anchors row 0. It becomes the
+  accepted mark of row 0, row 0 stays lost because it opened without a mark, no mark is held and the
+  block has no mark ``P`` yet. If it rounds to row 1 or more, it is accepted as the opening of that row
+  like any other accepted mark, the rows skipped are lost and the first beat is its mark ``P``. Every
+  later mark follows the rules above. A block whose first beat is marked never uses this rule.
 * Bytes are stored in the current row at columns 0, 1, 2 and onward in arrival order. Bytes past column
   181 are discarded until the next accepted mark.
 * A row is intact if it opened with an accepted mark, received exactly 182 bytes and saw no ignored mark.
@@ -197,6 +205,10 @@ Row indexing by distance cannot tell how many rows a run of short rows stood for
 rows that are each shorter than 137 bytes, the rules above can place the following rows away from their
 true position. A single short row, a slipped byte, a missing mark and a single false mark cost one or two
 rows only.
+
+Stray bytes without a mark ahead of the row 0 mark cost row 0 only when there are at most 90 of them. From
+91 bytes on, they cannot be told from a row 0 that was cut short and lost its mark. The row 0 mark then
+opens row 1, and every later row is stored one row late.
 
 Each byte is stored at byte offset ``r * 182 + c`` of the block. Positions that received no byte hold
 zero. Lost rows therefore hold whatever bytes reached them and zeros elsewhere.
