@@ -229,7 +229,7 @@ accumulator and the corrector never use read data that the macros leave undefine
    * - Id
      - Failing case
      - Severity
-     - Suggested fix
+     - Fix, or reason for none
      - Covered by
    * - C1
      - A block starts with one stray byte, so the first beat carries no mark and the true start of row 0
@@ -242,8 +242,10 @@ accumulator and the corrector never use read data that the macros leave undefine
        bytes ahead of row 0 do the same. The rules should lose row 0 only, as the statement that a slipped
        byte costs one or two rows promises.
      - high
-     - When the first beat carries no mark, let the first mark less than 137 bytes after it re-anchor
-       row 0 in the same way as an off-grid accepted mark is re-anchored. Row 0 stays lost.
+     - When the first beat carries no mark, the block's first mark opens row ``round(d / 182)``, which
+       re-anchors row 0 when it rounds to 0. This fixes 1 to 90 stray bytes. From 91 bytes on the mark
+       cannot be told from the row 1 mark of a block whose first bytes were lost, so it opens row 1 and
+       the block is shifted, as section Framing states.
      - ``ingest`` (1, 50, 90, 91, 136, 150 and 181 stray bytes), ``framing_sweep_stray`` (1 to 181 stray
        bytes, failing from 91 bytes on as section Framing states, listed as a known failure),
        ``top_c1_stray_bytes``
@@ -262,7 +264,7 @@ accumulator and the corrector never use read data that the macros leave undefine
        caveat after the framing examples, or prefer the accepted mark when the held mark lies within two
        bytes of it, so that a row cut to one or two bytes costs the shift instead. The second case is
        removed by letting a mark re-anchor on a tie (``e(M - P) <= e(A - P)``).
-     -
+     - none yet. Open, and listed among the known issues of the README
    * - C3
      - Row 4 is cut to 150 bytes, so row 5 opens at beat 878, 150 bytes after ``P`` (beat 728) with
        ``e(A - P) = 32``. A false mark at beat 938, 60 bytes into row 5, lies 210 bytes after ``P``.
@@ -274,10 +276,9 @@ accumulator and the corrector never use read data that the macros leave undefine
        rows 4 and 5 would be lost. Every row cut to ``n`` bytes (137 to 158) followed by a false mark 46
        to ``363 - 2n`` bytes into the next row loses the third row in this way.
      - medium
-     - Re-anchor only when the ignored mark lies within two bytes of the grid of ``P``
-       (``e(M - P) <= 2``) as well as nearer it than ``A``. The true row start after a false accepted
-       mark lies there, even with two slipped bytes. A third row is then lost only for ``n = 137`` with a
-       false mark 46 or 47 bytes in and for ``n = 138`` with one 46 bytes in.
+     - A mark re-anchors only when it lies within two bytes of the grid of ``P`` (``e(M - P) <= 2``) as
+       well as nearer it than ``A``. A third row is then lost only for ``n = 137`` with a false mark 46 or
+       47 bytes in and for ``n = 138`` with one 46 bytes in.
      - ``ingest`` (row 4 cut to 150 bytes, false mark 60 bytes into row 5), ``framing_sweep``,
        ``top_c3_cut_then_false_mark``
    * - C4
@@ -290,7 +291,7 @@ accumulator and the corrector never use read data that the macros leave undefine
      - medium
      - Flag a block over-length only when it has more than ``ROWS * COLS`` beats, and disregard a mark
        on the ``tlast`` beat, because the row it would open can receive no byte.
-     -
+     - none yet. Open, and listed among the known issues of the README
    * - C5
      - A commit gives stream ``s`` a new ring, so a change is pending. The next block of ``s`` is dropped
        for want of a buffer while twelve drop records wait, so its drop record is refused and it gets no
@@ -302,10 +303,11 @@ accumulator and the corrector never use read data that the macros leave undefine
        stream without traffic can always be given a new ring. ``RING_PENDING`` reads one in both
        outcomes, so software cannot tell them apart.
      - high
-     - Decide queue room in the ingest at the first beat, where the admission table already places the
-       decision, and raise no capture for a drop record that will be refused. The two documents must
-       then say the same.
-     -
+     - The interface specification now says what the design does. The refused drop record has captured the
+       change, which ends with the stream's next block that reaches the output, so further ring changes of
+       the stream are refused until then.
+     - none yet. The lock-out and the reference model's different reading are listed among the known
+       issues of the README
    * - C6
      - Blocks arrive back to back, each first beat in the cycle after the previous ``tlast``, which
        section Data stream allows. A commit takes effect only at the end of a cycle in which no block is
@@ -315,11 +317,9 @@ accumulator and the corrector never use read data that the macros leave undefine
        enable the decoder, change a ring or end a pending change. The specification does not say whether
        the ``tlast`` cycle is open, so the outcome is left open for verification.
      - high
-     - Either require at least one cycle without a beat between a ``tlast`` and the next first beat, or
-       let a commit take effect at the end of a ``tlast`` cycle. The second needs the capture of a ring
-       change to be known in the cycle of the first beat, because a one-beat block would otherwise close
-       before its capture is seen.
-     -
+     - The interface specification now states that the ``tlast`` cycle is open, so blocks sent with no idle
+       cycle between them hold a commit off. The design is unchanged.
+     - none yet. Listed among the known issues of the README
    * - C7
      - The design description gives as the reason why the row FIFO cannot collide that a byte leaves it
        less than ``D0`` cycles after it arrives. With ``tvalid`` low for 1,000 cycles in mid-row, the
@@ -327,6 +327,5 @@ accumulator and the corrector never use read data that the macros leave undefine
        cycles. No collision follows, because no byte arrives during the pause, but the stated reason does
        not hold.
      - low
-     - State the bound in bytes, as fewer than ``D0`` later bytes arriving before a byte leaves, and keep
-       ``a_bytes_no_collision`` as the check.
-     -
+     - The design description states the bound in bytes.
+     - ``a_bytes_no_collision``
