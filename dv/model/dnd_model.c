@@ -319,6 +319,7 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
   int row_marked = 0;
   int row_ignored = 0;
   int discarding = 0;
+  int seeking_first = 0;
   uint8_t intact[DND_MAX_DIM];
 
   memset(framed, 0, sizeof(*framed));
@@ -332,6 +333,7 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
 
     if (beat == 0) {
       row_marked = mark;
+      seeking_first = !mark;
       framed->opened[0] = 1;
     } else if (mark && !discarding) {
       int next_row = -1;
@@ -340,8 +342,12 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
       const int distance = beat - accepted_beat;
       const int held_distance = beat - held_beat;
 
-      // Take the held mark as a row start only when it fits the row grid better
-      if (held && held_distance >= accept_distance &&
+      // Place the first mark after an unmarked first beat by rounding alone
+      const int first_mark = seeking_first;
+      seeking_first = 0;
+      if (first_mark) {
+        next_row = round_half_up(geometry, distance);
+      } else if (held && held_distance >= accept_distance &&
           row_error(geometry, held_distance) < row_error(geometry, distance)) {
         next_row = accepted_row + 1 + round_rows(geometry, held_distance);
         from_held = 1;
@@ -353,8 +359,15 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
       int reanchor = 0;
       if (next_row < 0 && have_before) {
         const int accepted_error = row_error(geometry, accepted_beat - before_beat);
-        reanchor = accepted_error > 0 && row_error(geometry, beat - before_beat) < accepted_error &&
+        const int mark_error = row_error(geometry, beat - before_beat);
+        reanchor = accepted_error > 0 && mark_error < accepted_error && mark_error <= 2 &&
                    round_half_up(geometry, beat - before_beat) == accepted_row - before_row;
+      }
+
+      // Re-anchor row 0 on a first mark that rounds to it, with no mark before
+      if (first_mark && next_row == 0) {
+        next_row = -1;
+        reanchor = 1;
       }
 
       if (reanchor) {
