@@ -33,7 +33,7 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-UNIT_TESTS = codec model engine_p4 engine_p8 engine_p16 storage_pool storage_store storage_store_small \
+UNIT_TESTS = codec model model_framing_gaps engine_p4 engine_p8 engine_p16 storage_pool storage_store storage_store_small \
 	storage_parts ingest framing_sweep corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep dma_dvd_128 \
 	dma_dvd_256 dma_small_64 regs
 SIM_TESTS = sim_engine_p8 sim_top_smoke sim_top_errors sim_top_r2 sim_top_s3 sim_top_reset_busy sim_top_sync
@@ -66,7 +66,7 @@ include dv/tests.mk
 
 # Line and branch coverage of the regression's own runs, with the test plan's cover points. Every
 # Verilator test must have left its data, so a regression that has not run is run first.
-COVERAGE_TESTS = $(filter-out codec model framing_sweep sim_%,$(TESTS))
+COVERAGE_TESTS = $(filter-out codec model model_framing_gaps framing_sweep sim_%,$(TESTS))
 .PHONY: coverage
 coverage:
 	@test -f $(COVERAGE_DATA)/complete || $(MAKE) --no-print-directory test

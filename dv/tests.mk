@@ -173,3 +173,11 @@ test-model:
 	@echo "[build] model self-test"
 	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/test_dnd_model dv/model/test_dnd_model.c $(MODEL_C)
 	$(BUILD_DIR)/test/test_dnd_model
+
+# Framing cases that the rules of the specification still get wrong
+.PHONY: test-model_framing_gaps
+test-model_framing_gaps:
+	@mkdir -p $(BUILD_DIR)/test
+	@echo "[build] model framing gaps"
+	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/test_dnd_model_gaps dv/model/test_dnd_model.c $(MODEL_C)
+	$(BUILD_DIR)/test/test_dnd_model_gaps framing-gaps
