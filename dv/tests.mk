@@ -96,7 +96,7 @@ TOP_RUNS := smoke errors throughput latency r1 r1_enable r2 r3 r4 r5 r6 r7 r8 s4
 
 # Review cases
 TOP_RUNS_REVIEW := b1_false_marks b1_early_marks b1_short_rows b2_slow_clear b2_clear_between b2_idle_stream \
-	b2_no_slots b2_same_ring b3_short_row_tail b4_tlast_mark
+	b2_no_slots b2_same_ring b3_short_row_tail b4_tlast_mark c1_stray_bytes c3_cut_then_false_mark
 TOP_RUNS += $(TOP_RUNS_REVIEW)
 
 # Corner cases of the requirements

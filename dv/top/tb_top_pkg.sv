@@ -31,6 +31,8 @@ package tb_top_pkg;
   import "DPI-C" function int tb_block_join(input int first, input int second);
   import "DPI-C" function void tb_block_exact(input int id);
   import "DPI-C" function int tb_block_lost_rows(input int id);
+  import "DPI-C" function int tb_block_corrects(input int id, input int passes);
+  import "DPI-C" function void tb_block_not_exact(input int id);
 
   // Planted row patterns
   import "DPI-C" function int tb_last_block();

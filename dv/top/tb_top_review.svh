@@ -407,6 +407,46 @@ task automatic test_b3_short_row_tail();
   check_producers(1);
 endtask
 
+task automatic test_c1_stray_bytes();
+  int strays[6] = '{1, 50, 90, 91, 136, 150};
+  int id;
+  $display("[test] C1: stray bytes before the row 0 mark, first beat unmarked, four passes");
+  default_config(1, 4);
+
+  foreach (strays[index]) begin
+    id = exact_block();
+    for (int count = 0; count < strays[index]; count++) tb_block_insert(id, 0);
+    tb_block_errors(id, 100, 10);
+    if (tb_block_corrects(id, 4) != 0) begin
+      $display("[test] C1: %0d stray bytes, the model corrects the block, checked exact", strays[index]);
+    end else begin
+      $display("[test] C1: %0d stray bytes, the model does not correct the block, checked against the model",
+               strays[index]);
+      tb_block_not_exact(id);
+    end
+    send_slipped(id, $sformatf("%0d stray bytes before the row 0 mark", strays[index]));
+  end
+
+  wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  check_counters();
+  check_producers(1);
+endtask
+
+task automatic test_c3_cut_then_false_mark();
+  int id;
+  $display("[test] C3: row 4 cut to 150 bytes, false mark 60 bytes into row 5, four passes");
+  default_config(1, 4);
+  id = exact_block();
+  tb_block_mark(id, tb_index(5, 60), 1);
+  tb_block_delete(id, tb_index(4, 150), int'(BUILD.cols) - 150);
+  tb_block_errors(id, 100, 10);
+  tb_check(tb_block_corrects(id, 4) != 0, "the model corrects the block in four passes");
+  send_slipped(id, "row 4 cut to 150 bytes, false mark in row 5", 2, 2);
+  wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  check_counters();
+  check_producers(1);
+endtask
+
 // Mark of row 207 on the tlast beat, the next block's first beat one cycle later
 task automatic test_b4_tlast_mark();
   int first;
@@ -465,6 +505,8 @@ task automatic run_review_test(input string test, output bit found);
     "b2_same_ring": test_b2_same_ring();
     "b3_short_row_tail": test_b3_short_row_tail();
     "b4_tlast_mark": test_b4_tlast_mark();
+    "c1_stray_bytes": test_c1_stray_bytes();
+    "c3_cut_then_false_mark": test_c3_cut_then_false_mark();
     default: found = 1'b0;
   endcase
 endtask

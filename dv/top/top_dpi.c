@@ -233,6 +233,30 @@ int tb_block_lost_rows(int id) {
   return count;
 }
 
+/* Whether the model corrects the block as it stands in the given passes, to the data kept as exact if any */
+int tb_block_corrects(int id, int passes) {
+  static dnd_decoded_t decoded;
+  dnd_config_t trial = config;
+  const int rows = dnd_data_rows(geometry);
+  const int cols = dnd_data_cols(geometry);
+
+  trial.passes = passes;
+  dnd_frame(geometry, block_at(id), &lost_framed);
+  dnd_decode_block(geometry, &trial, &lost_framed, &decoded);
+  if (decoded.stats.rows_uncorrectable || decoded.stats.cols_uncorrectable) return 0;
+  if (!exact_data[id]) return 1;
+  for (int row = 0; row < rows; row++) {
+    if (memcmp(decoded.corrected.byte[row], &exact_data[id][row * cols], (size_t)cols) != 0) return 0;
+  }
+  return 1;
+}
+
+/* Drop the exact data of a block, so only the model prediction is checked */
+void tb_block_not_exact(int id) {
+  free(exact_data[id]);
+  exact_data[id] = NULL;
+}
+
 int tb_block_beats(int id) {
   return block_at(id)->count;
 }
