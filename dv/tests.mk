@@ -104,7 +104,7 @@ TOP_RUNS := smoke errors throughput latency r1 r1_enable r2 r3 r4 r5 r6 r7 r8 s4
 
 # Review cases
 TOP_RUNS_REVIEW := b1_false_marks b1_early_marks b1_short_rows b2_slow_clear b2_clear_between b2_idle_stream \
-	b2_no_slots b2_same_ring b3_short_row_tail b4_tlast_mark
+	b2_no_slots b2_same_ring b3_short_row_tail b4_tlast_mark c1_stray_bytes c3_cut_then_false_mark
 TOP_RUNS += $(TOP_RUNS_REVIEW)
 
 # Corner cases of the requirements
@@ -181,3 +181,11 @@ test-model:
 	@echo "[build] model self-test"
 	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/test_dnd_model dv/model/test_dnd_model.c $(MODEL_C)
 	$(BUILD_DIR)/test/test_dnd_model
+
+# Framing cases that the rules of the specification still get wrong
+.PHONY: test-model_framing_gaps
+test-model_framing_gaps:
+	@mkdir -p $(BUILD_DIR)/test
+	@echo "[build] model framing gaps"
+	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/test_dnd_model_gaps dv/model/test_dnd_model.c $(MODEL_C)
+	$(BUILD_DIR)/test/test_dnd_model_gaps framing-gaps
