@@ -80,7 +80,7 @@ coverage:
 MUTANT_WAIVE := M05,M26
 
 # Survivors proved equivalent to the design by a miter each in formal/, rerun before every mutant run
-MUTANT_PROVED := M07,M11,M12
+MUTANT_PROVED := M11,M12
 mutants: mutant-proofs checker-faults
 	$(PYTHON) scripts/mutants.py run --jobs 4 --waive $(MUTANT_WAIVE) --proved $(MUTANT_PROVED)
 
