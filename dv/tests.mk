@@ -1,8 +1,8 @@
 # Test targets: build-NAME compiles, run-NAME runs, test-NAME does both
 
 # Verilator testbench: name, top module, file list, other sources, compile options, run options,
-# then optionally more testbench seeds and the runs that an assertion must stop. A run at a further
-# seed renames the coverage file, where one is asked for, after its seed.
+# then optionally more testbench seeds and the runs that an assertion must stop. Each run writes a
+# coverage file named after the test, and a run at a further seed one named after its seed too.
 define VL_TEST
 .PHONY: build-$(1) run-$(1) test-$(1)
 build-$(1):
@@ -30,7 +30,7 @@ define VL_FAIL
 .PHONY: run-$(1)
 run-$(1):
 	@echo "[run] $(1), expecting $(4)"
-	@if $$(BUILD_DIR)/test/$(2)/sim $$(filter-out +verilator+coverage+file+%,$$(VL_RUN_ARGS)) $(3) \
+	@if $$(BUILD_DIR)/test/$(2)/sim $$(VL_RUN_ARGS) $(3) \
 	  > $$(BUILD_DIR)/test/$(1).log 2>&1; then \
 	  echo "[run] $(1) FAILED: the run ended without an error"; exit 1; \
 	elif grep -q "Assertion failed.*$(4)" $$(BUILD_DIR)/test/$(1).log; then \
@@ -125,13 +125,6 @@ TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
 
 .PHONY: build-top $(addprefix run-top_,$(TOP_RUNS)) $(addprefix test-top_,$(TOP_RUNS))
-build-top:
-	@mkdir -p $(BUILD_DIR)/test
-	@rm -f $(BUILD_DIR)/test/top/sim
-	@echo "[build] top"
-	$(VL_SIM) $(TOP_SOURCES) -Mdir $(BUILD_DIR)/test/top \
-	  -o sim > $(BUILD_DIR)/test/top.build.log 2>&1 || { tail -40 $(BUILD_DIR)/test/top.build.log; exit 1; }
-
 $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 	@echo "[run] top $*"
 	@mkdir -p $(COVERAGE_DATA)
@@ -156,7 +149,8 @@ TOP_TESTS_top_streams1 := smoke latency
 TOP_TESTS_top_small := smoke errors latency sustained
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
-$(addprefix build-,$(TOP_VARIANTS)): build-%:
+# The default build shares the variants' rule, with no parameters
+build-top $(addprefix build-,$(TOP_VARIANTS)): build-%:
 	@mkdir -p $(BUILD_DIR)/test
 	@rm -f $(BUILD_DIR)/test/$*/sim
 	@echo "[build] $*"
