@@ -90,14 +90,14 @@ module dnd_ingest_framer #(
     return edge_gap(first) < edge_gap(second);
   endfunction
 
-  // An early mark re-anchors the row when it lies nearer the grid of the mark before, and within
-  // GRID_SLACK bytes of it
+  // An early mark re-anchors the row when it lies at least as near the grid of the mark before, and
+  // within GRID_SLACK bytes of it
   function automatic logic reanchor_allowed(logic valid, grid_t from_previous,
                                             logic [INDEX_W-1:0] row_gap,
                                             logic [PHASE_W-1:0] anchor_gap);
     logic [PHASE_W-1:0] gap;
     gap = edge_gap(from_previous.phase);
-    return valid && anchor_gap != '0 && gap < anchor_gap && gap <= PHASE_W'(GRID_SLACK) &&
+    return valid && anchor_gap != '0 && gap <= anchor_gap && gap <= PHASE_W'(GRID_SLACK) &&
         from_previous.rounds == ROUNDS_W'(row_gap);
   endfunction
 
@@ -417,10 +417,10 @@ module dnd_ingest_framer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) reanchor_ok_q == reanchor_allowed(
       has_previous_q, from_previous_q, row_gap_q, anchor_gap_q
   ));
-  a_reanchor_nearer :
+  a_reanchor_no_farther :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q && store_q && open_q && !first_q && reanchor && !unanchored_q |->
-      anchor_gap_d < anchor_gap_q && row_d == row_q);
+      anchor_gap_d <= anchor_gap_q && row_d == row_q);
   a_reanchor_near_grid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q && store_q && open_q && !first_q && reanchor && !unanchored_q |->
