@@ -185,7 +185,8 @@ module dnd_ingest_framer #(
       if (beat_valid_i) begin
         data_q    <= beat_data_i;
         erasure_q <= beat_erasure_i;
-        mark_q    <= beat_mark_i;
+        // Disregard a mark on the tlast beat, because the row it would open can receive no byte
+        mark_q    <= beat_mark_i && !beat_last_i;
         last_q    <= beat_last_i;
         first_q   <= beat_first_i;
         store_q   <= beat_store_i;
@@ -436,5 +437,11 @@ module dnd_ingest_framer #(
   a_rows_end_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_end |-> int'(mark_row.row) + int'(mark_row.skip) < ROWS);
+  a_tlast_opens_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && store_q && open_q && !first_q && last_q |->
+      !mark_end && !reanchor && row_d == row_q && intact_d == intact_q && held_d == held_q);
+  a_one_row_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mark_end && last_end));
 
 endmodule

@@ -114,7 +114,7 @@ module dnd_ingest_row_syndrome #(
   assign before_event = '{frame: before_i, syndrome: syndrome_q, info: info_q};
   assign after_event  = '{frame: after_i, syndrome: syndrome_d, info: info_d};
 
-  // Issue one row end per cycle; a mark on a tlast beat ends two rows, so one waits in a slot
+  // Issue one row end per cycle, and keep a second one that comes in the same cycle in a slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_valid_o <= 1'b0;
