@@ -308,26 +308,25 @@ module dnd_ingest #(
   dnd_ingest_framer #(
       .BUILD(BUILD)
   ) u_framer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .beat_valid_i  (beat),
-      .beat_data_i   (data_req_i.tdata),
-      .beat_erasure_i(data_req_i.tuser[dnd_pkg::TUSER_ERASURE]),
-      .beat_mark_i   (data_req_i.tuser[dnd_pkg::TUSER_ROW_START]),
-      .beat_last_i   (data_req_i.tlast),
-      .beat_first_i  (first),
-      .beat_store_i  (beat_store),
-      .beat_bank_i   (beat_bank),
-      .placed_valid_o(placed_valid),
-      .placed_o      (placed),
-      .before_valid_o(before_valid),
-      .before_o      (mark_end),
-      .after_valid_o (after_valid),
-      .after_o       (last_end),
-      .over_length_o (over_length)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .beat_valid_i      (beat),
+      .beat_data_i       (data_req_i.tdata),
+      .beat_erasure_i    (data_req_i.tuser[dnd_pkg::TUSER_ERASURE]),
+      .beat_mark_i       (data_req_i.tuser[dnd_pkg::TUSER_ROW_START]),
+      .beat_last_i       (data_req_i.tlast),
+      .beat_first_i      (first),
+      .beat_store_i      (beat_store),
+      .beat_bank_i       (beat_bank),
+      .placed_valid_o    (placed_valid),
+      .placed_o          (placed),
+      .before_valid_o    (before_valid),
+      .before_o          (mark_end),
+      .after_valid_o     (after_valid),
+      .after_o           (last_end),
+      .over_length_o     (over_length),
+      .over_length_bank_o(over_length_bank)
   );
-
-  assign over_length_bank = mark_end.bank;
 
   // Row syndromes and flags
   dnd_ingest_row_syndrome #(

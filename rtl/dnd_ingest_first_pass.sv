@@ -291,7 +291,7 @@ module dnd_ingest_first_pass #(
         tally_erasures_o      <= intact ? erasures : '0;
         tally_lost_o          <= event_i.frame.lost || event_i.frame.skip != '0;
         tally_last_o          <= event_i.frame.block_last;
-        tally_rows_received_o <= next_row;
+        tally_rows_received_o <= event_i.frame.past_end ? (INDEX_W + 1)'(ROWS) : next_row;
       end
       if (result_live) begin
         symbols_bank_o <= pending_head.bank;

@@ -23,7 +23,8 @@ module dnd_ingest_framer #(
     output row_end_t                          before_o,
     output logic                              after_valid_o,
     output row_end_t                          after_o,
-    output logic                              over_length_o
+    output logic                              over_length_o,
+    output logic                              over_length_bank_o
 );
 
   localparam int unsigned ROWS = BUILD.rows;
@@ -38,6 +39,8 @@ module dnd_ingest_framer #(
   localparam int unsigned ROUNDS_W = INDEX_W;
   localparam logic [ROUNDS_W-1:0] ROUNDS_MAX = '1;
   localparam int unsigned GRID_SLACK = 2;
+  localparam int unsigned BLOCK_BEATS = ROWS * COLS;
+  localparam int unsigned BEATS_W = $clog2(BLOCK_BEATS);
 
   typedef struct packed {
     logic [SPAN_W-1:0]   span;
@@ -135,6 +138,8 @@ module dnd_ingest_framer #(
   logic      [       PHASE_W-1:0] anchor_gap_q;
   logic                           reanchor_ok_q;
   logic                           unanchored_q;
+  logic      [       BEATS_W-1:0] beats_left_q;
+  logic                           over_next_q;
 
   logic                           open_d;
   logic      [       INDEX_W-1:0] row_d;
@@ -150,6 +155,8 @@ module dnd_ingest_framer #(
   logic      [       PHASE_W-1:0] anchor_gap_d;
   logic                           reanchor_ok_d;
   logic                           unanchored_d;
+  logic      [       BEATS_W-1:0] beats_left_d;
+  logic                           over_next_d;
   logic                           bank;
 
   // Outcome of this beat
@@ -226,6 +233,8 @@ module dnd_ingest_framer #(
     row_gap_d       = row_gap_q;
     anchor_gap_d    = anchor_gap_q;
     unanchored_d    = unanchored_q;
+    beats_left_d    = beats_left_q;
+    over_next_d     = over_next_q;
     place           = 1'b0;
     place_col       = INDEX_W'(count_q);
     mark_end        = 1'b0;
@@ -260,6 +269,7 @@ module dnd_ingest_framer #(
         mark_row.skip       = past_end ? COUNT_W'(ROWS - 1) - COUNT_W'(row_q)
                                          : COUNT_W'(new_row) - COUNT_W'(row_q) - 1'b1;
         mark_row.block_last = past_end;
+        mark_row.past_end = past_end;
         from_accepted_d = DISTANCE_ONE;
         held_d = 1'b0;
 
@@ -276,8 +286,7 @@ module dnd_ingest_framer #(
         end
 
         if (past_end) begin
-          open_d      = 1'b0;
-          over_length = 1'b1;
+          open_d = 1'b0;
         end else begin
           row_d     = INDEX_W'(new_row);
           count_d   = COUNT_W'(1);
@@ -315,6 +324,20 @@ module dnd_ingest_framer #(
       open_d = 1'b0;
     end
 
+    // Flag the first beat past ROWS * COLS
+    if (valid_q && store_q) begin
+      if (first_q) begin
+        beats_left_d = BEATS_W'(BLOCK_BEATS - 1);
+        over_next_d  = 1'b0;
+      end else begin
+        over_length = over_next_q;
+        over_next_d = beats_left_q == BEATS_W'(1);
+        if (beats_left_q != '0) begin
+          beats_left_d = beats_left_q - 1'b1;
+        end
+      end
+    end
+
     mark_row.bank = bank;
     last_row.bank = bank;
   end
@@ -341,6 +364,8 @@ module dnd_ingest_framer #(
       anchor_gap_q    <= '0;
       reanchor_ok_q   <= 1'b0;
       unanchored_q    <= 1'b0;
+      beats_left_q    <= '0;
+      over_next_q     <= 1'b0;
     end else if (valid_q) begin
       if (first_q) begin
         block_bank_q <= bank_q;
@@ -359,24 +384,30 @@ module dnd_ingest_framer #(
       anchor_gap_q    <= anchor_gap_d;
       reanchor_ok_q   <= reanchor_ok_d;
       unanchored_q    <= unanchored_d;
+      beats_left_q    <= beats_left_d;
+      over_next_q     <= over_next_d;
     end
   end
 
   // Outputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      placed_valid_o <= 1'b0;
-      placed_o       <= '0;
-      before_valid_o <= 1'b0;
-      before_o       <= '0;
-      after_valid_o  <= 1'b0;
-      after_o        <= '0;
-      over_length_o  <= 1'b0;
+      placed_valid_o     <= 1'b0;
+      placed_o           <= '0;
+      before_valid_o     <= 1'b0;
+      before_o           <= '0;
+      after_valid_o      <= 1'b0;
+      after_o            <= '0;
+      over_length_o      <= 1'b0;
+      over_length_bank_o <= 1'b0;
     end else begin
       placed_valid_o <= place;
       before_valid_o <= mark_end;
       after_valid_o  <= last_end;
       over_length_o  <= over_length;
+      if (over_length) begin
+        over_length_bank_o <= bank;
+      end
       if (place) begin
         placed_o.bank    <= bank;
         placed_o.row     <= row_d;
@@ -443,5 +474,25 @@ module dnd_ingest_framer #(
       !mark_end && !reanchor && row_d == row_q && intact_d == intact_q && held_d == held_q);
   a_one_row_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(mark_end && last_end));
+
+`ifndef SYNTHESIS
+  // Count the beats of a stored block apart from the design's own counter
+  int unsigned block_beats_q;
+  int unsigned block_beats;
+
+  assign block_beats = first_q ? 1 : block_beats_q + 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_beats_q <= 0;
+    end else if (valid_q && store_q) begin
+      block_beats_q <= block_beats;
+    end
+  end
+
+  a_over_length_once_past_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && store_q |-> over_length == (block_beats == BLOCK_BEATS + 1));
+`endif
 
 endmodule

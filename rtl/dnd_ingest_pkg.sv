@@ -24,6 +24,7 @@ package dnd_ingest_pkg;
     logic                        lost;
     logic [COUNT_ROW_W-1:0]      skip;
     logic                        block_last;
+    logic                        past_end;
   } row_end_t;
 
   // Ended row with its syndromes and flags
