@@ -153,7 +153,7 @@ does not shift the rest of the block. The rules are as follows:
   mark ``M`` re-anchors row ``rA`` instead of being held when all of the following are true:
 
   * ``A`` was accepted off the row grid of ``P``, that is ``e(A - P) > 0``.
-  * ``M`` lies nearer that grid than ``A`` did, that is ``e(M - P) < e(A - P)``.
+  * ``M`` lies at least as near that grid as ``A`` did, that is ``e(M - P) <= e(A - P)``.
   * ``M`` falls in row ``rA`` counted from ``P``, that is ``round((M - P) / 182) = rA - rP``.
   * ``M`` lies within two bytes of that grid, that is ``e(M - P) <= 2``.
 
@@ -167,14 +167,20 @@ does not shift the rest of the block. The rules are as follows:
   block has no mark ``P`` yet. If it rounds to row 1 or more, it is accepted as the opening of that row
   like any other accepted mark, the rows skipped are lost and the first beat is its mark ``P``. Every
   later mark follows the rules above. A block whose first beat is marked never uses this rule.
+* A row-start mark on the ``tlast`` beat is disregarded in every block. It is neither accepted nor held
+  and does not make the current row lost, and its byte is stored in the current row like an unmarked
+  byte.
 * Bytes are stored in the current row at columns 0, 1, 2 and onward in arrival order. Bytes past column
   181 are discarded until the next accepted mark.
 * A row is intact if it opened with an accepted mark, received exactly 182 bytes and saw no ignored mark.
   Every other row that was opened is lost, and so is every row skipped by an index advance.
 * Rows from the last opened row plus one up to row 207 are missing when ``tlast`` arrives. Missing rows are
   lost rows that hold zeros.
-* A byte that would fall in a row past 207 is discarded, and the block is flagged over-length. Bytes up to
-  ``tlast`` are still counted as part of the block.
+* A byte that would fall in a row past row 207 is discarded. Bytes up to ``tlast`` still belong to the
+  block.
+* A block is flagged over-length when it has more than 37,856 beats (``ROWS * COLS``), and only then.
+  The flag depends on the beat count alone, so a block with one inserted byte is flagged, and a block
+  that discards bytes past row 207 within 37,856 beats is not.
 
 The table shows how common faults in row ``r``, opened at ``A``, are resolved. The next true row start
 comes at ``A + 182``, or at ``A + n + 182`` after a row cut to ``n`` bytes.
@@ -200,11 +206,29 @@ comes at ``A + 182``, or at ``A + n + 182`` after a row cut to ``n`` bytes.
    * - False mark 137 to 181 bytes after ``A``, also a start mark repeated on the byte before
      - The false mark opens row ``r + 1``, and the true mark re-anchors it (``e(182) = 0``)
      - ``r`` and ``r + 1``
+   * - False mark 181 bytes after ``A``, and one byte inserted in row ``r``
+     - The false mark opens row ``r + 1``, and the true mark at ``A + 183`` re-anchors it on a tie
+       (``e(183) = e(181) = 1``)
+     - ``r`` and ``r + 1``
+   * - False mark 137 to 181 bytes after ``A`` in row 207, not on the ``tlast`` beat
+     - The false mark opens a row past row 207, and the bytes after it are discarded
+     - 207
+   * - Row-start mark on the ``tlast`` beat, also the next block's row 0 mark one byte early
+     - The mark is disregarded, so a block of exactly 37,856 beats keeps row 207 intact
+     - none
 
 Row indexing by distance cannot tell how many rows a run of short rows stood for. After a run of several
 rows that are each shorter than 137 bytes, the rules above can place the following rows away from their
 true position. A single short row, a slipped byte, a missing mark and a single false mark cost one or two
 rows only.
+
+Nor can the rules tell a row cut to one or two bytes from a row whose start mark is repeated and that also
+holds an inserted byte. When a mark is held one or two bytes after ``A`` and the next mark comes 183 or 184
+bytes after ``A``, the held mark is taken to have opened row ``r + 1`` whenever ``e(d') < e(d)``, as for a
+cut row, and every later row is stored one row late. The common case is a start mark repeated on the byte
+after ``A`` with one byte inserted in row ``r``, which gives marks at ``A``, ``A + 1`` and ``A + 183``. The
+held-mark reading is kept because it serves a single fault (a short row), while the other reading serves
+a double fault.
 
 Stray bytes without a mark ahead of the row 0 mark cost row 0 only when there are at most 90 of them. From
 91 bytes on, they cannot be told from a row 0 that was cut short and lost its mark. The row 0 mark then
@@ -632,7 +656,8 @@ or ``COLS`` are zero.
      - Stream tag
    * - 111
      - ``rows_received``
-     - Rows opened before ``tlast``
+     - Rows opened before ``tlast``, that is ``min(rA + 1, ROWS)``, where ``rA`` is the row opened by the
+       last accepted mark before ``tlast`` (section Framing), also when that row lies past the last row
    * - 112 to 127
      - reserved
      - Zero
@@ -654,7 +679,7 @@ or ``COLS`` are zero.
      - The block had lost or missing rows
    * - 5
      - ``over_length``
-     - Bytes fell past the last row
+     - The block had more than ``ROWS * COLS`` beats
    * - 6
      - ``write_error``
      - A data burst of this block got a response other than ``OKAY``
@@ -938,7 +963,7 @@ Register map
      - COUNT_OVER_LENGTH
      - RO
      - 0x0
-     - Blocks with rows past the last row.
+     - Blocks with more than ROWS * COLS beats.
    * - 0x0A0
      - COUNT_DROPPED_QUEUE_FULL
      - RO
@@ -1436,7 +1461,7 @@ event pulses of the ingest or the output DMA.
    * - COUNT_STALE_HEADER
      - Headers discarded as stale
    * - COUNT_OVER_LENGTH
-     - Blocks with rows past the last row
+     - Blocks with more than ``ROWS * COLS`` beats
    * - COUNT_DROPPED_QUEUE_FULL
      - Drops that found the DMA queue full and left no record
    * - COUNT_DISCARDED_RING_FULL
