@@ -315,10 +315,13 @@ Framer
 ~~~~~~
 
 ``dnd_ingest_framer`` registers each beat and then places it. It implements the row indexing of the
-interface specification, section Framing, with counters and compares only. Two distance records run
-beside the beat count, one from the last accepted mark and one from the held mark. Each record has a span
-that saturates at the acceptance distance (137), a phase counter modulo 182 that starts at 92, and a
-rounds counter that steps when the phase wraps. The rounds counter therefore holds ``d / 182`` rounded
+interface specification, section Framing, with counters and compares only. The beat register clears the
+row-start mark of a ``tlast`` beat as it captures it, so such a mark takes no part in framing and its
+byte is stored like an unmarked one.
+
+Two distance records run beside the beat count, one from the last accepted mark and one from the held
+mark. Each record has a span that saturates at the acceptance distance (137), a phase counter modulo 182
+that starts at 92, and a rounds counter that steps when the phase wraps. The rounds counter therefore holds ``d / 182`` rounded
 half up, and the new row index is the old one plus the larger of one and that count.
 
 When a mark arrives at least 137 bytes after a held mark, the framer uses the held mark only if its
@@ -331,9 +334,9 @@ checks that this flag always agrees with the compare of the current records.
 A third record, without a span, runs from the accepted mark before the last one. When a mark is accepted,
 the framer loads it from the record that measured the new mark (the held record if the held mark opened
 a row) and keeps the row gap and the edge distance ``|phase - 91|`` that the new mark had from it. An
-ignored mark re-anchors the row when this record shows a smaller edge distance than the stored one, the
-stored one is nonzero, the edge distance is at most 2 (``GRID_SLACK``) and its rounds count equals the row
-gap. The compare is again made on the next-state side and registered (``reanchor_ok_q``), and an
+ignored mark re-anchors the row when this record shows an edge distance no larger than the stored one,
+the stored one is nonzero, the edge distance is at most 2 (``GRID_SLACK``) and its rounds count equals the
+row gap. The compare is again made on the next-state side and registered (``reanchor_ok_q``), and an
 assertion keeps the flag in step. A re-anchor restarts the accepted record, clears the held mark and marks
 the row lost, while the column count runs on.
 
@@ -346,7 +349,17 @@ lies within two bytes of the grid.
 
 The framer emits each placed byte with its row and column, and a row-end record when a row ends at an
 accepted mark or at ``tlast``. The record gives the bytes stored, the lost flag, the number of rows
-skipped after the row and whether the row is the block's last.
+skipped after the row and whether the row is the block's last. A mark that opens a row past the last row
+closes the block's rows, and its record sets ``past_end``. The first pass then reports ``ROWS`` rows
+received for the block, where a row ended at ``tlast`` reports its own index plus one. The framer ends at
+most one row per cycle.
+
+Over-length does not depend on the rows. A counter is loaded with ``ROWS * COLS - 1`` at the first beat
+of a stored block and counts down on each later beat. The beat after the one that takes it to zero is the
+first past ``ROWS * COLS``, and a flag registered one beat ahead (``over_next_q``) raises
+``over_length_o`` for that beat with the block's bank on ``over_length_bank_o``. The counter then stays at
+zero, so a block is flagged once. The compare works on the registered count and not on the decremented
+one, to keep the path short.
 
 Row syndromes and flags
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -354,8 +367,9 @@ Row syndromes and flags
 ``dnd_ingest_row_syndrome`` multiplies each byte by its per-lane weight and adds it into the row's
 syndromes. The weight of column 0 is ``alpha^(j*(COLS-1))``, and each byte steps it by a constant
 ``alpha^-j``, so the per-byte logic is one variable multiply and one XOR per lane. The first ten flagged
-columns are kept as positions, and an eleventh sets the row's overflow bit. A mark on a ``tlast`` beat ends
-two rows in one cycle, so one row-end event waits in a slot register for the next cycle.
+columns are kept as positions, and an eleventh sets the row's overflow bit. A second row end in the same
+cycle would wait in a slot register for the next cycle. The framer ends at most one row per cycle, so the
+slot stays empty.
 
 First pass
 ~~~~~~~~~~
@@ -756,7 +770,8 @@ Each module ends with concurrent assertions and elaboration checks of its parame
   only in the cycle after its read (see the table of collisions under RAM wrappers).
 * Ingest. Admission has a free buffer and bank, all writes of a block have landed at its hand-off, no write
   follows a hand-off, store writes go only to a bound bank, and framing keeps rows and columns in range
-  with the row index rising.
+  with the row index rising. A mark on a ``tlast`` beat opens no row, at most one row ends per cycle, and
+  a block is flagged over-length exactly once, at its first beat past ``ROWS * COLS``.
 * Engine. Solver and Chien occupancies are exact per kind, a pass-1 job waits within its bound and its
   result returns within a fixed time, an accepted word has ``2e + f`` within the parity count, and a rejected or
   force-failed word carries no fixes.
@@ -808,8 +823,8 @@ mark early in a row, most often a start mark repeated on the next byte, into a s
 (review case B1). The held mark is now used only when its distance to the following mark lies nearer a
 whole number of rows than the distance from the accepted mark. A false mark late enough in a row to be
 accepted, most often a start mark also seen on the byte before the true one, still held the true mark,
-and the held mark then won at the next row. The true mark now re-anchors the row when it lies nearer the
-row grid of the mark before, so the shift is gone.
+and the held mark then won at the next row. The true mark now re-anchors the row when it lies at least
+as near the row grid of the mark before, so the shift is gone.
 
 Two framing cases of the later review changed the framer again. Stray bytes ahead of the row 0 mark made
 the row 0 mark a held mark, which then took row 1 and shifted the block (review case C1). The first mark
