@@ -260,11 +260,14 @@ accumulator and the corrector never use read data that the macros leave undefine
        ``r`` cut to one byte, which the framing examples resolve in this way, so the marks alone cannot
        decide. Section Framing names only runs of short rows as a cause of shifted rows.
      - high
-     - Decide which reading wins and state it. Either add a slipped byte next to a false mark to the
-       caveat after the framing examples, or prefer the accepted mark when the held mark lies within two
-       bytes of it, so that a row cut to one or two bytes costs the shift instead. The second case is
-       removed by letting a mark re-anchor on a tie (``e(M - P) <= e(A - P)``).
-     - none yet. Open, and listed among the known issues of the README
+     - A mark now re-anchors on a tie (``e(M - P) <= e(A - P)``), which fixes the second case. The true
+       mark at ``A + 183`` re-anchors row ``r + 1``, so only rows ``r`` and ``r + 1`` are lost. The first
+       case keeps the held-mark reading, because that reading serves a single fault (a row cut to one
+       byte) and the other serves a double fault. It still shifts every later row by one. Section Framing
+       names these marks (a held mark one or two bytes after ``A``, the next mark 183 or 184 bytes after
+       ``A``) next to the caveat on runs of short rows, and the case stays listed.
+     - ``top_false_mark_before_inserted_byte`` (second case), ``top_repeated_mark_with_inserted_byte``
+       (first case, listed as a known failure), ``ingest``, ``framing_sweep``
    * - C3
      - Row 4 is cut to 150 bytes, so row 5 opens at beat 878, 150 bytes after ``P`` (beat 728) with
        ``e(A - P) = 32``. A false mark at beat 938, 60 bytes into row 5, lies 210 bytes after ``P``.
@@ -289,9 +292,13 @@ accumulator and the corrector never use read data that the macros leave undefine
        ``ROWS * COLS`` beats. A false mark 137 to 181 bytes into row 207 does the same. At most row 207
        should be lost, and the block should not be flagged.
      - medium
-     - Flag a block over-length only when it has more than ``ROWS * COLS`` beats, and disregard a mark
-       on the ``tlast`` beat, because the row it would open can receive no byte.
-     - none yet. Open, and listed among the known issues of the README
+     - A mark on the ``tlast`` beat is now disregarded in every block, because the row it would open can
+       receive no byte, so a block of exactly ``ROWS * COLS`` beats keeps row 207 intact. A block is
+       flagged over-length when it has more than ``ROWS * COLS`` beats, and only then. A false mark 137
+       to 181 bytes into row 207 still opens a row past the last row, so row 207 is lost, but the block
+       is not flagged. ``rows_received`` is ``min(rA + 1, ROWS)`` and reads ``ROWS`` after such a mark.
+     - ``top_mark_on_last_beat``, ``top_false_mark_in_last_row``, ``top_one_beat_over_length``,
+       ``ingest``, ``framing_sweep``
    * - C5
      - A commit gives stream ``s`` a new ring, so a change is pending. The next block of ``s`` is dropped
        for want of a buffer while twelve drop records wait, so its drop record is refused and it gets no
