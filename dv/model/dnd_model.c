@@ -329,7 +329,9 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
 
   for (int beat = 0; beat < stream->count; beat++) {
     const dnd_beat_t *in = &stream->beat[beat];
-    int mark = (in->user & DND_TUSER_ROW_START) != 0;
+
+    // Disregard a mark on the tlast beat, which then counts as an unmarked byte of the current row
+    const int mark = (in->user & DND_TUSER_ROW_START) != 0 && !in->last;
 
     if (beat == 0) {
       row_marked = mark;
@@ -360,7 +362,7 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
       if (next_row < 0 && have_before) {
         const int accepted_error = row_error(geometry, accepted_beat - before_beat);
         const int mark_error = row_error(geometry, beat - before_beat);
-        reanchor = accepted_error > 0 && mark_error < accepted_error && mark_error <= 2 &&
+        reanchor = accepted_error > 0 && mark_error <= accepted_error && mark_error <= 2 &&
                    round_half_up(geometry, beat - before_beat) == accepted_row - before_row;
       }
 
@@ -393,7 +395,6 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
         row_ignored = 0;
         if (row >= geometry->rows) {
           discarding = 1;
-          framed->over_length = 1;
         } else {
           framed->opened[row] = 1;
         }
@@ -418,7 +419,10 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
   }
 
   if (!discarding) intact[row] = row_marked && !row_ignored && row_bytes == geometry->cols;
-  framed->rows_received = discarding ? geometry->rows : row + 1;
+
+  // Count rows up to the last accepted mark, even one past the last row
+  framed->rows_received = accepted_row + 1 < geometry->rows ? accepted_row + 1 : geometry->rows;
+  framed->over_length = stream->count > geometry->rows * geometry->cols;
 
   for (int index = 0; index < geometry->rows; index++) {
     framed->lost[index] = !intact[index];
