@@ -329,6 +329,13 @@ static int rows_stored_equal(int first, int last) {
   return 1;
 }
 
+static int row_zero(int row) {
+  for (int col = 0; col < geo->cols; col++) {
+    if (framed.stored.byte[row][col]) return 0;
+  }
+  return 1;
+}
+
 static int decodes_clean(const dnd_config_t *config) {
   dnd_decode_block(geo, config, &framed, &decoded);
   for (int row = 0; row < dnd_data_rows(geo); row++) {
@@ -438,7 +445,7 @@ static void test_false_marks(void) {
   check(framed.lost[100] && framed.lost[101] && !framed.lost[102] && !framed.lost[207], "rows 100 and 101 lost");
   check(memcmp(framed.stored.byte[207], block.byte[207], (size_t)geo->cols) == 0, "row 207 stored in place");
 
-  // Held mark confirmed on the tlast beat
+  // Held mark left unconfirmed, as the mark of row 207 is on the tlast beat
   printf("framing: row 205 cut to 100 bytes, mark of row 207 on the tlast beat\n");
   dnd_stream_from_block(geo, &block, &stream);
   dnd_stream_delete(&stream, dnd_stream_index(geo, 205, 100), geo->cols - 100);
@@ -446,9 +453,12 @@ static void test_false_marks(void) {
   dnd_frame(geo, &stream, &framed);
   {
     int rows[] = {205, 206, 207};
-    check(only_lost(rows, 3) && framed.rows_received == geo->rows && rows_stored_equal(0, 204),
-          "rows 205 to 207 lost, row 207 opened by the last beat");
-    check(framed.stored.byte[207][0] == block.byte[207][0], "last beat stored at row 207 column 0");
+    check(only_lost(rows, 3) && framed.rows_received == 206 && !framed.over_length && rows_stored_equal(0, 204),
+          "rows 205 to 207 lost, the tlast mark opens no row");
+    check(memcmp(framed.stored.byte[205], block.byte[205], 100) == 0 &&
+              memcmp(framed.stored.byte[205] + 100, block.byte[206], (size_t)geo->cols - 100) == 0 &&
+              row_zero(206) && row_zero(207),
+          "row 205 holds its 100 bytes and the start of row 206, rows 206 and 207 stay zero");
   }
   check(decodes_clean(&config), "block with three lost rows at the end corrects");
 
@@ -531,6 +541,153 @@ static void test_mark_sweep(void) {
   dnd_stream_free(&stream);
 }
 
+/* Marks and bytes at the end of a block */
+static void test_block_end(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 41;
+  const int full = geo->rows * geo->cols;
+  const int last = geo->rows - 1;
+  char text[256];
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  printf("framing: mark on the tlast beat of a full block\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, full - 1, 1);
+  dnd_frame(geo, &stream, &framed);
+  check(lost_list(text, sizeof(text)) == 0 && rows_stored_equal(0, last), "row 207 intact, block stored whole");
+  check(framed.rows_received == geo->rows && !framed.over_length, "208 rows received, not over-length");
+
+  // The disregarded mark is the 183rd byte of row 149, so that row is lost too
+  printf("framing: block ends on the mark of row 150\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_truncate(&stream, dnd_stream_index(geo, 150, 0) + 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[DND_MAX_DIM];
+    int count = 0;
+    for (int row = 149; row < geo->rows; row++) rows[count++] = row;
+    check(only_lost(rows, count) && rows_stored_equal(0, 149) && row_zero(150), "rows 149 to 207 lost, row 149 stored whole");
+    check(framed.rows_received == 150 && !framed.over_length, "150 rows received, not over-length");
+  }
+
+  // Sweep a false mark over the end of row 207, short of the tlast beat
+  printf("framing sweep: false mark %d to %d bytes into row 207\n", dnd_mark_accept_distance(geo), geo->cols - 2);
+  {
+    int wrong = 0;
+    for (int offset = dnd_mark_accept_distance(geo); offset < geo->cols - 1; offset++) {
+      int rows[] = {207};
+      dnd_stream_from_block(geo, &block, &stream);
+      dnd_stream_mark(&stream, dnd_stream_index(geo, last, offset), 1);
+      dnd_frame(geo, &stream, &framed);
+      if (!only_lost(rows, 1) || !rows_stored_equal(0, last - 1) || framed.rows_received != geo->rows ||
+          framed.over_length || memcmp(framed.stored.byte[last], block.byte[last], (size_t)offset) != 0 ||
+          framed.stored.byte[last][offset] != 0) {
+        wrong++;
+        printf("  mark %d bytes in: %d rows lost, %d rows received%s\n", offset, lost_list(text, sizeof(text)),
+               framed.rows_received, framed.over_length ? ", over-length" : "");
+      }
+    }
+    check(wrong == 0, "late false mark in row 207: row 207 lost and cut at the mark, 208 rows received, not over-length");
+  }
+
+  printf("framing: false mark 150 bytes into row 207\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, last, 150), 1);
+  dnd_frame(geo, &stream, &framed);
+  check(framed.lost[last] && !framed.over_length && framed.rows_received == geo->rows, "row 207 lost, not over-length");
+  check(decodes_clean(&config), "block with row 207 lost corrects");
+
+  printf("framing: one unmarked beat after a full block\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_append(&stream, 0x77, 0);
+  dnd_stream_close(&stream);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {207};
+    check(framed.over_length && framed.rows_received == geo->rows, "one beat past a full block is over-length");
+    check(only_lost(rows, 1) && rows_stored_equal(0, last), "row 207 lost by its 183rd byte and stored whole");
+  }
+
+  printf("framing: one marked beat after a full block\n");
+  dnd_stream_mark(&stream, full, 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {207};
+    check(framed.over_length && only_lost(rows, 1) && framed.rows_received == geo->rows,
+          "the marked extra beat is disregarded, the block is over-length");
+  }
+
+  // Rows 205 + round(455 / 182) = 208, past the last row, within a full block's beats
+  printf("framing: marks of rows 206 and 207 missing, mark 455 bytes after row 205\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 206, 0), 0);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 207, 0), 0);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 205, 455), 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {205, 206, 207};
+    check(only_lost(rows, 3) && rows_stored_equal(0, 205) && row_zero(206) && row_zero(207),
+          "rows 205 to 207 lost, bytes past the jump discarded");
+    check(framed.rows_received == geo->rows && !framed.over_length, "the jump counts 208 rows, not over-length");
+  }
+
+  dnd_stream_free(&stream);
+}
+
+/* A false or repeated mark in the same row as an inserted byte */
+static void test_mark_and_insert(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 23;
+  const int anchor = dnd_stream_index(geo, 70, 0);
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  // The true mark of row 71 at A + 183 ties with the false mark at A + 181 and re-anchors
+  printf("framing: inserted byte and false mark 181 bytes into row 70\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_insert(&stream, dnd_stream_index(geo, 70, 100), 0x5a, 0);
+  dnd_stream_mark(&stream, anchor + 181, 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {70, 71};
+    check(only_lost(rows, 2) && rows_stored_equal(0, 69) && rows_stored_equal(72, geo->rows - 1) &&
+              framed.rows_received == geo->rows,
+          "rows 70 and 71 lost, row 72 in place");
+    check(framed.stored.byte[71][0] == block.byte[70][180] && framed.stored.byte[71][1] == block.byte[70][181] &&
+              memcmp(framed.stored.byte[71] + 2, block.byte[71], (size_t)geo->cols - 2) == 0,
+          "row 71 holds the tail of row 70, then its own bytes from column 2");
+    check(framed.over_length, "the inserted byte makes the block over-length");
+  }
+  check(decodes_clean(&config), "block corrects in four passes");
+
+  // Marks at A, A + 1 and A + 183 read as row 70 cut to one byte, so the held mark opens row 71
+  printf("framing: inserted byte and start mark repeated on the byte after row 70 opens\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_insert(&stream, dnd_stream_index(geo, 70, 100), 0x5a, 0);
+  dnd_stream_mark(&stream, anchor + 1, 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {70, 71};
+    int late = 1;
+    for (int row = 72; row < geo->rows; row++) {
+      if (memcmp(framed.stored.byte[row], block.byte[row - 1], (size_t)geo->cols) != 0) late = 0;
+    }
+    check(only_lost(rows, 2) && !framed.opened[71] && row_zero(71) && rows_stored_equal(0, 69),
+          "rows 70 and 71 lost, row 71 never opened");
+    check(late && framed.rows_received == geo->rows && framed.over_length,
+          "rows 72 to 207 hold rows 71 to 206, 208 rows received");
+  }
+
+  dnd_stream_free(&stream);
+}
+
 /* Block with stray bytes ahead of its row 0 mark, so the first beat is unmarked */
 static uint8_t stray_byte(int index) {
   return (uint8_t)(0x3c + 7 * index);
@@ -567,6 +724,18 @@ static void test_framing_gaps(void) {
     for (int row = 0; row < geo->rows; row++) lost += framed.lost[row];
     check(framed.lost[70] && framed.lost[71] && rows_stored_equal(72, geo->rows - 1) && lost == 2,
           "mark 212 bytes after row 70 leaves row 72 in place");
+  }
+
+  // Start mark repeated on the byte after row 70 opens, with an inserted byte in row 70
+  printf("framing: inserted byte and start mark repeated on the byte after row 70 opens\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_insert(&stream, dnd_stream_index(geo, 70, 100), 0x5a, 0);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 70, 1), 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {70, 71};
+    check(only_lost(rows, 2) && rows_stored_equal(72, geo->rows - 1),
+          "repeated mark and inserted byte leave row 72 in place");
   }
 
   // Sweep stray bytes that round the row 0 mark to row 1
@@ -649,8 +818,9 @@ static void test_stray_bytes(void) {
   dnd_frame(geo, &stream, &framed);
   {
     int rows[] = {0};
-    check(only_lost(rows, 1) && rows_stored_equal(1, geo->rows - 1) && !framed.over_length,
+    check(only_lost(rows, 1) && rows_stored_equal(1, geo->rows - 1) && framed.rows_received == geo->rows,
           "only row 0 lost, rows 1 to 207 in place");
+    check(framed.over_length, "one beat more than a full block is over-length");
     check(framed.stored.byte[0][0] == 0xa5 && framed.stored.byte[0][1] == block.byte[0][0],
           "row 0 holds the stray byte, then its own bytes from column 1");
   }
@@ -1107,6 +1277,125 @@ static void test_system(void) {
   free(system);
 }
 
+/* A ring change left uncaptured by a refused drop record */
+static void test_refused_drop(void) {
+  dnd_system_t *system = malloc(sizeof(*system));
+  dnd_stream_t stream;
+  dnd_config_t config;
+  dnd_expected_t expected;
+  uint32_t latency[DND_MAX_PASSES + 1] = {0, 20000, 20000, 20000, 20000, 20000, 20000};
+  int drop_records = 0;
+
+  printf("system: a refused drop record captures no ring change\n");
+  dnd_stream_init(&stream);
+  dnd_stream_append(&stream, 0x42, DND_TUSER_ROW_START);
+  dnd_stream_close(&stream);
+  dnd_system_init(system, geo, latency, 340);
+  dnd_config_default(&config);
+  config.enable = 1;
+  config.ring[0].base = 0x100000;
+  config.ring[0].slots = 8;
+  config.ring[0].stride = 0x9500;
+  config.ring[1].base = 0x200000;
+  config.ring[1].slots = 16;
+  config.ring[1].stride = 0x9500;
+  check(dnd_system_commit(system, &config) == 0, "rings of streams 0 and 1 taken");
+
+  // Hold both banks, one decoding and one until its engine-busy drop returns it
+  dnd_system_header(system, 100, 0x0100000000000001ull);
+  dnd_system_block(system, &stream, 100, 100, &expected);
+  check(expected.outcome == DND_OUTCOME_DECODED, "first block of stream 1 decodes");
+  dnd_expected_free(&expected);
+  dnd_system_header(system, 110, 0x0100000000000002ull);
+  dnd_system_block(system, &stream, 110, 110, &expected);
+  check(expected.outcome == DND_OUTCOME_DROP_RECORD, "second block dropped while the engine is busy");
+
+  // Fill the queue with twelve drop records of stream 1
+  for (int index = 0; index < DND_DROP_QUEUE; index++) {
+    const uint64_t arrival = 120 + (uint64_t)index;
+    dnd_system_header(system, arrival, 0x0100000000000010ull + (uint64_t)index);
+    dnd_system_block(system, &stream, arrival, arrival, &expected);
+    drop_records += expected.outcome == DND_OUTCOME_DROP_RECORD;
+  }
+  check(drop_records == DND_DROP_QUEUE && system->drops_waiting == DND_DROP_QUEUE, "twelve drop records waiting");
+
+  dnd_system_header(system, 200, 0x0000000000000020ull);
+  dnd_system_block(system, &stream, 200, 200, &expected);
+  check(expected.outcome == DND_OUTCOME_DROPPED_QUEUE_FULL && !expected.carries_change && system->count_queue_full == 1,
+        "drop record of stream 0 refused, no change carried");
+  check(system->ring[0].change_pending && !system->ring[0].change_captured, "RING_PENDING stays one, uncaptured");
+
+  config.ring[0].base = 0x180000;
+  check(dnd_system_commit(system, &config) == 0 && system->ring[0].change_pending &&
+            system->active.ring[0].base == 0x180000,
+        "later commit replaces the uncaptured change");
+
+  // Free one queue entry, so the next drop record of stream 0 carries the new ring
+  dnd_system_drop_returned(system, 300);
+  dnd_system_header(system, 310, 0x0000000000000021ull);
+  dnd_system_block(system, &stream, 310, 310, &expected);
+  check(expected.outcome == DND_OUTCOME_DROP_RECORD && expected.carries_change &&
+            expected.change_id == system->ring[0].change_id && expected.ring_change == DND_RING_ADOPTED &&
+            expected.slot_address == 0x180000,
+        "next drop record of stream 0 captures the replaced ring");
+  config.ring[0].base = 0x1c0000;
+  check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_SWITCH_SHIFT, "change refused once captured");
+  dnd_system_output(system, &expected);
+  check(!system->ring[0].change_pending, "change ends when the output takes the capturing block");
+
+  dnd_stream_free(&stream);
+  free(system);
+}
+
+/* A commit at a block boundary with no idle cycle */
+static void test_commit_boundary(void) {
+  dnd_system_t *system = malloc(sizeof(*system));
+  dnd_stream_t stream;
+  dnd_config_t config;
+  dnd_expected_t first;
+  dnd_expected_t second;
+  uint32_t latency[DND_MAX_PASSES + 1] = {0, 1000, 2000, 3000, 4000, 5000, 6000};
+  uint64_t seed = 9;
+  const uint64_t arrival = 50;
+  const uint64_t tlast = arrival + (uint64_t)(geo->rows * geo->cols) - 1;
+
+  printf("system: commit in the tlast cycle applies to the next block only\n");
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_system_init(system, geo, latency, 340);
+  dnd_config_default(&config);
+  config.enable = 1;
+  config.ring[0].base = 0x100000;
+  config.ring[0].slots = 8;
+  config.ring[0].stride = 0x9500;
+  check(dnd_system_commit(system, &config) == 0, "four passes committed");
+
+  dnd_system_header(system, arrival, 0x0000000000000001ull);
+  dnd_system_header(system, tlast, 0x0000000000000002ull);
+  dnd_system_start(system, arrival, &first);
+  dnd_system_end(system, &stream, tlast, &first);
+  config.passes = 2;
+  config.raw_mode = 1;
+  check(dnd_system_commit(system, &config) == 0, "two passes and raw mode committed at the tlast");
+  dnd_system_start(system, tlast + 1, &second);
+  dnd_system_end(system, &stream, tlast + (uint64_t)(geo->rows * geo->cols), &second);
+
+  check(first.outcome == DND_OUTCOME_DECODED && first.record.passes == 4 && first.record.mode == 0 &&
+            first.record.decode_time == tlast + 4000 && first.data_bytes == dnd_delivered_bytes(geo, 0),
+        "block ending in the commit cycle keeps four passes");
+  check(second.outcome == DND_OUTCOME_DECODED && second.record.passes == 2 && second.record.mode == 1 &&
+            second.record.arrival_time == tlast + 1 &&
+            second.record.decode_time == tlast + (uint64_t)(geo->rows * geo->cols) + 2000 &&
+            second.data_bytes == dnd_delivered_bytes(geo, 1),
+        "block starting the next cycle runs two passes in raw mode");
+
+  dnd_expected_free(&first);
+  dnd_expected_free(&second);
+  dnd_stream_free(&stream);
+  free(system);
+}
+
 /* Latency table of the default geometry */
 static void test_latency(void) {
   static const struct {
@@ -1160,9 +1449,13 @@ int main(int argc, char **argv) {
   test_framing();
   test_false_marks();
   test_mark_sweep();
+  test_mark_and_insert();
+  test_block_end();
   test_stray_bytes();
   test_schedule();
   test_system();
+  test_refused_drop();
+  test_commit_boundary();
   test_latency();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
