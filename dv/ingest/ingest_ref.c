@@ -60,7 +60,12 @@ enum {
   KIND_STRAY_136 = 35,
   KIND_STRAY_150 = 36,
   KIND_STRAY_181 = 37,
-  KIND_CUT_THEN_FALSE = 38
+  KIND_CUT_THEN_FALSE = 38,
+  KIND_FULL_TLAST_MARK = 39,
+  KIND_LAST_ROW_FALSE_150 = 40,
+  KIND_ONE_BEAT_OVER = 41,
+  KIND_TIE_REANCHOR = 42,
+  KIND_JUMP_PAST_LAST = 43
 };
 
 /* Row states after framing */
@@ -284,6 +289,23 @@ static void build_stream(int kind) {
       for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == COLS - 1);
       continue;
     }
+    if (kind == KIND_TIE_REANCHOR && row == 70) {
+      for (col = 0; col < COLS; col++) {
+        if (col == 100) emit(0xa5, 0, 0);
+        emit(row_bytes[col], flags[col], col == 0 || col == 180);
+      }
+      continue;
+    }
+    if (kind == KIND_LAST_ROW_FALSE_150 && row == ROWS - 1) {
+      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == 150);
+      continue;
+    }
+    if (kind == KIND_JUMP_PAST_LAST && row >= ROWS - 2) {
+      for (col = 0; col < COLS; col++) {
+        emit(row_bytes[col], flags[col], row == ROWS - 1 && col == 455 - 2 * COLS);
+      }
+      continue;
+    }
     if (kind == KIND_CUT_THEN_FALSE && row == 4) {
       emit_row(row_bytes, 150, flags);
       continue;
@@ -325,7 +347,9 @@ static void build_stream(int kind) {
   if (kind == KIND_SHORT) build_count = 2 * COLS + 10;
   if (kind == KIND_TINY) build_count = 1;
   if (kind == KIND_TLAST_MARK) build_count = 150 * COLS + 1;
+  if (kind == KIND_ONE_BEAT_OVER) emit(0x77, 0, 0);
   build_beat[build_count - 1].last = 1;
+  if (kind == KIND_FULL_TLAST_MARK) build_beat[build_count - 1].mark = 1;
 }
 
 /* Framing by the distance rules: marks from three quarters of a row, rounding half up */
@@ -336,6 +360,9 @@ static int rows_for(int distance) {
   return rounded < 1 ? 1 : rounded;
 }
 
+/* Row-start mark, disregarded on the tlast beat */
+static int row_mark(const beat_t *beat) { return beat->mark && !beat->last; }
+
 /* Distance of x from the nearest multiple of a row */
 static int edge_gap(int x) {
   int rest = x % COLS;
@@ -344,7 +371,7 @@ static int edge_gap(int x) {
 
 static void frame(slot_t *slot) {
   const int accept_distance = (3 * COLS + 3) / 4;
-  int row = 0, count = 0, intact, open = 1, accepted_at = 0, held_at = -1;
+  int row = 0, count = 0, intact, open = 1, accepted_at = 0, accepted_row = 0, held_at = -1;
   int previous_at = -1, previous_row = 0;
   int unanchored;
   int index;
@@ -354,14 +381,14 @@ static void frame(slot_t *slot) {
   memset(slot->flag_count, 0, sizeof(slot->flag_count));
   memset(slot->overflow, 0, sizeof(slot->overflow));
   memset(slot->flag_pos, 0, sizeof(slot->flag_pos));
-  slot->over_length = 0;
+  slot->over_length = slot->beats > ROWS * COLS;
 
-  intact = slot->beat[0].mark;
-  unanchored = !slot->beat[0].mark;
+  intact = row_mark(&slot->beat[0]);
+  unanchored = !intact;
   for (index = 0; index < slot->beats; index++) {
     const beat_t *beat = &slot->beat[index];
     if (!open) continue;
-    if (index > 0 && beat->mark) {
+    if (index > 0 && row_mark(beat)) {
       int next = -1;
       int from_accepted = index - accepted_at;
       int from_held = index - held_at;
@@ -389,9 +416,9 @@ static void frame(slot_t *slot) {
           slot->state[skipped] = ROW_SKIPPED;
         }
         accepted_at = index;
+        accepted_row = next;
         held_at = -1;
         if (next >= ROWS) {
-          slot->over_length = 1;
           open = 0;
           continue;
         }
@@ -399,7 +426,7 @@ static void frame(slot_t *slot) {
         count = 0;
         intact = 1;
       } else if (first_in_row0 ||
-                 (anchor_gap > 0 && edge_gap(from_previous) < anchor_gap &&
+                 (anchor_gap > 0 && edge_gap(from_previous) <= anchor_gap &&
                   edge_gap(from_previous) <= 2 &&
                   rounded_rows(from_previous) == row - previous_row)) {
         /* Re-anchor row 0 at the first mark, or the row at a mark near the grid before */
@@ -425,14 +452,9 @@ static void frame(slot_t *slot) {
   }
   if (open) slot->state[row] = intact && count == COLS ? ROW_INTACT : ROW_LOST;
 
-  /* Rows never reached are missing */
-  slot->rows_received = 0;
+  /* Rows up to the last accepted mark count as received, and rows never reached are missing */
+  slot->rows_received = accepted_row + 1 < ROWS ? accepted_row + 1 : ROWS;
   for (index = 0; index < ROWS; index++) {
-    if (slot->state[index] == ROW_INTACT || slot->state[index] == ROW_LOST) {
-      slot->rows_received = index + 1;
-    }
-  }
-  for (index = slot->rows_received; index < ROWS; index++) {
     if (slot->state[index] == ROW_UNSEEN) slot->state[index] = ROW_MISSING;
   }
 
