@@ -49,7 +49,7 @@ $(eval $(call VL_TEST,ingest,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c
 test-framing_sweep:
 	@mkdir -p $(BUILD_DIR)/test
 	@echo "[build] framing sweep"
-	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/framing_sweep dv/ingest/framing_sweep.c $(CODEC_C)
+	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/framing_sweep dv/ingest/framing_sweep.c dv/model/dnd_model.c $(CODEC_C)
 	$(BUILD_DIR)/test/framing_sweep $(SEED)
 
 # The same rules with 1 to 181 stray bytes ahead of the row 0 mark
@@ -57,7 +57,7 @@ test-framing_sweep:
 test-framing_sweep_stray:
 	@mkdir -p $(BUILD_DIR)/test
 	@echo "[build] framing sweep, stray bytes"
-	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/framing_sweep_stray dv/ingest/framing_sweep.c $(CODEC_C)
+	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/framing_sweep_stray dv/ingest/framing_sweep.c dv/model/dnd_model.c $(CODEC_C)
 	$(BUILD_DIR)/test/framing_sweep_stray $(SEED) stray
 $(eval $(call VL_TEST,regs,tb_regs,dv/regs/regs.f,dv/regs/regs_dpi.c,-CFLAGS -I$(CURDIR)/sw,+seed=$(SEED)))
 $(eval $(call VL_TEST,dma_dvd_128,tb_dma,dv/dma/dma.f,,-GGEOMETRY=0 -GAXI_DATA_WIDTH=128,+seed=$(SEED)))

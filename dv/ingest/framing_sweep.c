@@ -2,14 +2,39 @@
 
 #include <stdlib.h>
 
+#include "dnd_model.h"
 #include "ingest_ref.c"
 
 #define FAULT_ROW 70
 #define MOST_LOST 2
 
 static slot_t sweep_slot;
+static dnd_stream_t model_stream;
+static dnd_framed_t model_framed;
 static int checked;
 static int failures;
+static int disagreements;
+
+/* Count the fields where the block model frames the stream differently */
+static int model_differences(void) {
+  int differences = 0;
+  int row;
+  model_stream.count = 0;
+  for (row = 0; row < build_count; row++) {
+    const beat_t *beat = &build_beat[row];
+    dnd_stream_append(&model_stream, beat->data,
+                      (uint8_t)((beat->erasure ? DND_TUSER_ERASURE : 0) | (beat->mark ? DND_TUSER_ROW_START : 0)));
+  }
+  dnd_stream_close(&model_stream);
+  dnd_frame(&dnd_geometry_default, &model_stream, &model_framed);
+  differences += model_framed.rows_received != sweep_slot.rows_received;
+  differences += model_framed.over_length != sweep_slot.over_length;
+  for (row = 0; row < ROWS; row++) {
+    differences += model_framed.lost[row] != (sweep_slot.state[row] != ROW_INTACT);
+    differences += memcmp(model_framed.stored.byte[row], sweep_slot.stored[row], COLS) != 0;
+  }
+  return differences;
+}
 
 /* Frame the built stream and check its cost */
 static void check_stream(const char *fault, int size) {
@@ -22,6 +47,16 @@ static void check_stream(const char *fault, int size) {
     failures++;
     printf("[sweep] FAIL %s %d: %d rows lost, %d misplaced\n", fault, size, sweep_slot.rows_lost,
            sweep_slot.rows_misplaced);
+  }
+
+  // Compare with the block model, which frames the same stream by the same rules
+  {
+    const int differences = model_differences();
+    if (differences) {
+      disagreements++;
+      printf("[sweep] FAIL %s %d: block model differs in %d fields (rows received %d and %d)\n", fault, size,
+             differences, model_framed.rows_received, sweep_slot.rows_received);
+    }
   }
 }
 
@@ -38,6 +73,22 @@ static void false_mark(int fault_row, int offset) {
   for (col = 0; col < COLS; col++) emit(clean[fault_row][col], 0, col == 0 || col == offset);
   emit_rows(fault_row + 1, ROWS);
   check_stream("false mark at", offset);
+}
+
+/* Sweep from 2, because a mark on the byte after the row start with an inserted byte moves later rows */
+static void inserted_and_false_mark(int fault_row, int offset) {
+  int start;
+  int col;
+  build_count = 0;
+  emit_rows(0, fault_row);
+  start = build_count;
+  for (col = 0; col < COLS; col++) {
+    if (col == 100) emit(0xa5, 0, 0);
+    emit(clean[fault_row][col], 0, col == 0);
+  }
+  build_beat[start + offset].mark = 1;
+  emit_rows(fault_row + 1, ROWS);
+  check_stream("inserted byte and false mark at", offset);
 }
 
 static void short_row(int fault_row, int length) {
@@ -89,9 +140,10 @@ static void stray_start(int count) {
 }
 
 int main(int argc, char **argv) {
-  static const int fault_rows[] = {0, 1, FAULT_ROW, ROWS - 3};
+  static const int fault_rows[] = {0, 1, FAULT_ROW, ROWS - 3, ROWS - 1};
   int index, size;
 
+  dnd_stream_init(&model_stream);
   ingest_ref_seed(argc > 1 ? atoi(argv[1]) : 1);
   make_clean_block();
 
@@ -99,8 +151,8 @@ int main(int argc, char **argv) {
   if (argc > 2 && strcmp(argv[2], "stray") == 0) {
     printf("[sweep] stray bytes before row 0\n");
     for (size = 1; size < COLS; size++) stray_start(size);
-    printf("[sweep] %d streams, %d failed\n", checked, failures);
-    return failures != 0 || checked == 0;
+    printf("[sweep] %d streams, %d failed, %d differ from the block model\n", checked, failures, disagreements);
+    return failures != 0 || disagreements != 0 || checked == 0;
   }
 
   for (index = 0; index < (int)(sizeof(fault_rows) / sizeof(fault_rows[0])); index++) {
@@ -110,9 +162,10 @@ int main(int argc, char **argv) {
     for (size = 1; size < COLS; size++) short_row(fault_row, size);
     for (size = 0; size <= COLS; size++) inserted_byte(fault_row, size);
     for (size = 0; size < COLS; size++) dropped_byte(fault_row, size);
+    for (size = 2; size < COLS; size++) inserted_and_false_mark(fault_row, size);
     if (fault_row > 0) missing_mark(fault_row);
   }
 
-  printf("[sweep] %d streams, %d failed\n", checked, failures);
-  return failures != 0 || checked == 0;
+  printf("[sweep] %d streams, %d failed, %d differ from the block model\n", checked, failures, disagreements);
+  return failures != 0 || disagreements != 0 || checked == 0;
 }
