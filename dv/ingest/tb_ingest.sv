@@ -52,6 +52,11 @@ module tb_ingest;
   localparam int KIND_STRAY_150 = 36;
   localparam int KIND_STRAY_181 = 37;
   localparam int KIND_CUT_THEN_FALSE = 38;
+  localparam int KIND_FULL_TLAST_MARK = 39;
+  localparam int KIND_LAST_ROW_FALSE_150 = 40;
+  localparam int KIND_ONE_BEAT_OVER = 41;
+  localparam int KIND_TIE_REANCHOR = 42;
+  localparam int KIND_JUMP_PAST_LAST = 43;
 
   localparam int ROW_INTACT = 1;
   localparam int ROW_LOST = 2;
@@ -286,6 +291,9 @@ module tb_ingest;
       KIND_EARLY_DOUBLE: return 4;
       KIND_STRAY_1, KIND_STRAY_50, KIND_STRAY_90: return 1;
       KIND_CUT_THEN_FALSE: return 2;
+      KIND_FULL_TLAST_MARK: return 0;
+      KIND_LAST_ROW_FALSE_150, KIND_ONE_BEAT_OVER: return 1;
+      KIND_TIE_REANCHOR: return 2;
       default: return -1;
     endcase
   endfunction
@@ -303,6 +311,75 @@ module tb_ingest;
           lost,
           misplaced,
           expected
+          ));
+  endtask
+
+  // Rows received, over-length flag and lost rows of the end-of-block cases, worked from the framing rules
+  function automatic bit rule_case(input int kind, output int rows_received, output int over_length,
+                                   output int lost);
+    case (kind)
+      KIND_TLAST_MARK: begin
+        // The disregarded mark is the 183rd byte of row 149, and rows 150 to 207 are missing
+        rows_received = 150;
+        over_length = 0;
+        lost = ROWS - 149;
+      end
+      KIND_FULL_TLAST_MARK: begin
+        rows_received = ROWS;
+        over_length = 0;
+        lost = 0;
+      end
+      KIND_LAST_ROW_FALSE_150: begin
+        rows_received = ROWS;
+        over_length = 0;
+        lost = 1;
+      end
+      KIND_ONE_BEAT_OVER: begin
+        rows_received = ROWS;
+        over_length = 1;
+        lost = 1;
+      end
+      KIND_TIE_REANCHOR: begin
+        rows_received = ROWS;
+        over_length = 1;
+        lost = 2;
+      end
+      KIND_JUMP_PAST_LAST: begin
+        // Rows 205 + round(455 / 182) = 208, so rows 206 and 207 are skipped
+        rows_received = ROWS;
+        over_length = 0;
+        lost = 3;
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Check the reference against the rules for the end-of-block cases
+  task automatic check_rule_case(input int slot, input int kind, input int number);
+    int rows_received;
+    int over_length;
+    int lost;
+    if (!rule_case(kind, rows_received, over_length, lost)) return;
+    check(ingest_ref_handoff(slot, HANDOFF_ROWS_RECEIVED) == rows_received
+            && ingest_ref_handoff(slot, HANDOFF_OVER_LENGTH) == over_length
+            && ingest_ref_rows_lost(slot) == lost && ingest_ref_rows_misplaced(slot) == 0,
+          $sformatf(
+          "block %0d kind %0d reference gives %0d rows received, over-length %0d, %0d lost, expected %0d, %0d, %0d",
+          number,
+          kind,
+          ingest_ref_handoff(
+              slot, HANDOFF_ROWS_RECEIVED
+          ),
+          ingest_ref_handoff(
+              slot, HANDOFF_OVER_LENGTH
+          ),
+          ingest_ref_rows_lost(
+              slot
+          ),
+          rows_received,
+          over_length,
+          lost
           ));
   endtask
 
@@ -337,17 +414,13 @@ module tb_ingest;
   int pool_state[BUF_COUNT];
   longint pool_free_at[BUF_COUNT];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_valid  <= 1'b0;
-      free_buffer <= '0;
-    end else begin
-      free_valid <= 1'b0;
-      for (int buffer = BUF_COUNT - 1; buffer >= 0; buffer--) begin
-        if (pool_state[buffer] == POOL_FREE && !(alloc && free_buffer == BUF_ID_W'(buffer))) begin
-          free_valid  <= 1'b1;
-          free_buffer <= BUF_ID_W'(buffer);
-        end
+  // Offer a free buffer also while the unit is in reset, so one is on offer in the first cycle after it
+  always_ff @(posedge clk) begin
+    free_valid <= 1'b0;
+    for (int buffer = BUF_COUNT - 1; buffer >= 0; buffer--) begin
+      if (pool_state[buffer] == POOL_FREE && !(rst_n && alloc && free_buffer == BUF_ID_W'(buffer))) begin
+        free_valid  <= 1'b1;
+        free_buffer <= BUF_ID_W'(buffer);
       end
     end
   end
@@ -744,7 +817,8 @@ module tb_ingest;
 
   // Drive one block: header first, beats with pauses and short random gaps
   task automatic send_block(input int kind, input int gap, input bit use_flags, input bit raw_mode,
-                            input bit header_with_first_beat, input bit random_gaps);
+                            input bit header_with_first_beat, input bit random_gaps,
+                            input bit from_reset = 1'b0);
     block_t block;
     int slot = block_count % 4;
     int beats;
@@ -765,6 +839,7 @@ module tb_ingest;
     block.ring_epoch = 1'($urandom());
     block_count++;
     check_fault_cost(slot, kind, block.number);
+    check_rule_case(slot, kind, block.number);
 
     // Mark a ring change on the block's stream, and noise on the others
     ring_pending <= MAX_STREAMS'($urandom());
@@ -786,6 +861,21 @@ module tb_ingest;
     end
     blocks.push_back(block);
     $display("[ingest] block %0d: kind %0d, %0d beats, gap %0d", block.number, kind, beats, gap);
+
+    // Hold the header and the first beat through a reset, so both are taken in the first cycle after it
+    if (from_reset) begin
+      int value = ingest_ref_beat(slot, 0);
+      rst_n <= 1'b0;
+      data_req.tvalid <= 1'b1;
+      data_req.tdata <= 8'(value);
+      data_req.tuser[TUSER_ERASURE] <= value[8];
+      data_req.tuser[TUSER_ROW_START] <= value[9];
+      data_req.tlast <= value[10];
+      header_req.tvalid <= 1'b1;
+      header_req.tdata <= block.header;
+      repeat (5) @(posedge clk);
+      rst_n <= 1'b1;
+    end
 
     for (int index = 0; index < beats; index++) begin
       int value = ingest_ref_beat(slot, index);
@@ -820,6 +910,15 @@ module tb_ingest;
     end
     data_req.tvalid   <= 1'b0;
     header_req.tvalid <= 1'b0;
+  endtask
+
+  // Reset the unit once every block is decoded and its buffer is back, then start a block with the reset
+  task automatic send_block_from_reset(input int kind);
+    drain();
+    repeat (decode_cycles + 400) @(posedge clk);
+    $display("[ingest] first beat in the first cycle after reset: kind %0d, beat and header held through it",
+             kind);
+    send_block(kind, 0, 1, 0, 1, 0, 1);
   endtask
 
   // Wait until every block has been handed off
@@ -918,9 +1017,20 @@ module tb_ingest;
     send_block(KIND_CUT_THEN_FALSE, 64, 1, 0, 0, 1);
     drain();
 
-    // A row-start mark on the tlast beat ends two rows in one cycle
+    // A row-start mark on the tlast beat is stored as a byte of the current row
     repeat (decode_cycles + 200) @(posedge clk);
     send_block(KIND_TLAST_MARK, 64, 1, 0, 0, 1);
+    drain();
+    repeat (decode_cycles + 200) @(posedge clk);
+    send_block(KIND_FULL_TLAST_MARK, 64, 1, 0, 0, 1);
+    send_block(KIND_LAST_ROW_FALSE_150, 64, 1, 0, 0, 1);
+    drain();
+
+    // One beat over a full block, the tie re-anchor and a mark that jumps past the last row
+    send_block(KIND_ONE_BEAT_OVER, 64, 1, 0, 0, 1);
+    send_block(KIND_TIE_REANCHOR, 64, 1, 0, 0, 1);
+    drain();
+    send_block(KIND_JUMP_PAST_LAST, 64, 1, 0, 0, 1);
     drain();
     repeat (decode_cycles + 200) @(posedge clk);
     send_block(KIND_OVER_LENGTH, 64, 1, 0, 0, 1);
@@ -944,6 +1054,15 @@ module tb_ingest;
     send_block(KIND_TINY, 1, 1, 0, 1, 0);
     repeat (decode_cycles + 200) @(posedge clk);
     send_block(KIND_ERRORS, 64, 1, 0, 0, 1);
+    drain();
+
+    // First beat in the first cycle after reset, unmarked with the row 0 mark 90 bytes later
+    send_block_from_reset(KIND_STRAY_90);
+    drain();
+
+    // Mark and tlast in the first cycle after reset, with a block straight behind
+    send_block_from_reset(KIND_TINY);
+    send_block(KIND_CLEAN, 0, 1, 0, 1, 0);
     drain();
 
     repeat (50) @(posedge clk);
