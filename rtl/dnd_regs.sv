@@ -157,6 +157,7 @@ module dnd_regs #(
   logic                                            stats_read_q;
   stats_kind_e                                     stats_kind_q;
   logic        [COUNT_INDEX_W-1:0]                 stats_index_q;
+  logic        [     STREAM_W-1:0]                 stats_stream_q;
   word_t                                           stats_value;
   logic        [       WORD_W-1:0]                 time_high_q;
 
@@ -419,8 +420,6 @@ module dnd_regs #(
     end
   end
 
-  assign stats_stream_o = stats_stream;
-
   // Gather the global words
   always_comb begin
     int unsigned word;
@@ -550,6 +549,7 @@ module dnd_regs #(
       stats_read_q      <= 1'b0;
       stats_kind_q      <= STATS_TOTAL;
       stats_index_q     <= '0;
+      stats_stream_q    <= '0;
       time_high_q       <= '0;
     end else if (setup) begin
       read_area_q       <= apb_req_i.pwrite ? AREA_NONE : read_area;
@@ -560,6 +560,7 @@ module dnd_regs #(
       stats_read_q      <= stats_read && !apb_req_i.pwrite;
       stats_kind_q      <= stats_kind;
       stats_index_q     <= stats_index;
+      stats_stream_q    <= stats_stream;
       if (target_time_lo && !apb_req_i.pwrite) begin
         time_high_q <= now_i[TIME_W-1:WORD_W];
       end
@@ -573,6 +574,11 @@ module dnd_regs #(
     stats_totals[STAT_COUNT-1:0] = stats_total_i;
     stats_windows[STAT_COUNT-1:0] = stats_window_i;
   end
+
+  // Select the stream from a register
+  // The statistics unit picks the stream's words in the access phase and returns their values of
+  // the setup cycle. The address decode is too long to reach its registers in the setup phase.
+  assign stats_stream_o = stats_stream_q;
 
   // Pick the statistics word, which arrives in the access phase
   always_comb begin

@@ -205,19 +205,33 @@ module dnd_stats #(
   assign crossed_o       = crossed_q;
   assign threshold_irq_o = threshold_irq_q;
 
-  // Register the read side
+  // Read side
+  totals_t replaced_totals_q;
+  logic    read_replaced;
+  logic    read_filled;
+
+  // Keep the totals of the last update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      total_o  <= '0;
-      window_o <= '0;
-      fill_o   <= '0;
-    end else begin
-      total_o <= total_q[read_stream_i];
-      for (int k = 0; k < STAT_COUNT; k++) begin
-        window_o[k] <= 32'(window_q[read_stream_i][k]);
-      end
-      fill_o <= 4'(fill_q[read_stream_i]);
+      replaced_totals_q <= '0;
+    end else if (update_valid_q) begin
+      replaced_totals_q <= update_totals_q;
     end
+  end
+
+  // Return the values of the setup cycle
+  // The stream select is registered by the edge that ends the setup phase, and that edge can also
+  // update the stream. The values it replaced are restored here, from the compare stage for the
+  // sums and from the update stage for the fill count.
+  assign read_replaced = compare_valid_q && compare_stream_q == read_stream_i;
+  assign read_filled = update_valid_q && !update_evict_q && update_stream_q == read_stream_i;
+
+  always_comb begin
+    total_o = read_replaced ? replaced_totals_q : total_q[read_stream_i];
+    for (int k = 0; k < STAT_COUNT; k++) begin
+      window_o[k] = 32'(read_replaced ? compare_old_q[k] : window_q[read_stream_i][k]);
+    end
+    fill_o = 4'(fill_q[read_stream_i]) - 4'(read_filled);
   end
 
   // Assertions
