@@ -640,6 +640,17 @@ Registers, timebase and statistics
 
 ``dnd_regs`` is an APB4 slave with zero wait states. The address is decoded in the setup phase, read data
 and the error response are registered there, and writes take effect at the end of the access phase.
+
+Statistics reads are handled differently, because the address decode leaves too little of the setup cycle
+to select a stream's words. The setup phase registers only the decoded stream, count index and kind.
+``dnd_stats`` selects the stream's totals, window sums and fill count from the registered stream in the
+access phase, and ``dnd_regs`` picks the word. The edge that loads the stream can also update that stream,
+so ``dnd_stats`` then returns the values that the update replaced: the totals from a register that keeps
+them, the window sums from the compare stage, and the fill count less the block in the update stage. A
+read therefore returns the value of its setup cycle, as for the other registers. Writes of ones to
+``STAT_CROSSED`` reach ``dnd_stats`` as registered clear bits one cycle after the access phase, so no APB
+input reaches a statistics register in the cycle in which it is decoded.
+
 ``dnd_regs_config`` holds the shadow and active copies of ``cfg_t``. It checks the shadow one cycle ahead,
 which is why a commit does not apply in the cycle after a shadow write, and copies it when no block is open.
 It also tracks one ring change per stream with three bits:
@@ -747,7 +758,8 @@ the accept decision into the locator registers. The first runs failed in three p
 in the RTL: the output DMA selected the queue head, the stream's ring and the next slot address in one
 cycle, so the head, the ring state, the ring comparison and a one-hot stream select are now registered,
 and the 64-bit address sums are split into halves. The register read multiplexer is split by address
-area in the setup phase, the statistics start their sums from registered values, and the timebase flags
+area in the setup phase, the statistics start their sums from registered values and select the stream of a
+read from a register loaded in the setup phase, and the timebase flags
 the all-ones state of its low half one cycle ahead, so the high half increments from a flop. The
 corrector's read-modify-write through the buffer macros has more than 2 ns of slack in both halves.
 
