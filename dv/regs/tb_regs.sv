@@ -1432,6 +1432,59 @@ module tb_regs #(
     for (int s = 0; s < STREAMS; s++) check_stream(s);
   endtask
 
+  // Read a statistic while a record of the same or another stream is added
+  task automatic test_stats_read_timing();
+    $display("[regs] statistics reads around a record");
+    for (int round = 0; round < 120; round++) begin
+      int read_stream = $urandom_range(STREAMS - 1);
+      int record_stream = $urandom_range(2) == 0 ? $urandom_range(STREAMS - 1) : read_stream;
+      int k = $urandom_range(STAT_COUNT - 1);
+      int lead = int'($urandom_range(5)) - 2;
+      bit window = 1'($urandom_range(1));
+      string name = window ? "STAT_WINDOW" : "STAT_TOTAL";
+      record_t value;
+      counts_t counts;
+      longint old_value;
+      longint new_value;
+      logic [31:0] expected;
+      logic [31:0] data;
+
+      // Model the record
+      for (int j = 0; j < STAT_COUNT; j++) counts[j] = 16'($urandom_range(65535));
+      value = '0;
+      value.stream = 8'(record_stream);
+      value.stats = counts;
+      old_value = window ? window_sum(read_stream, k) : total_model[read_stream][k];
+      model_block(record_stream, counts);
+      new_value = window ? window_sum(read_stream, k) : total_model[read_stream][k];
+
+      // Issue the record in cycle t and start the read in cycle t + lead
+      fork
+        begin
+          repeat (lead < 0 ? -lead : 0) @(cb);
+          cb.record_valid <= 1'b1;
+          cb.record <= value;
+          @(cb);
+          cb.record_valid <= 1'b0;
+        end
+        begin
+          repeat (lead > 0 ? lead : 0) @(cb);
+          apb_read(offset(name, read_stream, k), data);
+        end
+      join
+
+      // A record of cycle t is added at the end of cycle t + 1
+      expected = 32'(lead >= 2 ? new_value : old_value);
+      check(data === expected, $sformatf(
+            "%s %0d of stream %0d, read %0d cycles after a record of stream %0d: 0x%08x, expected 0x%08x",
+            name, k, read_stream, lead, record_stream, data, expected));
+      idle(4);
+    end
+    for (int s = 0; s < STREAMS; s++) check_stream(s);
+    check(threshold_pulses == expected_pulses, $sformatf(
+          "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+  endtask
+
   // ---------------------------------------------------------------------------------------------
 
   initial begin
@@ -1460,6 +1513,7 @@ module tb_regs #(
     test_saturation();
     test_timebase();
     test_stats();
+    test_stats_read_timing();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "register tests failed");
