@@ -21,6 +21,13 @@ PARAMS_lanes16 := -GCHIEN_LANES=16
 PARAMS_streams1 := -GSTREAMS=1
 PARAMS_small := -GROWS=24 -GCOLS=20 -GROW_PARITY=4 -GCOL_PARITY=6 -GCHIEN_LANES=4 -GSTREAMS=2
 
+# Build that synthesis, layout and netlist simulation take, each in a folder of its own
+BUILD ?= default
+ifeq ($(filter $(BUILD),$(BUILDS)),)
+$(error BUILD=$(BUILD) is not one of the shipped builds: $(BUILDS))
+endif
+BUILD_OUT = $(BUILD_DIR)/$(BUILD)
+
 # Simulation builds run with assertions, coverage counters, random initial state and a fixed seed
 VL_SIM := $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user -j $(JOBS) -Wno-fatal -Wno-lint \
 	-Wno-style --x-assign unique --x-initial unique -Irtl -CFLAGS -O1
