@@ -21,9 +21,10 @@ MACROS := fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 ELAB_RUN = gatesyn lint --rules chip --no-latches --top dnd_top --ours syn/asap7_macros.sv \
 	--empty-blackboxes $(addprefix --blackbox ,$(MACROS))
 
-# Synthesis of the full design at the slow corner
+# Synthesis at the slow corner, with the build's parameters when the top is the whole design
 SYNTH_TOP ?= dnd_top
-SYNTH_RUN = gatesyn tools/synth.tcl $(SYNTH_TOP) $(BUILD_DIR)/synth/$(SYNTH_TOP)
+SYNTH_RUN = gatesyn tools/synth.tcl $(SYNTH_TOP) $(BUILD_OUT)/synth/$(SYNTH_TOP) \
+	$(if $(filter dnd_top,$(SYNTH_TOP)),$(PARAMS_$(BUILD)))
 
 # Equivalence of a netlist with its RTL
 EQUIV_RUN = eqcheck --config
@@ -37,8 +38,8 @@ tools-check:
 
 # Layout: the stock OpenROAD flow scripts with laypnr as their OpenROAD
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
-PNR_DIR = $(BUILD_DIR)/pnr
-PNR_NETLIST = $(BUILD_DIR)/synth/dnd_top/dnd_top.v
+PNR_DIR = $(BUILD_OUT)/pnr
+PNR_NETLIST = $(BUILD_OUT)/synth/dnd_top/dnd_top.v
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/dnd_top/base
 PNR_RESULTS = $(PNR_DIR)/results/asap7/dnd_top/base
 # Keep the flow's copy of the netlist while it matches, or the flow scripts redo every stage
@@ -51,7 +52,7 @@ PNR_RUN = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(
 # Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in its own folder and paths
 # through links, so the job runs in EQUIV_DIR on copies one folder below it. The synthesis stages name
 # the macros without declaring them, and eqcheck skips such hints, so each stage gets the declarations.
-EQUIV_DIR = $(BUILD_DIR)/equiv
+EQUIV_DIR = $(BUILD_OUT)/equiv
 EQUIV_LIB_GROUPS = AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
 define EQUIV_INPUTS
@@ -60,8 +61,9 @@ define EQUIV_INPUTS
 	  zcat -f $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$$group > $(EQUIV_DIR)/in/$${group%%_*}.lib || exit 1; \
 	done
 	gatesyn ref --top dnd_top $(addprefix --blackbox ,$(MACROS)) --ignore-assertions --threads $(EQUIV_THREADS) \
-	  -o $(EQUIV_DIR)/in/reference.v --findings $(EQUIV_DIR)/reference_findings.txt -f $(RTL_F) syn/asap7_macros.sv
-	cp -r $(BUILD_DIR)/synth/dnd_top/stages $(EQUIV_DIR)/in/stages
+	  $(PARAMS_$(BUILD)) -o $(EQUIV_DIR)/in/reference.v --findings $(EQUIV_DIR)/reference_findings.txt \
+	  -f $(RTL_F) syn/asap7_macros.sv
+	cp -r $(BUILD_OUT)/synth/dnd_top/stages $(EQUIV_DIR)/in/stages
 	for stage in $(EQUIV_DIR)/in/stages/*.v; do \
 	  { zcat -f $$stage; cat $(EQUIV_DIR)/in/reference.v.boxes; } | gzip -1 > $$stage.boxed || exit 1; \
 	  mv $$stage.boxed $$stage; \

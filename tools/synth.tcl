@@ -9,12 +9,24 @@ if {[llength $argv] > 0} {
 if {[llength $argv] > 1} {
   set out_dir [lindex $argv 1]
 }
+
+# Take the top's parameters from the remaining words, written -GNAME=VALUE
+set parameters {}
+foreach word [lrange $argv 2 end] {
+  if {![regexp {^-G(\w+=\w+)$} $word -> parameter]} {
+    error "synth: parameter $word is not of the form -GNAME=VALUE"
+  }
+  lappend parameters $parameter
+}
 set threads 4
 if {[info exists ::env(SYNTH_THREADS)]} {
   set threads $::env(SYNTH_THREADS)
 }
 file mkdir $out_dir
 puts "synth: $top into $out_dir"
+if {[llength $parameters] > 0} {
+  puts "synth: parameters [join $parameters {, }]"
+}
 
 # Read the RVT slow-corner cells, then the macros
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -56,6 +68,9 @@ foreach dir $include_dirs {
 }
 foreach macro $macros {
   lappend rtl_options -blackbox $macro
+}
+foreach parameter $parameters {
+  lappend rtl_options -parameter $parameter
 }
 read_rtl {*}$rtl_options {*}$sources
 
