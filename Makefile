@@ -139,7 +139,13 @@ pnr:
 	-@$(MAKE) --no-print-directory pnr-equiv
 	@$(MAKE) --no-print-directory pnr-summary
 
-pnr-layout:
+# Fast SIMPLE library with the arcs of the slow one, which syn/config.mk reads at the BC corner
+PNR_FAST_LIB = $(PNR_DIR)/fast_lib/asap7sc7p5t_SIMPLE_RVT_FF_nldm.lib
+$(PNR_FAST_LIB): syn/fast_library.py
+	$(PYTHON) syn/fast_library.py --slow $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	  --fast $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz --out $@
+
+pnr-layout: $(PNR_FAST_LIB)
 	@test -f $(PNR_NETLIST) || $(MAKE) --no-print-directory synth
 	@mkdir -p $(PNR_DIR)
 	@echo "[pnr] layout of $(PNR_NETLIST)"

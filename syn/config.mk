@@ -18,7 +18,15 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform's fast SIMPLE library is a later release than the slow one, and its XOR, XNOR and half
+# adder cells add an unconditional arc beside the two conditional ones of each input. The timer drops
+# arcs that the slow model lacks, so the BC corner reads a copy without them, which fast_library.py
+# writes after checking that every dropped arc lies within the kept ones.
+FAST_SIMPLE_LIB_NAME = asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
+export FAST_SIMPLE_LIB ?= $(WORK_HOME)/fast_lib/asap7sc7p5t_SIMPLE_RVT_FF_nldm.lib
+export BC_LIB_FILES = $(filter-out %/$(FAST_SIMPLE_LIB_NAME),$(BC_NLDM_LIB_FILES)) $(FAST_SIMPLE_LIB) \
+	$(ADDITIONAL_LIBS)
 
 # Floorplan
 export CORE_UTILIZATION ?= 40
