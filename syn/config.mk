@@ -35,6 +35,9 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 10 2
 export PLACE_DENSITY ?= 0.60
 
+# Macro rows of the project's own placement, where MACRO_ROWS is 1; else the macro placer chooses
+export MACRO_PLACEMENT_TCL = $(if $(filter 1,$(MACRO_ROWS)),$(LAYOUT_DIR)/macro_rows.tcl)
+
 # Reset tree untimed until the clock tree, and the sign-off figures at the end
 export POST_SYNTH_TCL = $(LAYOUT_DIR)/reset_untimed.tcl
 export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_release.tcl
