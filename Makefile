@@ -163,7 +163,7 @@ pnr-equiv:
 	@tail -n 3 $(EQUIV_DIR)/run.log
 
 pnr-summary:
-	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS) --equivalence $(EQUIV_DIR)/exit_status
+	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS) --equivalence $(EQUIV_DIR)/exit_status $(PNR_REPORT_ARGS)
 
 # Synthesized netlist in the simulator: leaving reset from unknown state, and one top-level test
 GATES_NETLIST ?= $(PNR_NETLIST)

@@ -10,6 +10,7 @@ RESET = re.compile(r"^reset (\w+) (setup|hold) (?:worst (-?[\d.]+)|untimed)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+)$")
 AREA = re.compile(r"^area cells ([\d.]+) macros ([\d.]+) die ([\d.]+) by ([\d.]+)$")
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
+PORTS = re.compile(r"^ports without delays (\d+) warnings (\d+)$")
 DRC_START = re.compile(r"^violation type: (.+)$")
 DRC_DETAIL = re.compile(r"^\s+(srcs:|bbox = |comment:|cell:|layer:)")
 
@@ -42,11 +43,13 @@ def parse_signoff(path, corners):
                 float(value) for value in match.groups())
         elif match := NETS.match(line):
             figures["nets"], figures["unrouted"] = (int(value) for value in match.groups())
+        elif match := PORTS.match(line):
+            figures["ports"], figures["port_warnings"] = (int(value) for value in match.groups())
         else:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
 
     # Check that every figure was there
-    for key in ("cells", "cell_area", "nets"):
+    for key in ("cells", "cell_area", "nets", "ports"):
         if key not in figures:
             raise ReportError(f"{path}: no {key} line")
     for corner in corners:
@@ -71,6 +74,19 @@ def count_drc(path):
     return violations
 
 
+def scan_logs(folder, pattern):
+    logs = sorted(folder.glob("*.log"))
+    if not logs:
+        raise ReportError(f"no logs in {folder}")
+    expression = re.compile(pattern)
+    hits = {}
+    for log in logs:
+        count = sum(1 for line in log.read_text(errors="replace").splitlines() if expression.search(line))
+        if count:
+            hits[log.name] = count
+    return len(logs), hits
+
+
 def read_equivalence(path):
     lines = [line.strip() for line in read_report(path) if line.strip()]
     if len(lines) != 1 or not lines[0].isdigit():
@@ -83,6 +99,8 @@ def main():
     parser.add_argument("--reports", required=True, help="the flow's report folder")
     parser.add_argument("--corners", default="WC BC")
     parser.add_argument("--equivalence", help="file holding the exit status of the equivalence check")
+    parser.add_argument("--logs", help="the flow's log folder")
+    parser.add_argument("--skipped-arcs", help="pattern of the log line that reports a timing arc left out")
     args = parser.parse_args()
     reports = pathlib.Path(args.reports)
     corners = args.corners.split()
@@ -94,6 +112,10 @@ def main():
         violations = count_drc(reports / "5_route_drc.rpt")
         if args.equivalence:
             equivalence = read_equivalence(pathlib.Path(args.equivalence))
+        if args.logs or args.skipped_arcs:
+            if not (args.logs and args.skipped_arcs):
+                raise ReportError("--logs and --skipped-arcs go together")
+            log_count, skipped = scan_logs(pathlib.Path(args.logs), args.skipped_arcs)
     except ReportError as error:
         print(f"[pnr] {error}")
         print("0 passed, 1 failed")
@@ -112,6 +134,12 @@ def main():
             worst, total = figures["slack"][(corner, check)]
             results.append((f"{corner} {check} worst slack {worst:.1f} ps, total negative {total:.1f} ps",
                             worst >= 0))
+    results.append((f"ports without a min or max delay {figures['ports']}, other constraint warnings "
+                    f"{figures['port_warnings']}", figures["ports"] == 0 and figures["port_warnings"] == 0))
+    if args.logs:
+        listed = ", ".join(f"{name} {count}" for name, count in sorted(skipped.items()))
+        results.append((f"timing arcs left out, in {log_count} logs: {sum(skipped.values())}"
+                        + (f" ({listed})" if listed else ""), not skipped))
     for corner in corners:
         for check in ("setup", "hold"):
             worst = figures["reset"][(corner, check)]

@@ -28,6 +28,24 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Check that every port but the clock has both a min and a max delay
+set port_report $::env(REPORTS_DIR)/signoff_ports.txt
+check_setup -verbose -no_input_delay -no_output_delay > $port_report
+set listed 0
+set warnings 0
+set channel_ports [open $port_report]
+foreach line [split [read $channel_ports] "\n"] {
+  if {[string trim $line] eq ""} {
+    continue
+  } elseif {[string is space [string index $line 0]]} {
+    incr listed
+  } else {
+    incr warnings
+  }
+}
+close $channel_ports
+puts $channel [format "ports without delays %d warnings %d" $listed $warnings]
+
 # Count the cells and their area, leaving out fillers and taps
 set cells 0
 set macros 0
