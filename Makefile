@@ -182,7 +182,7 @@ gates-top:
 	@echo "[gates] test $(GATES_TEST) with $(GATES_BLOCKS) blocks on $(GATES_NETLIST)"
 	@start=$$(date +%s); \
 	$(GATES_SIM) +define+DND_GATE_LEVEL -Irtl -Idv/model -Isw -f dv/gates/top_gates.f $(GATES_NETLIST) \
-	  dv/top/top_dpi.c $(MODEL_C) --top tb --seed $(SEED) +seed=$(SEED) +test=$(GATES_TEST) \
+	  dv/top/top_dpi.c $(MODEL_C) --top tb $(PARAMS_$(BUILD)) --seed $(SEED) +seed=$(SEED) +test=$(GATES_TEST) \
 	  +blocks=$(GATES_BLOCKS); \
 	status=$$?; \
 	echo "[gates] test $(GATES_TEST) took $$(($$(date +%s) - start)) s of wall-clock time"; \
