@@ -42,12 +42,16 @@ PNR_DIR = $(BUILD_OUT)/pnr
 PNR_NETLIST = $(BUILD_OUT)/synth/dnd_top/dnd_top.v
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/dnd_top/base
 PNR_RESULTS = $(PNR_DIR)/results/asap7/dnd_top/base
+PNR_LOGS = $(PNR_DIR)/logs/asap7/dnd_top/base
+# The timer's warning for an arc of a corner library that the linked cell lacks, which it leaves untimed
+PNR_REPORT_ARGS = --logs $(PNR_LOGS) --skipped-arcs 'STA-1122'
 # Keep the flow's copy of the netlist while it matches, or the flow scripts redo every stage
 PNR_KEEP = $(foreach file,1_2_yosys.v 1_2_yosys.sdc,$(if $(shell cmp -s $(PNR_RESULTS)/$(file) \
 	$(if $(filter %.v,$(file)),$(PNR_NETLIST),syn/constraints.sdc) && echo same),-o $(abspath $(PNR_RESULTS)/$(file))))
 PNR_RUN = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_KEEP) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
-	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=4
+	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=4 \
+	MACRO_ROWS=$(PNR_MACRO_ROWS)
 
 # Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in its own folder and paths
 # through links, so the job runs in EQUIV_DIR on copies one folder below it. The synthesis stages name
