@@ -9,6 +9,10 @@
 set macro_channel_min 8.0
 set row_piece_min 14.0
 
+# Keep the backs of a pair at least this far apart. The obstructions cover M1 to M4 up to the macro
+# edge, and wide shapes on M4 need 0.072 um, so abutting backs that miss by a few nm fail spacing.
+set pair_gap_min 0.1
+
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set units [$block getDbUnitsPerMicron]
@@ -122,7 +126,7 @@ proc row_offset {y centres} {
 set placements {}
 set widest_channel 0
 proc lay_row {masters y left right} {
-  global block units macro_channel_min groups placements widest_channel
+  global block units macro_channel_min pair_gap_min groups placements widest_channel
   set units_list {}
   set width_sum 0
   foreach master_name $masters {
@@ -153,6 +157,7 @@ proc lay_row {masters y left right} {
     lappend placements [list [lindex $pair 0] $left_x [expr {$y + $y_offset}] R0]
     set x [expr {$left_x + $width}]
     if {[llength $pair] == 2} {
+      incr x [expr {int(ceil($pair_gap_min * $units))}]
       set mirrored_low [expr {$width - $pin_high}]
       set mirrored_high [expr {$width - $pin_low}]
       set right_x [expr {$x + [track_offset $x $mirrored_low $mirrored_high]}]
@@ -233,7 +238,8 @@ foreach placement $placements {
 set channel_halo [expr {ceil(double($widest_channel) / $units / 2 + 0.5)}]
 cut_rows -halo_width_x $channel_halo -halo_width_y 2 -row_min_width $row_piece_min
 
-# Check that the macros sit in the core apart, and that no M5 track crosses a pin
+# Check that the macros sit in the core with room between them, and that no M5 track crosses a pin
+set gap [expr {int(ceil($pair_gap_min * $units))}]
 set boxes {}
 set crossed 0
 foreach placement $placements {
@@ -244,9 +250,9 @@ foreach placement $placements {
     error "macro rows: [$inst getName] lies outside the core"
   }
   foreach other $boxes {
-    if {[$box xMin] < [lindex $other 2] && [lindex $other 0] < [$box xMax] &&
-        [$box yMin] < [lindex $other 3] && [lindex $other 1] < [$box yMax]} {
-      error "macro rows: [$inst getName] overlaps another macro"
+    if {[$box xMin] < [lindex $other 2] + $gap && [lindex $other 0] < [$box xMax] + $gap &&
+        [$box yMin] < [lindex $other 3] + $gap && [lindex $other 1] < [$box yMax] + $gap} {
+      error "macro rows: [$inst getName] lies within $pair_gap_min um of another macro"
     }
   }
   lappend boxes [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]]
@@ -264,4 +270,4 @@ foreach placement $placements {
 if {$crossed > 0} {
   error "macro rows: an M5 track crosses $crossed macro pins"
 }
-puts "macro rows: [llength $placements] macros placed, no M5 track crosses a pin"
+puts "macro rows: [llength $placements] macros placed $pair_gap_min um or more apart, no M5 track crosses a pin"
