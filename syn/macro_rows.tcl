@@ -1,11 +1,6 @@
 # Macro rows with pins between M5 tracks
 
-# Every memory macro of the platform has its pins on M4 along its left edge. The macros are set in
-# rows of back-to-back pairs, so that every pin edge faces a routing channel. Each macro is then
-# shifted by less than one track so that no M5 track runs through its pins. Where a track crosses
-# the pins, the router drops the V4 vias straight onto them beside the ends of the macro's own M4
-# power stripes, and the earlier layouts did not route clean at those macros.
-
+# Narrowest channel and shortest piece of row, in um
 set macro_channel_min 8.0
 set row_piece_min 14.0
 
@@ -14,7 +9,6 @@ set row_piece_min 14.0
 set pair_gap_min 0.1
 
 set block [ord::get_db_block]
-set tech [ord::get_db_tech]
 set units [$block getDbUnitsPerMicron]
 
 # Read the track grids of the pin layer and the layer above
@@ -101,7 +95,9 @@ foreach master_name [dict keys $groups] {
   puts "macro rows: [llength [dict get $groups $master_name]] of $master_name"
 }
 
-# Find the offset that puts a pin column midway between two M5 tracks
+# Find the offset that puts a pin column midway between two M5 tracks. Where a track crosses the
+# pins, the router drops V4 vias straight onto them beside the ends of the macro's own M4 power
+# stripes, and the earlier layouts did not route clean at those macros.
 proc track_offset {x pin_low pin_high} {
   global m5_origin m5_step
   set centre [expr {$x + ($pin_low + $pin_high) / 2}]
@@ -122,11 +118,12 @@ proc row_offset {y centres} {
   return [lindex $offsets 0]
 }
 
-# Lay one row: units of one macro or a back-to-back pair, a channel before each pin edge
+# Lay one row of back-to-back pairs. Every macro has its pins on M4 along its left edge, so the
+# second of a pair is mirrored and each pin edge faces a channel.
 set placements {}
 set widest_channel 0
 proc lay_row {masters y left right} {
-  global block units macro_channel_min pair_gap_min groups placements widest_channel
+  global units macro_channel_min pair_gap_min groups placements widest_channel
   set units_list {}
   set width_sum 0
   foreach master_name $masters {
