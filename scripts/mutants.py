@@ -199,8 +199,10 @@ def run_make(tree, target, timeout):
         result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), target, "JOBS=2"],
                                 capture_output=True, text=True, timeout=timeout, env=env)
         return result.returncode, result.stdout + result.stderr
-    except subprocess.TimeoutExpired:
-        return None, "timed out"
+    except subprocess.TimeoutExpired as error:
+        output = [part.decode(errors="replace") if isinstance(part, bytes) else part
+                  for part in (error.stdout, error.stderr) if part]
+        return None, "".join(output) + f"\ntimed out after {timeout} s\n"
 
 
 def run(args):
@@ -218,16 +220,19 @@ def run(args):
         lines = path.read_text().splitlines()
         number = locate(lines, int(row["line"]), row["old"])
         if number is None:
-            return row, "line gone"
+            return row, "not run: line gone"
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"]
         path.write_text("\n".join(lines) + "\n")
         build_target = "build-top" if row["test"].startswith("top_") else f"build-{row['test']}"
         code, log = run_make(tree, build_target, args.timeout)
-        if code != 0:
-            verdict = "does not build"
+        if code is None:
+            verdict = "not run: build timed out"
+        elif code != 0:
+            verdict = "not run: does not build"
         else:
-            code, log = run_make(tree, f"run-{row['test']}", args.timeout)
+            code, run_log = run_make(tree, f"run-{row['test']}", args.timeout)
+            log += run_log
             if code is None:
                 verdict = "survived (wall-clock time-out)"
             elif code != 0:
@@ -247,6 +252,7 @@ def run(args):
             print(f"[mutant] {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}",
                   flush=True)
     killed = sum(1 for _, verdict in results if verdict == "killed")
+    not_run = [row["id"] for row, verdict in results if verdict.startswith("not run")]
     survived = [row["id"] for row, verdict in results if verdict.startswith("survived")]
     waived = set(args.waive.split(",")) if args.waive else set()
     proved = set(args.proved.split(",")) if args.proved else set()
@@ -259,10 +265,12 @@ def run(args):
         elif name in known:
             print(f"known issue: {name}: {known[name]}")
     failing = [name for name in survived if name not in waived | proved and name not in known]
-    print(f"{killed} passed, {len(set(survived) - waived - proved)} failed")
+    print(f"{killed} passed, {len(set(survived) - waived - proved) + len(not_run)} failed")
     if failing:
         print("unlisted survivors: " + ", ".join(failing))
-    return 1 if failing else 0
+    if not_run:
+        print("not run: " + ", ".join(not_run))
+    return 1 if failing or not_run else 0
 
 
 def main():
