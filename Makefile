@@ -29,8 +29,14 @@ endif
 BUILD_OUT = $(BUILD_DIR)/$(BUILD)
 
 # Simulation builds run with assertions, coverage counters, random initial state and a fixed seed
-VL_SIM := $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user -j $(JOBS) -Wno-fatal -Wno-lint \
-	-Wno-style --x-assign unique --x-initial unique -Irtl -CFLAGS -O1
+VL_SIM := $(VERILATOR) --cc --exe --main --timing --assert --coverage-line --coverage-user --output-groups 0 \
+	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl
+
+# Compile a verilated testbench in the job slots of make, or with JOBS compiles where make gives none.
+# Keep the output ungrouped, because grouping follows the job count and so would give the planted-fault
+# copies other files to compile than the product tree. Code run only at start-up is compiled at -O0.
+VL_MAKE = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) \
+	OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_RUN_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 COVERAGE_DATA = $(BUILD_DIR)/coverage/data
 

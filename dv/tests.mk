@@ -9,7 +9,8 @@ build-$(1):
 	@mkdir -p $$(BUILD_DIR)/test
 	@rm -f $$(BUILD_DIR)/test/$(1)/sim
 	@echo "[build] $(1)"
-	$$(VL_SIM) -f $(3) $(4) $(5) --top-module $(2) -Mdir $$(BUILD_DIR)/test/$(1) -o sim > $$(BUILD_DIR)/test/$(1).build.log 2>&1 \
+	{ $$(VL_SIM) -f $(3) $(4) $(5) --top-module $(2) -Mdir $$(BUILD_DIR)/test/$(1) -o sim \
+	  && $$(VL_MAKE) -C $$(BUILD_DIR)/test/$(1) -f V$(2).mk; } > $$(BUILD_DIR)/test/$(1).build.log 2>&1 \
 	  || { tail -40 $$(BUILD_DIR)/test/$(1).build.log; exit 1; }
 run-$(1):
 	@echo "[run] $(1)"
@@ -154,8 +155,9 @@ build-top $(addprefix build-,$(TOP_VARIANTS)): build-%:
 	@mkdir -p $(BUILD_DIR)/test
 	@rm -f $(BUILD_DIR)/test/$*/sim
 	@echo "[build] $*"
-	$(VL_SIM) $(TOP_SOURCES) $(TOP_PARAMS_$*) -Mdir $(BUILD_DIR)/test/$* \
-	  -o sim > $(BUILD_DIR)/test/$*.build.log 2>&1 || { tail -40 $(BUILD_DIR)/test/$*.build.log; exit 1; }
+	{ $(VL_SIM) $(TOP_SOURCES) $(TOP_PARAMS_$*) -Mdir $(BUILD_DIR)/test/$* -o sim \
+	  && $(VL_MAKE) -C $(BUILD_DIR)/test/$* -f Vtb.mk; } > $(BUILD_DIR)/test/$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD_DIR)/test/$*.build.log; exit 1; }
 
 $(addprefix run-,$(TOP_VARIANTS)): run-%:
 	@mkdir -p $(COVERAGE_DATA)
