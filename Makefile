@@ -37,14 +37,18 @@ VL_SIM := $(VERILATOR) --cc --exe --main --timing --assert --coverage-line --cov
 # copies other files to compile than the product tree. Code run only at start-up is compiled at -O0.
 VL_MAKE = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) \
 	OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 VL_RUN_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 COVERAGE_DATA = $(BUILD_DIR)/coverage/data
 
-# Cache compiled objects across builds and tree copies where the compiler cache is installed
+# Cache compiled objects across builds and tree copies where the compiler cache is installed. The
+# precompiled headers need the first two sloppiness settings. The cache keeps its check of headers that
+# change while a compile reads them, so that a build rewritten under a running compile cannot leave an
+# object filed under the new sources.
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
-export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 
 UNIT_TESTS = codec model model_framing_gaps engine_p4 engine_p8 engine_p16 storage_pool storage_store storage_store_small \
 	storage_parts ingest framing_sweep framing_sweep_stray corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep dma_dvd_128 \
