@@ -82,10 +82,12 @@ test:
 include dv/tests.mk
 
 # Line and branch coverage of the regression's own runs, with the test plan's cover points. Every
-# Verilator test must have left its data, so a regression that has not run is run first.
+# Verilator test must have left its data, so a regression that has not run is run first. Under make -j
+# the report waits for a test target on the same command line, because a second regression started
+# beside it would rebuild the testbenches that the first one is running.
 COVERAGE_TESTS = $(filter-out codec model model_framing_gaps framing_sweep framing_sweep_stray sim_%,$(TESTS))
 .PHONY: coverage
-coverage:
+coverage: | $(filter test,$(MAKECMDGOALS))
 	@test -f $(COVERAGE_DATA)/complete || $(MAKE) --no-print-directory test
 	$(PYTHON) scripts/coverage.py --data $(COVERAGE_DATA) --out $(BUILD_DIR)/coverage --expect "$(COVERAGE_TESTS)" \
 	  --variants "$(TOP_VARIANTS)" $(COVERAGE_ARGS)
