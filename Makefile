@@ -74,10 +74,10 @@ elab:
 	$(ELAB_RUN) -f $(RTL_F)
 
 # Self-checking tests, one make target each. The top-level build comes first, because most tests share it,
-# and a failed build fails every test that needs it.
+# and a failed build fails every test that needs it. The longest tests start next.
 test:
 	$(PYTHON) scripts/run_tests.py --jobs 4 --first build-top --first-needed-by "$(addprefix top_,$(TOP_RUNS))" \
-	  --coverage-data $(COVERAGE_DATA) $(TESTS)
+	  --times dv/test_times.txt --coverage-data $(COVERAGE_DATA) $(TESTS)
 
 include dv/tests.mk
 
@@ -98,10 +98,17 @@ coverage: | $(filter test,$(MAKECMDGOALS))
 # reads for the drain port.
 MUTANT_WAIVE := M05,M26
 
-# Survivors proved equivalent to the design by a miter each in formal/, rerun before every mutant run
+# Survivors proved equivalent to the design by a miter each in formal/, rerun with every mutant run
 MUTANT_PROVED := M11,M12
-mutants: mutant-proofs checker-faults
-	$(PYTHON) scripts/mutants.py run --jobs 4 --waive $(MUTANT_WAIVE) --proved $(MUTANT_PROVED)
+# With the regression on the same command line, each fault waits for the product build of its test, and
+# then compiles only the files that its change reaches.
+MUTANT_AFTER = $(if $(filter test,$(MAKECMDGOALS)),--after build/logs/done)
+.PHONY: mutant-runs
+mutants: mutant-proofs checker-faults mutant-runs
+
+mutant-runs:
+	$(PYTHON) scripts/mutants.py run --jobs 4 --times dv/test_times.txt $(MUTANT_AFTER) --waive $(MUTANT_WAIVE) \
+	  --proved $(MUTANT_PROVED)
 
 .PHONY: mutant-proofs
 mutant-proofs:
@@ -111,7 +118,7 @@ mutant-proofs:
 # A fault counts only if the checker's own message is in its log.
 .PHONY: checker-faults
 checker-faults:
-	$(PYTHON) scripts/mutants.py run --table dv/checker_faults.tsv --jobs 1
+	$(PYTHON) scripts/mutants.py run --table dv/checker_faults.tsv --jobs 1 $(MUTANT_AFTER)
 	@for fault in $$(awk -F'\t' '!/^#/ && $$1 != "id" {print $$1}' dv/checker_faults.tsv); do \
 	  if grep -q '^ERROR \[invariants\]' build/mutants/$$fault.log; then \
 	    echo "[checker-faults] $$fault caught by the invariant checker"; \
@@ -120,12 +127,14 @@ checker-faults:
 	  fi; \
 	done
 
-# Proofs at the small geometry, run side by side, each must end in PASS
+# Proofs at the small geometry, run side by side in the job slots of make, or all at once without them.
+# Each must end in PASS.
 PROOFS := pool queue dma scheduler engine corrector bound
 .PHONY: formal $(addprefix proof-,$(PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
-	-@$(MAKE) --no-print-directory -k -j $(words $(PROOFS)) $(addprefix proof-,$(PROOFS))
+	-@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(words $(PROOFS))) \
+	  $(addprefix proof-,$(PROOFS))
 	@passed=$$(ls $(BUILD_DIR)/formal/results | grep -c '\.pass$$'); \
 	failed=$$(( $(words $(PROOFS)) - passed )); \
 	echo "$$passed passed, $$failed failed"; \

@@ -12,6 +12,9 @@ import re
 import shutil
 import subprocess
 import sys
+import time
+
+from jobslots import Slots
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
@@ -205,6 +208,20 @@ def run_make(tree, target, timeout):
         return None, "".join(output) + f"\ntimed out after {timeout} s\n"
 
 
+def product_builds(names, test):
+    # A top-level test runs on the shared top-level build, and a group such as storage stands for the
+    # tests named after it
+    if test.startswith("top_"):
+        return [name for name in names if name == "build-top"]
+    return [name for name in names if name == test or name.startswith(test + "_")]
+
+
+def test_cost(times, test):
+    if test.startswith("top_"):
+        return times.get("build-top", 0.0) + times.get(test, 0.0)
+    return sum(times[name] for name in product_builds(times, test))
+
+
 def run(args):
     rows = read_table(pathlib.Path(args.table).resolve())
     if args.units:
@@ -244,13 +261,51 @@ def run(args):
             shutil.rmtree(tree)
         return row, verdict
 
+    # Start the faults with the longest builds first, each in a job slot
+    times = {}
+    if args.times and pathlib.Path(args.times).exists():
+        for line in pathlib.Path(args.times).read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 2 and not line.startswith("#"):
+                times[fields[0]] = float(fields[1])
+    rows.sort(key=lambda row: -test_cost(times, row["test"]))
+    slots = Slots(args.jobs)
+    print(f"[mutant] {len(rows)} planted faults on {slots.describe()}", flush=True)
+
+    def wait_for_product(row):
+        # Let the product tree compile first, so that the fault's build finds the unchanged files in the
+        # compiler cache. Only the time is at stake, so the wait is bounded.
+        folder = pathlib.Path(args.after)
+        deadline = time.monotonic() + args.timeout
+        while time.monotonic() < deadline:
+            planned = folder / "planned"
+            if planned.exists():
+                needed = product_builds(planned.read_text().split(), row["test"])
+                if all((folder / name).exists() for name in needed):
+                    return
+            time.sleep(2)
+        print(f"[mutant] {row['id']} stopped waiting for the product build", flush=True)
+
+    def run_in_slot(row):
+        if args.after:
+            wait_for_product(row)
+        slots.acquire()
+        try:
+            print(f"[mutant] {row['id']} started ({row['test']})", flush=True)
+            return run_one(row)
+        finally:
+            slots.release()
+
     results = []
     base.mkdir(parents=True, exist_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(run_one, rows):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows) or 1) as pool:
+        futures = [pool.submit(run_in_slot, row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict = future.result()
             results.append((row, verdict))
             print(f"[mutant] {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}",
                   flush=True)
+    results.sort(key=lambda result: result[0]["id"])
     killed = sum(1 for _, verdict in results if verdict == "killed")
     not_run = [row["id"] for row, verdict in results if verdict.startswith("not run")]
     survived = [row["id"] for row, verdict in results if verdict.startswith("survived")]
@@ -289,7 +344,9 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--keep", action="store_true")
     run_parser.add_argument("--table", default=str(TABLE))
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=4, help="faults at once when make gives no job slots")
+    run_parser.add_argument("--times", help="CPU seconds of each test, to start the longest first")
+    run_parser.add_argument("--after", help="folder where the test runner marks the tests it has finished")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

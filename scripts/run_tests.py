@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
-"""Run make test targets one by one and print a summary line."""
+"""Run make test targets side by side and print a summary line."""
 import argparse
-import concurrent.futures
 import pathlib
 import shutil
 import subprocess
 import sys
 import threading
 import time
+
+from jobslots import Slots
 
 
 def known_failures(path):
@@ -21,12 +22,23 @@ def known_failures(path):
     return known
 
 
+def test_times(path):
+    times = {}
+    if path and path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 2 and not line.startswith("#"):
+                times[fields[0]] = float(fields[1])
+    return times
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--logs", default="build/logs")
     parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=3, help="tests at once when make gives no job slots")
+    parser.add_argument("--times", help="CPU seconds of each test, to start the longest first")
     parser.add_argument("--first", help="make target to build before any test")
     parser.add_argument("--first-needed-by", default="", help="tests that fail when that build fails")
     parser.add_argument("--coverage-data", help="folder of the runs' coverage data, emptied first")
@@ -44,68 +56,110 @@ def main():
         shutil.rmtree(data, ignore_errors=True)
         data.mkdir(parents=True)
 
-    # Build the shared testbench beside the first tests; the tests that need it wait for it
+    # List the planned work and mark each piece as it ends, so that the planted-fault runner can wait
+    # for the product build that its own build would take from the compiler cache
+    done = logs / "done"
+    shutil.rmtree(done, ignore_errors=True)
+    done.mkdir()
+    (done / "planned").write_text("\n".join(([args.first] if args.first else []) + args.tests) + "\n")
+
+    # Order the work: the shared build, then the longest tests, then the rest as given
+    times = test_times(pathlib.Path(args.times) if args.times else None)
     needs_first = set(args.first_needed_by.split()) if args.first else set()
-    first_done = threading.Event()
-    first_ok = [True]
-
-    def build_first():
-        print(f"[test] building {args.first}", flush=True)
-        log = logs / f"{args.first}.log"
-        with log.open("w") as out:
-            result = subprocess.run(["make", "--no-print-directory", args.first], stdout=out,
-                                    stderr=subprocess.STDOUT)
-        if result.returncode != 0:
-            first_ok[0] = False
-            print(f"[test] {args.first} FAILED, log {log}", flush=True)
-            for line in log.read_text().splitlines()[-25:]:
-                print(f"    {line}")
-        else:
-            print(f"[test] {args.first} built", flush=True)
-        first_done.set()
-
+    tests = list(dict.fromkeys(args.tests))
+    order = sorted(range(len(tests)), key=lambda index: (-times.get(tests[index], 0.0), index))
+    pending = [tests[index] for index in order]
     if args.first:
-        threading.Thread(target=build_first, daemon=True).start()
-    else:
-        first_done.set()
+        pending.insert(0, args.first)
+    slots = Slots(args.jobs)
+    print(f"[test] {len(tests)} tests on {slots.describe()}", flush=True)
 
-    def run_one(name):
-        log = logs / f"{name}.log"
-        start = time.time()
-        if name in needs_first:
-            first_done.wait()
-            if not first_ok[0]:
-                log.write_text(f"not run: {args.first} failed\n")
-                return name, False, 0.0, log
-        print(f"[test] {name} started", flush=True)
+    state = threading.Condition()
+    first_state = {"done": not args.first, "ok": True}
+
+    def run_make(target, log):
         with log.open("w") as out:
             try:
-                result = subprocess.run(["make", "--no-print-directory", f"test-{name}"],
-                                        stdout=out, stderr=subprocess.STDOUT,
-                                        timeout=args.timeout)
-                ok = result.returncode == 0
+                result = subprocess.run(["make", "--no-print-directory", target], stdout=out,
+                                        stderr=subprocess.STDOUT, timeout=args.timeout)
+                return result.returncode == 0
             except subprocess.TimeoutExpired:
                 out.write(f"\ntimed out after {args.timeout} s\n")
-                ok = False
-        return name, ok, time.time() - start, log
+                return False
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, ok, seconds, log in pool.map(run_one, args.tests):
-            if ok and name in known:
-                fixed.append(name)
-                passed.append(name)
-                print(f"[test] {name} passed ({seconds:.0f} s), listed as a known failure", flush=True)
-            elif ok:
-                passed.append(name)
-                print(f"[test] {name} passed ({seconds:.0f} s)", flush=True)
-            elif name in known:
-                known_failed.append(name)
-                print(f"[test] {name} FAILED ({seconds:.0f} s), known issue: {known[name]}", flush=True)
+    def report(name, ok, seconds, log):
+        if ok and name in known:
+            fixed.append(name)
+            passed.append(name)
+            print(f"[test] {name} passed ({seconds:.0f} s), listed as a known failure", flush=True)
+        elif ok:
+            passed.append(name)
+            print(f"[test] {name} passed ({seconds:.0f} s)", flush=True)
+        elif name in known:
+            known_failed.append(name)
+            print(f"[test] {name} FAILED ({seconds:.0f} s), known issue: {known[name]}", flush=True)
+        else:
+            failed.append(name)
+            print(f"[test] {name} FAILED ({seconds:.0f} s), log {log}", flush=True)
+            for line in log.read_text().splitlines()[-25:]:
+                print(f"    {line}", flush=True)
+
+    def build_first():
+        start = time.time()
+        print(f"[test] building {args.first}", flush=True)
+        log = logs / f"{args.first}.log"
+        ok = run_make(args.first, log)
+        with state:
+            if ok:
+                print(f"[test] {args.first} built ({time.time() - start:.0f} s)", flush=True)
             else:
-                failed.append(name)
-                print(f"[test] {name} FAILED ({seconds:.0f} s), log {log}", flush=True)
+                print(f"[test] {args.first} FAILED, log {log}", flush=True)
                 for line in log.read_text().splitlines()[-25:]:
-                    print(f"    {line}")
+                    print(f"    {line}", flush=True)
+            first_state.update(done=True, ok=ok)
+            state.notify_all()
+        (done / args.first).touch()
+
+    def run_one(name):
+        try:
+            if name == args.first:
+                build_first()
+                return
+            start = time.time()
+            print(f"[test] {name} started", flush=True)
+            log = logs / f"{name}.log"
+            ok = run_make(f"test-{name}", log)
+            with state:
+                report(name, ok, time.time() - start, log)
+            (done / name).touch()
+        finally:
+            slots.release()
+
+    def ready(name):
+        return name == args.first or name not in needs_first or first_state["done"]
+
+    # Start each test once a slot is free and the build it needs is done
+    threads = []
+    while pending:
+        with state:
+            while not any(ready(name) for name in pending):
+                state.wait()
+        slots.acquire()
+        with state:
+            name = next(name for name in pending if ready(name))
+            pending.remove(name)
+            if name in needs_first and not first_state["ok"]:
+                slots.release()
+                log = logs / f"{name}.log"
+                log.write_text(f"not run: {args.first} failed\n")
+                report(name, False, 0.0, log)
+                (done / name).touch()
+                continue
+        thread = threading.Thread(target=run_one, args=(name,), daemon=True)
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
 
     for name in known_failed:
         print(f"known issue: {name}: {known[name]}")
