@@ -10,18 +10,21 @@ class Slots:
 
     Under make -jN the slots come from make's jobserver, so that the tests, planted faults and proofs
     of one make command share its N slots, and the compiles of every child make draw on them too.
-    Otherwise a fixed count is used. A child runs either in the slot that make gave this script or
-    on a token taken from the jobserver, which goes back as soon as any child ends.
+    Otherwise a fixed count is used.
     """
 
     def __init__(self, fallback):
         self.fallback = max(1, fallback)
         self.lock = threading.Lock()
         self.running = 0
-        self.own_slot_busy = False
         self.tokens = []
         self.read_fd = self.write_fd = None
         self._open_jobserver(os.environ.get("MAKEFLAGS", ""))
+
+        # Lend the slot that make gave this script to the pool, because the script itself only waits.
+        # Every child then runs on a token, and close() takes one token back for the lent slot.
+        if self.shared:
+            os.write(self.write_fd, b"+")
 
     def _open_jobserver(self, flags):
         match = re.search(r"--jobserver-auth=(\S+)", flags)
@@ -49,22 +52,9 @@ class Slots:
     def describe(self):
         return "the job slots of make" if self.shared else f"{self.fallback} job slots"
 
-    def acquire(self):
+    def _take_token(self):
         while True:
-            with self.lock:
-                if not self.own_slot_busy:
-                    self.own_slot_busy = True
-                    self.running += 1
-                    return
-                if not self.shared and self.running < self.fallback:
-                    self.running += 1
-                    return
-            if not self.shared:
-                select.select([], [], [], 0.2)
-                continue
-
-            # Wait for a token, looking again at the own slot now and then
-            ready, _, _ = select.select([self.read_fd], [], [], 0.2)
+            ready, _, _ = select.select([self.read_fd], [], [], 1.0)
             if not ready:
                 continue
             try:
@@ -72,15 +62,29 @@ class Slots:
             except BlockingIOError:
                 continue
             if token:
-                with self.lock:
-                    self.tokens.append(token)
+                return token
+
+    def acquire(self):
+        if self.shared:
+            token = self._take_token()
+            with self.lock:
+                self.tokens.append(token)
+                self.running += 1
+            return
+        while True:
+            with self.lock:
+                if self.running < self.fallback:
                     self.running += 1
-                return
+                    return
+            select.select([], [], [], 0.2)
 
     def release(self):
         with self.lock:
             self.running -= 1
-            if self.tokens:
+            if self.shared:
                 os.write(self.write_fd, self.tokens.pop())
-            elif self.own_slot_busy and (not self.shared or self.running == 0):
-                self.own_slot_busy = False
+
+    def close(self):
+        if self.shared:
+            self._take_token()
+            self.read_fd = self.write_fd = None

@@ -305,6 +305,7 @@ def run(args):
             results.append((row, verdict))
             print(f"[mutant] {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}",
                   flush=True)
+    slots.close()
     results.sort(key=lambda result: result[0]["id"])
     killed = sum(1 for _, verdict in results if verdict == "killed")
     not_run = [row["id"] for row, verdict in results if verdict.startswith("not run")]

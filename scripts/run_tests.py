@@ -160,6 +160,7 @@ def main():
         threads.append(thread)
     for thread in threads:
         thread.join()
+    slots.close()
 
     for name in known_failed:
         print(f"known issue: {name}: {known[name]}")
