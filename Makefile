@@ -77,7 +77,7 @@ elab:
 # and a failed build fails every test that needs it. The longest tests start next.
 test:
 	$(PYTHON) scripts/run_tests.py --jobs 4 --first build-top --first-needed-by "$(addprefix top_,$(TOP_RUNS))" \
-	  --times dv/test_times.txt --coverage-data $(COVERAGE_DATA) $(TESTS)
+	  --times dv/test_times.txt --run $(RUN_NAME) --coverage-data $(COVERAGE_DATA) $(TESTS)
 
 include dv/tests.mk
 
@@ -101,8 +101,10 @@ MUTANT_WAIVE := M05,M26
 # Survivors proved equivalent to the design by a miter each in formal/, rerun with every mutant run
 MUTANT_PROVED := M11,M12
 # With the regression on the same command line, each fault waits for the product build of its test, and
-# then compiles only the files that its change reaches.
-MUTANT_AFTER = $(if $(filter test,$(MAKECMDGOALS)),--after build/logs/done)
+# then compiles only the files that its change reaches. The run name keeps it from taking the marks of
+# an earlier regression for those of this one.
+RUN_NAME := $(shell date +%s%N)
+MUTANT_AFTER = $(if $(filter test,$(MAKECMDGOALS)),--after build/logs/done --run $(RUN_NAME))
 .PHONY: mutant-runs
 mutants: mutant-proofs checker-faults mutant-runs
 

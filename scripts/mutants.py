@@ -279,8 +279,9 @@ def run(args):
         deadline = time.monotonic() + args.timeout
         while time.monotonic() < deadline:
             planned = folder / "planned"
-            if planned.exists():
-                needed = product_builds(planned.read_text().split(), row["test"])
+            names = planned.read_text().split("\n") if planned.exists() else []
+            if names and names[0] == args.run:
+                needed = product_builds([name for name in names[1:] if name], row["test"])
                 if all((folder / name).exists() for name in needed):
                     return
             time.sleep(2)
@@ -348,6 +349,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4, help="faults at once when make gives no job slots")
     run_parser.add_argument("--times", help="CPU seconds of each test, to start the longest first")
     run_parser.add_argument("--after", help="folder where the test runner marks the tests it has finished")
+    run_parser.add_argument("--run", default="", help="name of the test run to wait for")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

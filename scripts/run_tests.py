@@ -42,6 +42,7 @@ def main():
     parser.add_argument("--first", help="make target to build before any test")
     parser.add_argument("--first-needed-by", default="", help="tests that fail when that build fails")
     parser.add_argument("--coverage-data", help="folder of the runs' coverage data, emptied first")
+    parser.add_argument("--run", default="", help="name of this run in the list of planned work")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -61,7 +62,9 @@ def main():
     done = logs / "done"
     shutil.rmtree(done, ignore_errors=True)
     done.mkdir()
-    (done / "planned").write_text("\n".join(([args.first] if args.first else []) + args.tests) + "\n")
+    planned = [args.run] + ([args.first] if args.first else []) + args.tests
+    (done / "planned.new").write_text("\n".join(planned) + "\n")
+    (done / "planned.new").rename(done / "planned")
 
     # Order the work: the shared build, then the longest tests, then the rest as given
     times = test_times(pathlib.Path(args.times) if args.times else None)
