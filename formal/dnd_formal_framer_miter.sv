@@ -13,36 +13,46 @@ module dnd_formal_framer_miter (
     input logic                      beat_bank_i
 );
 
-  logic outputs_match;
+  logic placed_match;
+  logic before_match;
+  logic after_match;
+  logic over_length_match;
   logic beat_match;
   logic valid_match;
-  logic mutant_holds_reset_beat;
+  logic mutant_reset_beat;
   logic frame_match;
   logic open;
   logic held;
+  logic has_previous;
   logic accepted_match;
-  logic held_distance_match;
+  logic held_match;
+  logic previous_match;
 
   dnd_formal_framer_miter_dut u_dut (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .beat_valid_i             (beat_valid_i),
-      .beat_data_i              (beat_data_i),
-      .beat_erasure_i           (beat_erasure_i),
-      .beat_mark_i              (beat_mark_i),
-      .beat_last_i              (beat_last_i),
-      .beat_first_i             (beat_first_i),
-      .beat_store_i             (beat_store_i),
-      .beat_bank_i              (beat_bank_i),
-      .outputs_match_o          (outputs_match),
-      .beat_match_o             (beat_match),
-      .valid_match_o            (valid_match),
-      .mutant_holds_reset_beat_o(mutant_holds_reset_beat),
-      .frame_match_o            (frame_match),
-      .open_o                   (open),
-      .held_o                   (held),
-      .accepted_match_o         (accepted_match),
-      .held_distance_match_o    (held_distance_match)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .beat_valid_i       (beat_valid_i),
+      .beat_data_i        (beat_data_i),
+      .beat_erasure_i     (beat_erasure_i),
+      .beat_mark_i        (beat_mark_i),
+      .beat_last_i        (beat_last_i),
+      .beat_first_i       (beat_first_i),
+      .beat_store_i       (beat_store_i),
+      .beat_bank_i        (beat_bank_i),
+      .placed_match_o     (placed_match),
+      .before_match_o     (before_match),
+      .after_match_o      (after_match),
+      .over_length_match_o(over_length_match),
+      .beat_match_o       (beat_match),
+      .valid_match_o      (valid_match),
+      .mutant_reset_beat_o(mutant_reset_beat),
+      .frame_match_o      (frame_match),
+      .open_o             (open),
+      .held_o             (held),
+      .has_previous_o     (has_previous),
+      .accepted_match_o   (accepted_match),
+      .held_match_o       (held_match),
+      .previous_match_o   (previous_match)
   );
 
   // Start in reset
@@ -56,19 +66,23 @@ module dnd_formal_framer_miter (
     if (!started_q) assume (!rst_ni);
   end
 
+  // Drive the same outputs
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      // Drive the same outputs
-      a_outputs_match : assert (outputs_match);
+      a_placed_match : assert (placed_match);
+      a_before_match : assert (before_match);
+      a_after_match : assert (after_match);
+      a_over_length_match : assert (over_length_match);
 
-      // Hold the same state, apart from the distances of a row not yet opened
-      // After reset the mutant's beat flop reads valid over the reset beat for one cycle, which only
-      // steps the distances.
+      // Hold the same state, apart from the distances that nothing reads yet
+      // The mutant's beat flop reads valid over the reset beat for one cycle after reset, which
+      // steps only the distances.
       a_beat_match : assert (beat_match);
-      a_valid_match : assert (valid_match || mutant_holds_reset_beat && !open && !held);
+      a_valid_match : assert (valid_match || mutant_reset_beat && !open && !held && !has_previous);
       a_frame_match : assert (frame_match);
-      a_accepted_match : assert (!open || accepted_match);
-      a_held_distance_match : assert (!held || held_distance_match);
+      a_accepted_match : assert (accepted_match || !open && !held && !has_previous);
+      a_held_match : assert (held_match || !held);
+      a_previous_match : assert (previous_match || !has_previous);
     end
   end
 
