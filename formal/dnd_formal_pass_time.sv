@@ -1,0 +1,164 @@
+// Later-pass done deadline proof harness
+
+module dnd_formal_pass_time (
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input dnd_pkg::time_t                                now_i,
+    input logic                                          handoff_valid_i,
+    input dnd_pkg::handoff_t                             handoff_i,
+    input dnd_pkg::syndromes_t                           col_rd_data_i,
+    input dnd_pkg::syndromes_t                           row_rd_syndrome_i,
+    input dnd_pkg::row_info_t                            row_rd_info_i,
+    input dnd_pkg::bitmap_t                              row_nonzero_i,
+    input dnd_pkg::bitmap_t                              col_nonzero_i,
+    input dnd_pkg::bitmap_t                              row_lost_i,
+    input logic                                          first_job_valid_i,
+    input dnd_pkg::job_t                                 first_job_i,
+    input logic                [dnd_pkg::BUF_WORD_W-1:0] buf_rdata_i,
+    input dnd_pkg::syndromes_t                           corr_col_rd_data_i,
+    input dnd_pkg::syndromes_t                           corr_row_rd_syndrome_i
+);
+
+  import dnd_pkg::*;
+
+  localparam build_t BUILD = BUILD_SMALL;
+
+  logic                 first_job_ready;
+  logic                 decode_done;
+  logic [          2:0] state;
+  logic [   PASS_W-1:0] pass;
+  logic                 timing;
+  logic                 start;
+  logic                 fire;
+  logic                 finished;
+  logic [    INDEX_W:0] done_count;
+  logic [    INDEX_W:0] taken_count;
+  logic                 done_valid;
+  logic                 corrector_idle;
+
+  dnd_formal_pass_time_dut u_dut (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .now_i                 (now_i),
+      .handoff_valid_i       (handoff_valid_i),
+      .handoff_i             (handoff_i),
+      .col_rd_data_i         (col_rd_data_i),
+      .row_rd_syndrome_i     (row_rd_syndrome_i),
+      .row_rd_info_i         (row_rd_info_i),
+      .row_nonzero_i         (row_nonzero_i),
+      .col_nonzero_i         (col_nonzero_i),
+      .row_lost_i            (row_lost_i),
+      .first_job_valid_i     (first_job_valid_i),
+      .first_job_i           (first_job_i),
+      .buf_rdata_i           (buf_rdata_i),
+      .corr_col_rd_data_i    (corr_col_rd_data_i),
+      .corr_row_rd_syndrome_i(corr_row_rd_syndrome_i),
+      .first_job_ready_o     (first_job_ready),
+      .decode_done_o         (decode_done),
+      .state_o               (state),
+      .pass_o                (pass),
+      .timing_o              (timing),
+      .start_o               (start),
+      .fire_o                (fire),
+      .finished_o            (finished),
+      .done_count_o          (done_count),
+      .taken_count_o         (taken_count),
+      .done_valid_o          (done_valid),
+      .corrector_idle_o      (corrector_idle)
+  );
+
+  // Start in reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  // Hand off one block at a time with a legal pass count
+  always_comb begin
+    if (rst_ni && start) begin
+      assume (state == 3'd0 && !timing);
+      assume (handoff_i.passes != '0 && int'(handoff_i.passes) <= MAX_PASSES);
+    end
+  end
+
+  // Fire decode-complete only once the block has finished, as the bound proof shows
+  // The timer is cut, so fire is free. The assumption looks one cycle back, which keeps the two
+  // proofs from resting on each other in the same cycle.
+  logic early_fire_q;
+
+  always_ff @(posedge clk_i) begin
+    early_fire_q <= rst_ni && fire && !finished;
+  end
+
+  always_comb begin
+    if (started_q) assume (!early_fire_q);
+  end
+
+  // Offer a pass-1 row of the next block at most once per row time, held until taken
+  logic [7:0] since_offer_q;
+  logic       offered_q;
+  logic       offer;
+
+  assign offer = first_job_valid_i && !offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q     <= 1'b0;
+      since_offer_q <= 8'(BUILD.cols);
+    end else begin
+      offered_q <= first_job_valid_i && !first_job_ready;
+      if (offer) begin
+        since_offer_q <= 8'd1;
+      end else if (since_offer_q < 8'(BUILD.cols)) begin
+        since_offer_q <= since_offer_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (offered_q) assume (first_job_valid_i);
+      if (offer) assume (since_offer_q == 8'(BUILD.cols));
+      assume (first_job_i.first_pass && first_job_i.kind == CW_ROW);
+      assume (int'(first_job_i.erasure_count) <= BUILD.row_parity);
+    end
+  end
+
+  // Track the deadline of the next done
+  logic [INDEX_W:0] codewords;
+  logic             late;
+
+  dnd_formal_deadline #(
+      .BUILD(BUILD)
+  ) u_deadline (
+      .clk_i       (clk_i),
+      .state_i     (state),
+      .pass_i      (pass),
+      .done_count_i(done_count),
+      .done_valid_i(done_valid),
+      .codewords_o (codewords),
+      .window_o    (),
+      .credit_o    (),
+      .late_o      (late)
+  );
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Report every codeword of a later pass by its deadline
+      a_done_by_deadline : assert (!late);
+
+      // Report only codewords of the current pass that the engine has taken
+      a_done_taken : assert (!done_valid || state == 3'd1 && done_count < taken_count);
+
+      // Leave the corrector idle once every codeword is reported and outside the passes
+      a_idle_when_done : assert (!(state == 3'd1 && done_count >= codewords) || corrector_idle);
+      a_idle_between_passes : assert (state == 3'd1 || corrector_idle);
+    end
+  end
+
+endmodule
