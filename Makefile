@@ -129,20 +129,23 @@ checker-faults:
 	  fi; \
 	done
 
-# Proofs at the small geometry, run side by side in the job slots of make, or all at once without them.
-# Each must end in PASS.
-PROOFS := pool queue dma scheduler engine corrector bound
-.PHONY: formal $(addprefix proof-,$(PROOFS))
+# Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
+# them. Each must end in PASS.
+PROOFS := pool queue dma scheduler engine corrector bound bound_bmc
+FORMAL_JOBS ?= $(words $(PROOFS))
+# Proofs that do not close yet, run only by name (make proof-NAME)
+OPEN_PROOFS := pass_time
+.PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
-	-@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(words $(PROOFS))) \
+	-@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(FORMAL_JOBS)) \
 	  $(addprefix proof-,$(PROOFS))
 	@passed=$$(ls $(BUILD_DIR)/formal/results | grep -c '\.pass$$'); \
 	failed=$$(( $(words $(PROOFS)) - passed )); \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-$(addprefix proof-,$(PROOFS)): proof-%:
+$(addprefix proof-,$(PROOFS) $(OPEN_PROOFS)): proof-%:
 	@echo "[formal] $* started"
 	@mkdir -p $(BUILD_DIR)/formal/results
 	@if (cd formal && sby -f $*.sby -d $(abspath $(BUILD_DIR))/formal/$* > /dev/null); then \
