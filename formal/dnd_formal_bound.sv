@@ -172,14 +172,14 @@ module dnd_formal_bound (
       // Keep the pass counters in range
       a_passes_legal : assert (passes != '0 && int'(passes) <= MAX_PASSES);
       a_pass_legal :
-      assert (!(state == STATE_PASS || state == STATE_BARRIER)
-          || pass >= 3'd2 && pass <= passes);
+      assert (!(state == STATE_PASS || state == STATE_BARRIER) || pass >= 3'd2 && pass <= passes);
       a_issue_in_pass :
       assert (state == STATE_PASS
           ? issue_index <= codewords && issue_index >= 9'(read_pending) + 9'(job_valid)
             && done_count <= taken
           : !read_pending && !job_valid);
-      a_finish_age : assert (finish_age <= 2'd2 && (state == STATE_FINISHED || state == STATE_IDLE || finish_age == '0));
+      a_finish_age :
+      assert (finish_age <= 2'd2 && (state == STATE_FINISHED || state == STATE_IDLE || finish_age == '0));
     end
   end
 

@@ -69,17 +69,17 @@ module dnd_formal_bound_dut (
   );
 
   // Tap the block state, the pass counters, the timer and the finish
-  assign state_o        = u_scheduler.state_q;
-  assign timing_o       = u_scheduler.timing_q;
-  assign timer_o        = u_scheduler.timer_q;
-  assign start_o        = u_scheduler.start;
-  assign pass_o         = u_scheduler.pass_q;
-  assign passes_o       = u_scheduler.passes_q;
-  assign issue_index_o  = u_scheduler.issue_index_q;
-  assign done_count_o   = u_scheduler.done_count_q;
+  assign state_o = u_scheduler.state_q;
+  assign timing_o = u_scheduler.timing_q;
+  assign timer_o = u_scheduler.timer_q;
+  assign start_o = u_scheduler.start;
+  assign pass_o = u_scheduler.pass_q;
+  assign passes_o = u_scheduler.passes_q;
+  assign issue_index_o = u_scheduler.issue_index_q;
+  assign done_count_o = u_scheduler.done_count_q;
   assign read_pending_o = u_scheduler.read_pending_q;
-  assign job_valid_o    = u_scheduler.job_valid_q;
-  assign finish_age_o   = u_scheduler.finish_age_q;
+  assign job_valid_o = u_scheduler.job_valid_q;
+  assign finish_age_o = u_scheduler.finish_age_q;
   assign finished_o     = u_scheduler.counts_ready && corrector_idle_i && !u_scheduler.job_valid_q
                        && !u_scheduler.read_pending_q;
 

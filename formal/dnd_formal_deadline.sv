@@ -3,15 +3,15 @@
 module dnd_formal_deadline #(
     parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_SMALL
 ) (
-    input  logic                          clk_i,
-    input  logic [                   2:0] state_i,
-    input  logic [   dnd_pkg::PASS_W-1:0] pass_i,
-    input  logic [    dnd_pkg::INDEX_W:0] done_count_i,
-    input  logic                          done_valid_i,
-    output logic [    dnd_pkg::INDEX_W:0] codewords_o,
-    output logic [                   9:0] window_o,
-    output logic [                   9:0] credit_o,
-    output logic                          late_o
+    input  logic                       clk_i,
+    input  logic [                2:0] state_i,
+    input  logic [dnd_pkg::PASS_W-1:0] pass_i,
+    input  logic [ dnd_pkg::INDEX_W:0] done_count_i,
+    input  logic                       done_valid_i,
+    output logic [ dnd_pkg::INDEX_W:0] codewords_o,
+    output logic [                9:0] window_o,
+    output logic [                9:0] credit_o,
+    output logic                       late_o
 );
 
   import dnd_pkg::*;

@@ -23,18 +23,18 @@ module dnd_formal_pass_time (
 
   localparam build_t BUILD = BUILD_SMALL;
 
-  logic                 first_job_ready;
-  logic                 decode_done;
-  logic [          2:0] state;
-  logic [   PASS_W-1:0] pass;
-  logic                 timing;
-  logic                 start;
-  logic                 fire;
-  logic                 finished;
-  logic [    INDEX_W:0] done_count;
-  logic [    INDEX_W:0] taken_count;
-  logic                 done_valid;
-  logic                 corrector_idle;
+  logic              first_job_ready;
+  logic              decode_done;
+  logic [       2:0] state;
+  logic [PASS_W-1:0] pass;
+  logic              timing;
+  logic              start;
+  logic              fire;
+  logic              finished;
+  logic [ INDEX_W:0] done_count;
+  logic [ INDEX_W:0] taken_count;
+  logic              done_valid;
+  logic              corrector_idle;
 
   dnd_formal_pass_time_dut u_dut (
       .clk_i                 (clk_i),

@@ -20,7 +20,7 @@ module dnd_formal_pass_time_dut (
     output logic                                          first_job_ready_o,
     output logic                                          decode_done_o,
     output logic                [                    2:0] state_o,
-    output logic                [     dnd_pkg::PASS_W-1:0] pass_o,
+    output logic                [    dnd_pkg::PASS_W-1:0] pass_o,
     output logic                                          timing_o,
     output logic                                          start_o,
     output logic                                          fire_o,
