@@ -128,7 +128,7 @@ module dnd_formal_bound (
 
   assign taken = issue_index - 9'(read_pending) - 9'(job_valid);
 
-  // Constrain the engine and corrector by the pass_time proof
+  // Hold the engine and the corrector to the done deadlines
   always_comb begin
     if (rst_ni) begin
       assume (!late);

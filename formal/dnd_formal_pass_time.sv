@@ -23,6 +23,9 @@ module dnd_formal_pass_time (
 
   localparam build_t BUILD = BUILD_SMALL;
 
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_PASS = 3'd1;
+
   logic              first_job_ready;
   logic              decode_done;
   logic [       2:0] state;
@@ -81,7 +84,7 @@ module dnd_formal_pass_time (
   // Hand off one block at a time with a legal pass count
   always_comb begin
     if (rst_ni && start) begin
-      assume (state == 3'd0 && !timing);
+      assume (state == STATE_IDLE && !timing);
       assume (handoff_i.passes != '0 && int'(handoff_i.passes) <= MAX_PASSES);
     end
   end
@@ -153,11 +156,12 @@ module dnd_formal_pass_time (
       a_done_by_deadline : assert (!late);
 
       // Report only codewords of the current pass that the engine has taken
-      a_done_taken : assert (!done_valid || state == 3'd1 && done_count < taken_count);
+      a_done_taken : assert (!done_valid || state == STATE_PASS && done_count < taken_count);
 
       // Leave the corrector idle once every codeword is reported and outside the passes
-      a_idle_when_done : assert (!(state == 3'd1 && done_count >= codewords) || corrector_idle);
-      a_idle_between_passes : assert (state == 3'd1 || corrector_idle);
+      a_idle_when_done :
+      assert (!(state == STATE_PASS && done_count >= codewords) || corrector_idle);
+      a_idle_between_passes : assert (state == STATE_PASS || corrector_idle);
     end
   end
 
