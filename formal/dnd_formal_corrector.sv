@@ -101,10 +101,13 @@ module dnd_formal_corrector (
       assert (done_valid == (row_history_q[ROW_WINDOW+DONE_DELAY-1]
           || col_history_q[COL_WINDOW+DONE_DELAY-1]));
 
-      // Go idle once nothing is in flight
+      // Go idle exactly when nothing is in flight
       a_idle :
       assert (!idle || (row_history_q[ROW_WINDOW+DONE_DELAY-1:0] == '0
           && col_history_q[COL_WINDOW+DONE_DELAY-1:0] == '0));
+      a_idle_when_empty :
+      assert (idle || row_history_q[ROW_WINDOW+DONE_DELAY-1:0] != '0
+          || col_history_q[COL_WINDOW+DONE_DELAY-1:0] != '0);
     end
   end
 
