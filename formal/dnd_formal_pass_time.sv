@@ -26,18 +26,30 @@ module dnd_formal_pass_time (
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_PASS = 3'd1;
 
-  logic              first_job_ready;
-  logic              decode_done;
-  logic [       2:0] state;
-  logic [PASS_W-1:0] pass;
-  logic              timing;
-  logic              start;
-  logic              fire;
-  logic              finished;
-  logic [ INDEX_W:0] done_count;
-  logic [ INDEX_W:0] taken_count;
-  logic              done_valid;
-  logic              corrector_idle;
+  logic                  first_job_ready;
+  logic                  decode_done;
+  logic     [       2:0] state;
+  logic     [PASS_W-1:0] pass;
+  logic                  timing;
+  logic                  start;
+  logic                  fire;
+  logic                  finished;
+  logic     [ INDEX_W:0] done_count;
+  logic     [ INDEX_W:0] taken_count;
+  logic                  done_valid;
+  logic                  corrector_idle;
+  logic     [       3:0] engine_later;
+  logic                  engine_kinds;
+  logic                  engine_counts;
+  logic                  scheduler_job;
+  logic                  scheduler_counts;
+  logic                  result_valid;
+  logic                  result_row;
+  cw_kind_e              result_kind;
+  logic                  result_first;
+  logic                  accept;
+  logic                  corrector_ready;
+  logic                  corrector_running;
 
   dnd_formal_pass_time_dut u_dut (
       .clk_i                 (clk_i),
@@ -67,7 +79,18 @@ module dnd_formal_pass_time (
       .done_count_o          (done_count),
       .taken_count_o         (taken_count),
       .done_valid_o          (done_valid),
-      .corrector_idle_o      (corrector_idle)
+      .corrector_idle_o      (corrector_idle),
+      .engine_later_o        (engine_later),
+      .engine_kinds_o        (engine_kinds),
+      .engine_counts_o       (engine_counts),
+      .scheduler_job_o       (scheduler_job),
+      .scheduler_counts_o    (scheduler_counts),
+      .result_valid_o        (result_valid),
+      .result_kind_o         (result_row),
+      .result_first_o        (result_first),
+      .corrector_accept_o    (accept),
+      .corrector_ready_o     (corrector_ready),
+      .corrector_running_o   (corrector_running)
   );
 
   // Start in reset
@@ -150,6 +173,75 @@ module dnd_formal_pass_time (
       .late_o      (late)
   );
 
+  assign result_kind = cw_kind_e'(result_row);
+
+  // Follow the corrector by its proved window and done delay
+  // The corrector proof shows these for every input that meets its own constraints, which the
+  // assertions below check here, and they depend only on inputs of earlier cycles.
+  localparam int unsigned ROW_WINDOW = 2 * BUILD.row_parity;
+  localparam int unsigned COL_WINDOW = 2 * BUILD.col_parity;
+  localparam int unsigned DONE_DELAY = 4;
+  localparam int unsigned HISTORY = COL_WINDOW + DONE_DELAY;
+
+  logic     [        4:0] window_left_q;
+  logic     [HISTORY-1:0] row_history_q;
+  logic     [HISTORY-1:0] col_history_q;
+  cw_kind_e               last_kind_q;
+  logic     [HISTORY-1:0] pass_history;
+  logic     [  INDEX_W:0] in_corrector;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_left_q <= '0;
+      row_history_q <= '0;
+      col_history_q <= '0;
+    end else begin
+      if (accept) begin
+        window_left_q <= 5'(result_kind == CW_ROW ? ROW_WINDOW - 1 : COL_WINDOW - 1);
+      end else if (window_left_q != '0) begin
+        window_left_q <= window_left_q - 1'b1;
+      end
+      row_history_q <= {row_history_q[HISTORY-2:0], accept && result_kind == CW_ROW};
+      col_history_q <= {col_history_q[HISTORY-2:0], accept && result_kind == CW_COL};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      last_kind_q <= result_kind;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (corrector_ready == (corrector_running && window_left_q == '0));
+      assume (done_valid == (row_history_q[ROW_WINDOW+DONE_DELAY-1]
+          || col_history_q[COL_WINDOW+DONE_DELAY-1]));
+      assume (corrector_idle == (row_history_q[ROW_WINDOW+DONE_DELAY-1:0] == '0
+          && col_history_q[COL_WINDOW+DONE_DELAY-1:0] == '0));
+    end
+  end
+
+  // Space the accepts of one kind a window apart, and count the window from the latest
+  function automatic logic history_fits(logic [HISTORY-1:0] history, int unsigned window,
+                                        int unsigned length, logic [4:0] left);
+    logic fits;
+    fits = 1'b1;
+    for (int age = 0; age < HISTORY; age++) begin
+      if (age < length && history[age]) begin
+        for (int later = age + 1; later < HISTORY; later++) begin
+          if (later < length && later < age + window && history[later]) fits = 1'b0;
+        end
+        if (age < window && left != 5'(window - 1 - age)) fits = 1'b0;
+      end
+    end
+    return fits;
+  endfunction
+
+  assign pass_history = pass[0] ? HISTORY'(row_history_q[ROW_WINDOW+DONE_DELAY-1:0])
+                                : col_history_q;
+  assign in_corrector = (INDEX_W + 1)'($countones(pass_history));
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       // Report every codeword of a later pass by its deadline
@@ -162,6 +254,29 @@ module dnd_formal_pass_time (
       a_idle_when_done :
       assert (!(state == STATE_PASS && done_count >= codewords) || corrector_idle);
       a_idle_between_passes : assert (state == STATE_PASS || corrector_idle);
+
+      // Give the corrector only later-pass results, of one kind while it is busy
+      a_corrector_input :
+      assert (!result_valid || !result_first && (corrector_idle || result_kind == last_kind_q));
+
+      // Hold every taken codeword of the pass in exactly one engine place or corrector stage
+      a_conserved :
+      assert (state == STATE_PASS ? taken_count - done_count == (INDEX_W + 1)'(engine_later)
+          + in_corrector : engine_later == '0 && corrector_idle);
+      a_engine_kinds : assert (engine_kinds && engine_counts && scheduler_job);
+      a_scheduler_counts :
+      assert (scheduler_counts && (state != STATE_PASS || done_count <= taken_count));
+      a_corrector_kind : assert (corrector_idle || last_kind_q == (pass[0] ? CW_ROW : CW_COL));
+      a_history :
+      assert ((row_history_q[ROW_WINDOW+DONE_DELAY-1:0] == '0 || col_history_q == '0)
+          && history_fits(
+          row_history_q, ROW_WINDOW, ROW_WINDOW + DONE_DELAY, window_left_q
+      ) && history_fits(
+          col_history_q, COL_WINDOW, COL_WINDOW + DONE_DELAY, window_left_q
+      ) && (window_left_q == '0 || row_history_q[ROW_WINDOW-1:0] != '0 ||
+            col_history_q[COL_WINDOW-1:0] != '0));
+      a_other_history_empty :
+      assert (pass[0] ? col_history_q == '0 : row_history_q[ROW_WINDOW+DONE_DELAY-1:0] == '0);
     end
   end
 
