@@ -131,10 +131,10 @@ checker-faults:
 
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
-PROOFS := pool queue dma scheduler engine corrector bound bound_bmc
+PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time
 FORMAL_JOBS ?= $(words $(PROOFS))
 # Proofs that do not close yet, run only by name (make proof-NAME)
-OPEN_PROOFS := pass_time
+OPEN_PROOFS := pass_time_deadline
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
