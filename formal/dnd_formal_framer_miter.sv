@@ -21,6 +21,8 @@ module dnd_formal_framer_miter (
   logic valid_match;
   logic mutant_reset_beat;
   logic frame_match;
+  logic reference_legal;
+  logic mutant_legal;
   logic open;
   logic held;
   logic has_previous;
@@ -47,6 +49,8 @@ module dnd_formal_framer_miter (
       .valid_match_o      (valid_match),
       .mutant_reset_beat_o(mutant_reset_beat),
       .frame_match_o      (frame_match),
+      .reference_legal_o  (reference_legal),
+      .mutant_legal_o     (mutant_legal),
       .open_o             (open),
       .held_o             (held),
       .has_previous_o     (has_previous),
@@ -80,6 +84,8 @@ module dnd_formal_framer_miter (
       a_beat_match : assert (beat_match);
       a_valid_match : assert (valid_match || mutant_reset_beat && !open && !held && !has_previous);
       a_frame_match : assert (frame_match);
+      a_reference_legal : assert (reference_legal);
+      a_mutant_legal : assert (mutant_legal);
       a_accepted_match : assert (accepted_match || !open && !held && !has_previous);
       a_held_match : assert (held_match || !held);
       a_previous_match : assert (previous_match || !has_previous);
