@@ -53,7 +53,8 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 UNIT_TESTS = codec model model_framing_gaps engine_p4 engine_p8 engine_p16 storage_pool storage_store storage_store_small \
 	storage_parts ingest framing_sweep framing_sweep_stray corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep dma_dvd_128 \
 	dma_dvd_256 dma_small_64 regs
-SIM_TESTS = sim_engine_p8 sim_top_smoke sim_top_errors sim_top_r2 sim_top_s3 sim_top_reset_busy sim_top_sync
+SIM_TESTS = sim_engine_p8 sim_top_smoke sim_top_errors sim_top_syndrome_bank_handover sim_top_zero_lost_rows \
+	sim_top_reset_busy sim_top_sync
 TESTS ?= $(TOP_VARIANTS) $(UNIT_TESTS) $(SIM_TESTS) $(addprefix top_,$(TOP_RUNS))
 
 .PHONY: all lint elab test $(addprefix lint-,$(BUILDS)) mutants synth clean

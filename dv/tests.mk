@@ -100,12 +100,16 @@ $(foreach lanes,4 8 16,$(eval $(call VL_TEST,scheduler_p$(lanes),tb_scheduler,dv
 $(eval $(call VL_TEST,scheduler_sweep,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),,+sweep=1 +sweep_passes=4))
 
 # Top level: one build, one run per test
-TOP_RUNS := smoke errors throughput latency r1 r1_enable r2 r3 r4 r5 r6 r7 r8 s4 l1 l2 l3 l5 write_error ring_full \
-	no_buffer queue_full irq s1 s2 s3 s5 commit_refused raw_boundary reset reset_busy first_cycle sync
+TOP_RUNS := smoke errors throughput latency header_pairing enable_mid_traffic syndrome_bank_handover \
+	engine_busy_truncated_block throughput_three_passes bitmaps_of_delivered_block start_phase_sweep \
+	lost_row_meets_row_result fixes_sharing_buffer_word parity_rows_and_columns truncated_block lost_tlast_headers \
+	ring_change slipped_bytes_and_marks write_error ring_full no_buffer queue_full irq missing_header tvalid_pause \
+	zero_lost_rows short_row commit_refused raw_boundary reset reset_busy first_cycle sync
 
 # Review cases
-TOP_RUNS_REVIEW := b1_false_marks b1_early_marks b1_short_rows b2_slow_clear b2_clear_between b2_idle_stream \
-	b2_no_slots b2_same_ring b3_short_row_tail b4_tlast_mark c1_stray_bytes c3_cut_then_false_mark
+TOP_RUNS_REVIEW := false_marks_early_in_row false_marks_late_in_row one_short_row two_ring_changes_slow_clear \
+	two_ring_changes_early_clear ring_change_idle_streams ring_change_without_slots ring_change_back_before_capture \
+	short_row_then_failed_last_row tlast_mark_truncated_block stray_bytes_before_row_0 cut_row_then_false_mark
 TOP_RUNS += $(TOP_RUNS_REVIEW)
 
 # Corner cases of the requirements
@@ -142,8 +146,8 @@ TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
 TOP_PARAMS_top_axi256 := -GAXI_DATA_WIDTH=256
 TOP_PARAMS_top_streams1 := -GSTREAMS=1
 TOP_PARAMS_top_small := $(PARAMS_small)
-TOP_TESTS_top_p4 := smoke r4 sustained
-TOP_TESTS_top_p16 := smoke errors latency sustained b3_short_row_tail
+TOP_TESTS_top_p4 := smoke throughput_three_passes sustained
+TOP_TESTS_top_p16 := smoke errors latency sustained short_row_then_failed_last_row
 TOP_TESTS_top_axi64 := smoke throughput errors
 TOP_TESTS_top_axi256 := smoke throughput errors
 TOP_TESTS_top_streams1 := smoke latency

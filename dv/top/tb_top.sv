@@ -410,14 +410,14 @@ module tb #(
   endtask
 
   // Header pairing after enable, late, extra and lost tlast
-  task automatic test_r1();
+  task automatic test_header_pairing();
     int ids[8];
-    $display("[test] R1: header pairing");
+    $display("[test] header pairing after an enable, a late header, an extra header and a lost tlast");
     tb_cfg_enable(0);
     for (int stream = 0; stream < 2; stream++) tb_cfg_ring(stream, ring_base(stream), RING_SLOTS, RING_STRIDE);
     commit_config();
 
-    $display("[test] R1: two blocks while disabled, headers queued");
+    $display("[test] two blocks while disabled, headers queued");
     for (int index = 0; index < 2; index++) begin
       ids[index] = tb_block_new();
       tb_block_truncate(ids[index], 2000);
@@ -428,7 +428,7 @@ module tb #(
     send(ids[2], 1, 64);
     wait_records(longint'(latency_of(2)) + 20_000);
 
-    $display("[test] R1: header one cycle late");
+    $display("[test] header one cycle late");
     ids[3] = tb_block_new();
     ids[4] = tb_block_new();
     fork
@@ -443,7 +443,7 @@ module tb #(
     send(ids[4], 1, 64);
     wait_records(longint'(latency_of(2)) + 20_000);
 
-    $display("[test] R1: extra header");
+    $display("[test] extra header");
     ids[5] = tb_block_new();
     idle(64);
     demod.send_header(header_for(1, 999));
@@ -451,7 +451,7 @@ module tb #(
     send(ids[5], 0, 5);
     wait_records(longint'(latency_of(2)) + 20_000);
 
-    $display("[test] R1: lost tlast followed by two good blocks");
+    $display("[test] lost tlast followed by two good blocks");
     ids[6] = tb_block_join(tb_block_new(), tb_block_new());
     send(ids[6], 0, 64);
     ids[7] = tb_block_new();
@@ -462,8 +462,8 @@ module tb #(
   endtask
 
   // Back-to-back with errors in the next block's first rows
-  task automatic test_r2();
-    $display("[test] R2: banks change hands with pass-1 errors at 64- and 1-cycle gaps");
+  task automatic test_syndrome_bank_handover();
+    $display("[test] banks change hands with pass-1 errors at 64- and 1-cycle gaps");
     default_config(2, 4);
     for (int gap = 64; gap >= 1; gap -= 63) begin
       int first;
@@ -479,9 +479,9 @@ module tb #(
   endtask
 
   // A truncated block dropped while the engine is busy
-  task automatic test_r3();
+  task automatic test_engine_busy_truncated_block();
     int ids[5];
-    $display("[test] R3: engine-busy drop of a truncated block");
+    $display("[test] engine-busy drop of a truncated block");
     default_config(1, 4);
     ids[0] = tb_block_new();
     tb_block_errors(ids[0], 300, 10);
@@ -497,7 +497,7 @@ module tb #(
   endtask
 
   // Next-block rows at several start phases against the later passes
-  task automatic test_phase(input int blocks);
+  task automatic test_start_phase_sweep(input int blocks);
     $display("[test] start phase sweep: %0d blocks, gaps stepping through a row", blocks);
     default_config(2, 4);
     for (int index = 0; index < blocks; index++) begin
@@ -511,9 +511,9 @@ module tb #(
   endtask
 
   // Lost rows that end while a full row's pass-1 result returns
-  task automatic test_r7();
+  task automatic test_lost_row_meets_row_result();
     int id;
-    $display("[test] R7: a full row with errors followed by a run of short rows");
+    $display("[test] a full row with errors followed by a run of short rows");
     default_config(1, 4);
     id = tb_block_new();
     tb_block_row_errors(id, 29, 100, 3, 20, 0);
@@ -575,9 +575,9 @@ module tb #(
   endtask
 
   // Errors-only passes 2 and 3, then pass 4 corrects the whole block
-  task automatic test_r5();
+  task automatic test_bitmaps_of_delivered_block();
     int id;
-    $display("[test] R5: 17 failed rows, 11 failed columns, clean after four passes");
+    $display("[test] 17 failed rows, 11 failed columns, clean after four passes");
     default_config(1, 4);
     id = tb_block_new();
     for (int row = 0; row < 9; row++) tb_block_row_errors(id, 10 + 20 * row, 3, 11, 15, 0);
@@ -587,9 +587,9 @@ module tb #(
   endtask
 
   // Errors in parity bytes only
-  task automatic test_s4();
+  task automatic test_parity_rows_and_columns();
     int id;
-    $display("[test] S4: errors in the parity rows and parity columns");
+    $display("[test] errors in the parity rows and parity columns");
     default_config(1, 4);
     id = tb_block_new();
     for (int row = 0; row < 30; row++) tb_block_row_errors(id, row * 6, 172, 1 + row % 7, 1, 0);
@@ -599,9 +599,9 @@ module tb #(
   endtask
 
   // Missing rows at the end of a truncated block
-  task automatic test_l1();
+  task automatic test_truncated_block();
     int id;
-    $display("[test] L1: truncated after row 203 with 10 failed rows");
+    $display("[test] truncated after row 203 with 10 failed rows");
     default_config(1, 4);
     id = tb_block_new();
     for (int row = 0; row < 10; row++) tb_block_row_errors(id, 5 + 19 * row, 2, 8, 13, 0);
@@ -609,7 +609,7 @@ module tb #(
     send(id, 0, 64);
     wait_records(longint'(latency_of(4)) + 20_000);
 
-    $display("[test] L1: one pass, truncated after row 150");
+    $display("[test] one pass, truncated after row 150");
     default_config(1, 1);
     id = tb_block_new();
     tb_block_truncate(id, tb_index(150, 0));
@@ -618,11 +618,11 @@ module tb #(
   endtask
 
   // Lost tlast with headers sent in the gaps
-  task automatic test_l2();
+  task automatic test_lost_tlast_headers();
     int first;
     int second;
     int third;
-    $display("[test] L2: lost tlast, the next block keeps its own header");
+    $display("[test] lost tlast, the next block keeps its own header");
     default_config(3, 2);
     first = tb_block_new();
     second = tb_block_new();
@@ -642,10 +642,10 @@ module tb #(
   endtask
 
   // Ring change, raw mode and a refused commit
-  task automatic test_l3();
+  task automatic test_ring_change();
     int id;
     int value;
-    $display("[test] L3: ring change with blocks in flight");
+    $display("[test] ring change with blocks in flight");
     default_config(1, 2);
     for (int index = 0; index < 3; index++) send(tb_block_new(), 0, 64);
     tb_cfg_ring(0, ring_base(0) + 64'h0080_0000, 4, RING_STRIDE);
@@ -669,7 +669,7 @@ module tb #(
     tb_consumer_written(0, 2);
     tb_consumer_follow(1);
 
-    $display("[test] L3: raw mode switched on at a boundary");
+    $display("[test] raw mode switched on at a boundary");
     tb_cfg_raw(1);
     commit_config();
     id = tb_block_new();
@@ -679,7 +679,7 @@ module tb #(
     tb_cfg_raw(0);
     commit_config();
 
-    $display("[test] L3: commit with a short stride is refused");
+    $display("[test] commit with a short stride is refused");
     tb_cfg_ring(1, ring_base(1), 4, 256);
     commit_config(1'b1);
     tb_cfg_ring(1, ring_base(1), 0, RING_STRIDE);
@@ -687,9 +687,9 @@ module tb #(
   endtask
 
   // Slipped bytes and false marks
-  task automatic test_l5();
+  task automatic test_slipped_bytes_and_marks();
     int ids[5];
-    $display("[test] L5: inserted byte, dropped byte, missing mark, false mark, cut row");
+    $display("[test] inserted byte, dropped byte, missing mark, false mark, cut row");
     default_config(1, 4);
     for (int index = 0; index < 5; index++) ids[index] = tb_block_new();
     tb_block_insert(ids[0], tb_index(50, 10));
@@ -793,7 +793,7 @@ module tb #(
   endtask
 
   // Lost rows that hold zeros still count as lost
-  task automatic test_zero_lost();
+  task automatic test_zero_lost_rows();
     int id;
     $display("[test] zero lost rows: missing rows hold zeros and stay failed");
     default_config(1, 1);
@@ -884,9 +884,9 @@ module tb #(
 
 
   // Enable in mid-traffic with a header queued, then a late and an extra header
-  task automatic test_r1_enable();
+  task automatic test_enable_mid_traffic();
     int ids[6];
-    $display("[test] R1 enable: decoder enabled while a block is open");
+    $display("[test] decoder enabled while a block is open");
     tb_cfg_enable(0);
     tb_cfg_passes(2);
     for (int stream = 0; stream < 2; stream++) tb_cfg_ring(stream, ring_base(stream), RING_SLOTS, RING_STRIDE);
@@ -896,7 +896,7 @@ module tb #(
       tb_block_errors(ids[index], 200, 10);
     end
 
-    $display("[test] R1 enable: block 1 takes a header queued during block 0, both discarded");
+    $display("[test] block 1 takes a header queued during block 0, both discarded");
     idle(64);
     demod.send_header(header_for(0, ids[0]));
     fork
@@ -907,7 +907,7 @@ module tb #(
       end
     join
 
-    $display("[test] R1 enable: commit and the next header during block 1");
+    $display("[test] commit and the next header during block 1");
     idle(64);
     fork
       demod.send_block(ids[1]);
@@ -915,7 +915,7 @@ module tb #(
         idle(5_000);
         tb_cfg_enable(1);
         commit_config(1'b0, 20_000);
-        $display("[test] R1 enable: enable took effect at %0d", now);
+        $display("[test] enable took effect at %0d", now);
       end
       begin
         idle(10_000);
@@ -925,7 +925,7 @@ module tb #(
     idle(64);
     demod.send_block(ids[2]);
 
-    $display("[test] R1 enable: header one cycle late, then an extra header");
+    $display("[test] header one cycle late, then an extra header");
     idle(64);
     fork
       demod.send_block(ids[3]);
@@ -949,10 +949,10 @@ module tb #(
   endtask
 
   // Two and three fixes in one 16-byte buffer word in the second row pass
-  task automatic test_r8();
+  task automatic test_fixes_sharing_buffer_word();
     int id;
     int rows[17];
-    $display("[test] R8: 17 rows fail pass 1, columns 0 to 2 fail pass 2, pass 3 fixes them with erasures");
+    $display("[test] 17 rows fail pass 1, columns 0 to 2 fail pass 2, pass 3 fixes them with erasures");
     default_config(1, 4);
     id = tb_block_new();
 
@@ -1318,7 +1318,7 @@ module tb #(
     if (test != "first_cycle") idle(CLEAR_CYCLES + 20);
     case (test)
       "smoke": test_smoke();
-      "errors", "l4": test_errors(blocks);
+      "errors": test_errors(blocks);
       "throughput": test_throughput(blocks * 2);
       "sustained": begin
         $display("[test] L %0d at %0d passes is the most within a block period of %0d cycles", latency_of(
@@ -1326,33 +1326,33 @@ module tb #(
         tb_check(sustained_passes() > 0, "one pass or more sustained back to back");
         test_throughput(blocks * 2, sustained_passes() > 0 ? sustained_passes() : 1);
       end
-      "r4": test_throughput(blocks, 3);
-      "r1_enable": test_r1_enable();
-      "r8": test_r8();
+      "throughput_three_passes": test_throughput(blocks, 3);
+      "enable_mid_traffic": test_enable_mid_traffic();
+      "fixes_sharing_buffer_word": test_fixes_sharing_buffer_word();
       "irq": test_irq();
       "queue_full": test_queue_full();
       "reset_busy": test_reset_busy();
-      "commit_refused", "s6": test_commit_refused();
+      "commit_refused": test_commit_refused();
       "raw_boundary": test_raw_boundary();
       "latency": test_latency();
-      "r1": test_r1();
-      "r2": test_r2();
-      "r3": test_r3();
-      "r5": test_r5();
-      "r7": test_r7();
-      "r6", "phase": test_phase(blocks + 2);
-      "s4": test_s4();
-      "l1": test_l1();
-      "l2": test_l2();
-      "l3", "ring_change": test_l3();
-      "l5": test_l5();
+      "header_pairing": test_header_pairing();
+      "syndrome_bank_handover": test_syndrome_bank_handover();
+      "engine_busy_truncated_block": test_engine_busy_truncated_block();
+      "bitmaps_of_delivered_block": test_bitmaps_of_delivered_block();
+      "lost_row_meets_row_result": test_lost_row_meets_row_result();
+      "start_phase_sweep": test_start_phase_sweep(blocks + 2);
+      "parity_rows_and_columns": test_parity_rows_and_columns();
+      "truncated_block": test_truncated_block();
+      "lost_tlast_headers": test_lost_tlast_headers();
+      "ring_change": test_ring_change();
+      "slipped_bytes_and_marks": test_slipped_bytes_and_marks();
       "write_error": test_write_error();
       "ring_full": test_ring_full();
       "no_buffer": test_no_buffer();
-      "s1", "missing_header": test_missing_header();
-      "s2", "tvalid_pause": test_tvalid_pause();
-      "s3", "zero_lost": test_zero_lost();
-      "s5", "short_row": test_short_row();
+      "missing_header": test_missing_header();
+      "tvalid_pause": test_tvalid_pause();
+      "zero_lost_rows": test_zero_lost_rows();
+      "short_row": test_short_row();
       "reset": test_reset();
       "first_cycle": test_first_cycle();
       "sync": test_sync();

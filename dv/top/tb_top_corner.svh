@@ -323,7 +323,7 @@
   // Existing tests under the names of their cases
 
   task automatic test_17_failed_rows();
-    test_r5();
+    test_bitmaps_of_delivered_block();
     void'(tb_trace_block(tb_last_block()));
     expect_pass(1, 17, -1, "pass 1 fails seventeen rows");
     expect_pass(2, 11, -1, "pass 2 decodes errors only and fails eleven columns");

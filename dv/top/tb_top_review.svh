@@ -22,7 +22,7 @@ endtask
 task automatic test_b1_false_marks();
   int marks[5] = '{1, 2, 45, 46, 100};
   int id;
-  $display("[test] B1: false marks early in a row, slipped bytes, a cut row and a missing mark, four passes");
+  $display("[test] false marks early in a row, slipped bytes, a cut row and a missing mark, four passes");
   default_config(1, 4);
 
   foreach (marks[index]) begin
@@ -72,7 +72,7 @@ task automatic test_b1_early_marks();
   int marks[5] = '{137, 150, 170, 180, 181};
   int rows[2] = '{1, 207};
   int id;
-  $display("[test] B1: false marks late in a row and start marks repeated on the byte before, four passes");
+  $display("[test] false marks late in a row and start marks repeated on the byte before, four passes");
   default_config(1, 4);
 
   foreach (marks[index]) begin
@@ -96,7 +96,7 @@ endtask
 
 task automatic test_b1_short_rows();
   int lengths[3] = '{91, 120, 136};
-  $display("[test] B1: one short row followed by full rows, four passes");
+  $display("[test] one short row followed by full rows, four passes");
   default_config(1, 4);
   foreach (lengths[index]) begin
     int id;
@@ -163,7 +163,7 @@ task automatic check_old_producer(input string name, input int stream = 0);
   tb_check(expected >= 0 && longint'(value) == expected, name);
 endtask
 
-// Stream 0 on ring X at producer 5, then a commit to ring Y and block B1 on it
+// Stream 0 on ring X at producer 5, then a commit to ring Y
 task automatic ring_change_start(output longint ring_y, output longint ring_z, output int rises);
   ring_y = ring_base(0) + 64'h0080_0000;
   ring_z = ring_base(0) + 64'h00c0_0000;
@@ -182,7 +182,7 @@ task automatic ring_change_start(output longint ring_y, output longint ring_z, o
 endtask
 
 task automatic ring_change_finish(input longint ring_z, input int rises);
-  $display("[test] B2: ring Y records landed, switch visible");
+  $display("[test] ring Y records landed, switch visible");
   check_old_producer("OLD_PRODUCER holds the last index of ring X");
   check_switch_cause(rises, "the switch to ring Y raised RING_SWITCH");
   check_ring_status(0, "switch to ring Y visible, its change ended");
@@ -191,7 +191,7 @@ task automatic ring_change_finish(input longint ring_z, input int rises);
   tb_cfg_ring(0, ring_z, 4, RING_STRIDE);
   model_commit("change to ring Z refused while RING_SWITCH is set");
 
-  $display("[test] B2: software clears RING_SWITCH after the switch");
+  $display("[test] software clears RING_SWITCH after the switch");
   reg_write(REG_RING_STATUS, 0, 1);
   tb_switch_cleared(0);
   check_ring_status(0, "clear after the switch leaves nothing pending");
@@ -207,27 +207,27 @@ task automatic ring_change_finish(input longint ring_z, input int rises);
   check_counters();
 endtask
 
-// The second commit comes 20 cycles into B1 and is checked at its tlast
+// Commit the second change 20 cycles into the first carrier of ring Y
 task automatic ring_change_second_commit(input longint ring_z, input bit clear_first);
-  int b1;
+  int carrier;
   int seen;
-  b1 = tb_block_new();
+  carrier = tb_block_new();
   idle(64);
-  demod.send_header(header_for(0, b1));
+  demod.send_header(header_for(0, carrier));
   seen = demod.beats_seen;
   fork
-    demod.send_block(b1);
+    demod.send_block(carrier);
     begin
       wait (demod.beats_seen > seen);
       idle(10);
       if (clear_first) begin
-        $display("[test] B2: software clears RING_SWITCH before the first switch, at %0d", now);
+        $display("[test] software clears RING_SWITCH before the first switch, at %0d", now);
         reg_write(REG_RING_STATUS, 0, 1);
         tb_switch_cleared(0);
       end
       idle(10);
       tb_cfg_ring(0, ring_z, 4, RING_STRIDE);
-      model_commit("change to ring Z during B1, after B1 captured the change to Y", 40_000);
+      model_commit("change to ring Z during the first carrier, which captured the change to Y", 40_000);
     end
   join
   check_ring_status(0, "change to ring Y pending after the second commit");
@@ -239,7 +239,7 @@ task automatic test_b2_slow_clear();
   longint ring_y;
   longint ring_z;
   int rises;
-  $display("[test] B2: two ring changes within one block period, software slow to clear RING_SWITCH");
+  $display("[test] two ring changes within one block period, software slow to clear RING_SWITCH");
   ring_change_start(ring_y, ring_z, rises);
   ring_change_second_commit(ring_z, 1'b0);
   ring_change_finish(ring_z, rises);
@@ -249,7 +249,7 @@ task automatic test_b2_clear_between();
   longint ring_y;
   longint ring_z;
   int rises;
-  $display("[test] B2: two ring changes within one block period, RING_SWITCH cleared before the first switch");
+  $display("[test] two ring changes within one block period, RING_SWITCH cleared before the first switch");
   ring_change_start(ring_y, ring_z, rises);
   ring_change_second_commit(ring_z, 1'b1);
   ring_change_finish(ring_z, rises);
@@ -263,7 +263,7 @@ endfunction
 // Stream 1 idle after traffic, stream 2 never used
 task automatic test_b2_idle_stream();
   int rises[3];
-  $display("[test] B2: ring changed twice on idle streams, then traffic on them");
+  $display("[test] ring changed twice on idle streams, then traffic on them");
   default_config(int'(BUILD.streams), 2);
   require_pending_field();
   clear_causes(1 << INT_RING_SWITCH);
@@ -281,14 +281,14 @@ task automatic test_b2_idle_stream();
   end
 
   for (int stream = 1; stream < 3; stream++) rises[stream] = tb_switch_rises(stream);
-  $display("[test] B2: traffic on streams 1 and 2 after the changes");
+  $display("[test] traffic on streams 1 and 2 after the changes");
   for (int index = 0; index < 2; index++) begin
     send(tb_block_new(), 1, 64);
     send(tb_block_new(), 2, 64);
   end
   wait_records(longint'(latency_of(2)) + 20_000);
   for (int stream = 1; stream < 3; stream++) begin
-    $display("[test] B2: stream %0d made %0d switches", stream, tb_switch_rises(stream) - rises[stream]);
+    $display("[test] stream %0d made %0d switches", stream, tb_switch_rises(stream) - rises[stream]);
     check_ring_status(stream, $sformatf("stream %0d after its traffic", stream));
     if (tb_reg_expected(REG_OLD_PRODUCER, stream, 0) >= 0) check_old_producer("OLD_PRODUCER after the switch", stream);
   end
@@ -299,7 +299,7 @@ endtask
 
 task automatic test_b2_no_slots();
   int rises;
-  $display("[test] B2: ring changed to one without slots and back, with traffic");
+  $display("[test] ring changed to one without slots and back, with traffic");
   default_config(1, 2);
   require_pending_field();
   clear_causes(1 << INT_RING_SWITCH);
@@ -322,7 +322,7 @@ task automatic test_b2_no_slots();
   check_ring_status(0, "change back reached the output");
   check_switch_cause(rises, "no switch for the same ring");
 
-  $display("[test] B2: no slots again, then a new ring");
+  $display("[test] no slots again, then a new ring");
   tb_cfg_ring(0, ring_base(0), 0, RING_STRIDE);
   model_commit("change to no slots again");
   tb_cfg_ring(0, idle_ring(0, 1), 4, RING_STRIDE);
@@ -341,7 +341,7 @@ endtask
 task automatic test_b2_same_ring();
   int rises;
   int sent;
-  $display("[test] B2: ring changed and changed back before any block captured it");
+  $display("[test] ring changed and changed back before any block captured it");
   default_config(1, 2);
   require_pending_field();
   clear_causes(1 << INT_RING_SWITCH);
@@ -366,7 +366,7 @@ task automatic test_b2_same_ring();
       while ((tb_reg_expected(REG_RING_STATUS, 0, 0) & tb_ring_pending_mask()) != 0 || demod.blocks_sent == sent) begin
         @(posedge clk);
       end
-      $display("[test] B2: first carrier reached the output at %0d", now);
+      $display("[test] first carrier reached the output at %0d", now);
       check_ring_status(0, "change back ended by the first carrier");
       check_switch_cause(rises, "no switch for the same ring");
       tb_check(tb_expected_pending() > 0, "the second carrier is still on its way at the commit");
@@ -376,7 +376,7 @@ task automatic test_b2_same_ring();
   join
   rises = tb_switch_rises(0);
 
-  $display("[test] B2: a block captures ring Z after the second carrier of the old change");
+  $display("[test] a block captures ring Z after the second carrier of the old change");
   send(tb_block_new(), 0, 64);
   check_ring_status(0, "ring Z still pending after the old carrier");
   tb_cfg_ring(0, idle_ring(0, 3), 4, RING_STRIDE);
@@ -392,7 +392,7 @@ endtask
 // Row 100 cut to 130 bytes, row 207 failing pass 1, then a clean block
 task automatic test_b3_short_row_tail();
   int id;
-  $display("[test] B3: row 100 cut to 130 bytes, full rows to row 207, row 207 fails pass 1");
+  $display("[test] row 100 cut to 130 bytes, full rows to row 207, row 207 fails pass 1");
   default_config(1, 4);
   id = exact_block();
   for (int row = 195; row < 207; row++) tb_block_row_errors(id, row, 7 + row % 11, 3, 19, 0);
@@ -410,7 +410,7 @@ endtask
 task automatic test_c1_stray_bytes();
   int strays[6] = '{1, 50, 90, 91, 136, 150};
   int id;
-  $display("[test] C1: stray bytes before the row 0 mark, first beat unmarked, four passes");
+  $display("[test] stray bytes before the row 0 mark, first beat unmarked, four passes");
   default_config(1, 4);
 
   foreach (strays[index]) begin
@@ -418,9 +418,9 @@ task automatic test_c1_stray_bytes();
     for (int count = 0; count < strays[index]; count++) tb_block_insert(id, 0);
     tb_block_errors(id, 100, 10);
     if (tb_block_corrects(id, 4) != 0) begin
-      $display("[test] C1: %0d stray bytes, the model corrects the block, checked exact", strays[index]);
+      $display("[test] %0d stray bytes, the model corrects the block, checked exact", strays[index]);
     end else begin
-      $display("[test] C1: %0d stray bytes, the model does not correct the block, checked against the model",
+      $display("[test] %0d stray bytes, the model does not correct the block, checked against the model",
                strays[index]);
       tb_block_not_exact(id);
     end
@@ -434,7 +434,7 @@ endtask
 
 task automatic test_c3_cut_then_false_mark();
   int id;
-  $display("[test] C3: row 4 cut to 150 bytes, false mark 60 bytes into row 5, four passes");
+  $display("[test] row 4 cut to 150 bytes, false mark 60 bytes into row 5, four passes");
   default_config(1, 4);
   id = exact_block();
   tb_block_mark(id, tb_index(5, 60), 1);
@@ -455,7 +455,7 @@ task automatic test_b4_tlast_mark();
   int sent;
   longint first_tlast;
   longint second_arrival;
-  $display("[test] B4: row 205 cut to 100 bytes, mark of row 207 on tlast, next block back to back");
+  $display("[test] row 205 cut to 100 bytes, mark of row 207 on tlast, next block back to back");
   default_config(1, 4);
   first = exact_block();
   tb_block_errors(first, 100, 10);
@@ -485,7 +485,7 @@ task automatic test_b4_tlast_mark();
       second_arrival = demod.last_arrival;
     end
   join
-  $display("[test] B4: first block ended at %0d, second started at %0d", first_tlast, second_arrival);
+  $display("[test] first block ended at %0d, second started at %0d", first_tlast, second_arrival);
   tb_check(second_arrival == first_tlast + 1, "next block starts in the cycle after the tlast mark");
   wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
   check_counters();
@@ -495,18 +495,18 @@ endtask
 task automatic run_review_test(input string test, output bit found);
   found = 1'b1;
   case (test)
-    "b1_false_marks": test_b1_false_marks();
-    "b1_early_marks": test_b1_early_marks();
-    "b1_short_rows": test_b1_short_rows();
-    "b2_slow_clear": test_b2_slow_clear();
-    "b2_clear_between": test_b2_clear_between();
-    "b2_idle_stream": test_b2_idle_stream();
-    "b2_no_slots": test_b2_no_slots();
-    "b2_same_ring": test_b2_same_ring();
-    "b3_short_row_tail": test_b3_short_row_tail();
-    "b4_tlast_mark": test_b4_tlast_mark();
-    "c1_stray_bytes": test_c1_stray_bytes();
-    "c3_cut_then_false_mark": test_c3_cut_then_false_mark();
+    "false_marks_early_in_row": test_b1_false_marks();
+    "false_marks_late_in_row": test_b1_early_marks();
+    "one_short_row": test_b1_short_rows();
+    "two_ring_changes_slow_clear": test_b2_slow_clear();
+    "two_ring_changes_early_clear": test_b2_clear_between();
+    "ring_change_idle_streams": test_b2_idle_stream();
+    "ring_change_without_slots": test_b2_no_slots();
+    "ring_change_back_before_capture": test_b2_same_ring();
+    "short_row_then_failed_last_row": test_b3_short_row_tail();
+    "tlast_mark_truncated_block": test_b4_tlast_mark();
+    "stray_bytes_before_row_0": test_c1_stray_bytes();
+    "cut_row_then_false_mark": test_c3_cut_then_false_mark();
     default: found = 1'b0;
   endcase
 endtask
