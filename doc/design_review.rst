@@ -6,7 +6,8 @@ plan. They worked concrete cases through the plan and reported only faults they 
 case. A second review of the plan added six more cases (S1 to S6). An independent review of the design as
 built reported four cases (B1 to B4), of which two were found to hold. Every finding below was checked against
 the plan, and the plan was fixed as the table says. The last column names the tests that cover the case,
-by their names in ``make test`` (for example ``top_r1`` is the top-level test ``r1``).
+by their names in ``make test`` (for example ``top_header_pairing`` is the top-level test
+``header_pairing``).
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +26,7 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - Blocks are framed by ``tlast`` at all times and every framed block consumes its header. A block
        takes the newest header accepted since the previous block's first beat, older ones are stale
        and counted, and a block with several candidates is flagged.
-     - ``top_r1``, ``top_r1_enable`` (enable in mid-traffic with headers queued, a late header, an extra header)
+     - ``top_header_pairing``, ``top_enable_mid_traffic`` (enable in mid-traffic with headers queued, a late header, an extra header)
    * - R2
      - Block N+1 starts 65 cycles after block N ends and writes its row 0 syndromes into the bank that
        still holds block N's, because the banks changed hands only at ``T + D0``.
@@ -33,14 +34,14 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - Each block binds a syndrome bank at its first beat and every access carries it. Entries of an
        older block read as zero. A block is kept at its ``tlast`` only if the previous decode-complete
        has happened by ``T + 1``.
-     - ``top_r2``
+     - ``top_syndrome_bank_handover``
    * - R3
      - A truncated block dropped at its ``tlast`` still has bytes in flight toward its buffer while the
        buffer is being cleared, and its tail accumulates into the next block's bank.
      - high
      - The dropped block's remaining entries are squashed. Its buffer moves from filling to draining and
        is cleared only after ``T + D0``.
-     - ``top_r3``
+     - ``top_engine_busy_truncated_block``
    * - R4
      - At four Chien lanes the Chien stage is the bottleneck in every pass, so a four-pass ``L`` exceeds
        the block period.
@@ -54,46 +55,46 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - medium
      - Bitmaps describe the delivered block, from nonzero flags kept on every store write and from the
        rows' lost marks.
-     - ``top_r5``, ``scheduler_p8``
+     - ``top_bitmaps_of_delivered_block``, ``scheduler_p8``
    * - R6
      - ``L`` counted too few pass-1 rows of the next block, so decode-complete could fire while the
        corrector was still writing.
      - medium
      - ``L`` is a worst-case formula with every term, and the scheduler asserts that all passes have
        finished by ``T + L``.
-     - ``scheduler_sweep`` (all 182 start phases, completion assertion on), ``top_r6``
+     - ``scheduler_sweep`` (all 182 start phases, completion assertion on), ``top_start_phase_sweep``
    * - R7
      - A lost row's store write and a full row's pass-1 result meet on the one write port of the row
        store, and one of them is lost.
      - medium
      - The pass-1 result waits in a holding register while a lost row's write takes the port.
-     - ``top_r7``, ``ingest`` (runs of one-byte rows)
+     - ``top_lost_row_meets_row_result``, ``ingest`` (runs of one-byte rows)
    * - R8
      - The whole ``L`` budget assumes a two-cycle read-modify-write in the corrector. Two fixes of one row
        codeword in the same 16-byte word would read the word twice and the second write would undo the
        first.
      - medium
      - Reads and writes are paired with registered read data, and same-word fixes are merged.
-     - ``top_r8``, ``corrector`` (two and three fixes in one word)
+     - ``top_fixes_sharing_buffer_word``, ``corrector`` (two and three fixes in one word)
    * - L1
      - A block truncated after row 203 leaves rows 204 to 207 unwritten. They read as zero, are taken as
        good, and the column pass gets too few erasures.
      - high
      - The rows reached are latched at ``tlast``. Later rows are missing, marked lost and added to the
        pass-1 failure list.
-     - ``top_l1``, ``ingest`` (truncated block)
+     - ``top_truncated_block``, ``ingest`` (truncated block)
    * - L2
      - When a block's ``tlast`` is lost, the following block takes another drive's header.
      - high
      - Folded into R1. The newest candidate wins and older headers are stale.
-     - ``top_l2``
+     - ``top_lost_tlast_headers``
    * - L3
      - A ring change at a block boundary writes past the end of the new, smaller ring. Raw mode switched
        on with a stride sized for corrected blocks overruns the next slot.
      - high
      - Ring fields take effect when the DMA reaches the first block that captured them, with indices
        restarted. The record sits at a fixed offset past the raw block, and a short stride is refused.
-     - ``top_l3``, ``top_raw_boundary``, ``top_commit_refused`` (short stride refused), ``dma_dvd_128``
+     - ``top_ring_change``, ``top_raw_boundary``, ``top_commit_refused`` (short stride refused), ``dma_dvd_128``
    * - L4
      - The statistics window history is a RAM that holds random values after reset, so the first window
        sums are offset for good.
@@ -104,27 +105,27 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - One inserted byte or a false mark shifts every later row by one.
      - medium
      - Rows are indexed by their distance from the last accepted mark, rounded to whole rows.
-     - ``top_l5``, ``ingest`` (inserted and dropped byte, missing and false mark)
+     - ``top_slipped_bytes_and_marks``, ``ingest`` (inserted and dropped byte, missing and false mark)
    * - S1
      - A lost header makes the next block take the header of the block after it, and the pairing never
        recovers.
      - high
      - A header must be accepted no later than its block's first beat. A block without one is dropped
        and consumes no later header.
-     - ``top_s1``
+     - ``top_missing_header``
    * - S2
      - A pause of ``tvalid`` in mid-row lets a byte leave the fixed delay line before its row's pass-1
        fix is known, so a wrong byte is stored and the row's syndromes are cleared.
      - high
      - The delay line is a row FIFO. A row leaves it only after its pass-1 result has returned.
-     - ``top_s2``, ``ingest`` (200-cycle pauses)
+     - ``top_tvalid_pause``, ``ingest`` (200-cycle pauses)
    * - S3
      - Lost rows full of zeros have zero syndromes, so a later row pass accepts them and they are
        reported good. The column pass then loses them as erasures.
      - high
      - A lost row keeps a lost mark, fails every row pass and is reported failed until a column pass
        ends with at most ten failed columns.
-     - ``top_s3``
+     - ``top_zero_lost_rows``
    * - S4
      - Parity errors can give syndromes for which Berlekamp-Massey returns the locator 1 with register
        length 1. No root is found, the degree check passes and the word is accepted with nonzero
@@ -132,21 +133,21 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - high
      - The solver outputs its register length. A word is accepted only if the degree and the root count
        both equal it and ``2 L_r - f`` is within the parity count.
-     - ``top_s4``, ``engine_p8`` (acceptance against the reference codec)
+     - ``top_parity_rows_and_columns``, ``engine_p8`` (acceptance against the reference codec)
    * - S5
      - A row shorter than 91 bytes makes the next mark round to one row instead of two, so every later row
        is stored one row early.
      - high
      - An ignored mark is held. When the next mark comes a row or more after it, the held mark counts as
        the start of the next row.
-     - ``top_s5``, ``ingest`` (rows cut to 50 and 100 bytes)
+     - ``top_short_row``, ``ingest`` (rows cut to 50 and 100 bytes)
    * - S6
      - After a ring change, software cannot tell which old slots were filled, and a consumer write meant
        for the old ring is applied to the new one.
      - medium
      - The old ring's final producer index is latched with the switch bit. Until software clears the bit,
        consumer writes for the stream are ignored and another ring change is refused.
-     - ``top_commit_refused``, ``top_l3``, ``dma_dvd_128``, ``regs`` (ring change refused while switching)
+     - ``top_commit_refused``, ``top_ring_change``, ``dma_dvd_128``, ``regs`` (ring change refused while switching)
    * - B1
      - A false mark early in a row, most often a start mark repeated on the next byte, is ignored and
        held. The true mark of the next row comes at least 137 bytes after the held mark, so the held
@@ -158,7 +159,7 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
        mark is dropped. A false mark 137 to 181 bytes into a row is accepted, and the true mark that
        follows re-anchors the row when it lies nearer the row grid of the mark before. Both compares are
        registered one beat ahead.
-     - ``top_b1_false_marks``, ``top_b1_early_marks``, ``top_b1_short_rows``, ``ingest`` (false marks 1, 2, 45, 46, 100, 137,
+     - ``top_false_marks_early_in_row``, ``top_false_marks_late_in_row``, ``top_one_short_row``, ``ingest`` (false marks 1, 2, 45, 46, 100, 137,
        150, 170, 180 and 181 bytes into a row, a start mark on two consecutive bytes in either order,
        rows cut to 50, 91, 100, 120 and 136 bytes), ``framing_sweep`` (the framing rules against every
        false mark and short row of 1 to 181 bytes, and every inserted and dropped byte)
@@ -172,9 +173,10 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
        Every block that gets a record while it is pending carries it, and the first captures it. The
        change ends when the output reaches a carrying block. A ring change is refused while
        ``RING_SWITCH`` is set or the pending change is captured, and an uncaptured change is replaced.
-     - ``top_b2_slow_clear``, ``top_b2_clear_between``, ``top_b2_idle_stream``, ``top_b2_no_slots``,
-       ``top_b2_same_ring``, ``top_commit_refused``, ``regs`` (two ring commits with a slow clear and with a clear before the switch, a replaced
-       change of an idle stream, rings without slots, a change back to the output's ring, a late
+     - ``top_two_ring_changes_slow_clear``, ``top_two_ring_changes_early_clear``,
+       ``top_ring_change_idle_streams``, ``top_ring_change_without_slots``,
+       ``top_ring_change_back_before_capture``, ``top_commit_refused``, ``regs`` (two ring commits with a
+       slow clear and with a clear before the switch, a replaced change of an idle stream, rings without slots, a change back to the output's ring, a late
        carrier of an ended change), ``dma_dvd_128`` and ``dma_small_64`` (reached pulses and epochs in
        block order), ``ingest`` (carried bit and capture pulse)
    * - B3
@@ -183,7 +185,7 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - reported high, believed not to hold
      - None. The framer stores the bytes after a held mark in the current row and carries the skipped
        row in the skip count, so the release lag does not grow.
-     - ``top_b3_short_row_tail`` (also in the ``P = 16`` build), ``ingest`` (cut rows, hand-off checked
+     - ``top_short_row_then_failed_last_row`` (also in the ``P = 16`` build), ``ingest`` (cut rows, hand-off checked
        at exactly ``T + D0``)
    * - B4
      - A row-start mark on the ``tlast`` beat was reported to leave one of the two rows that end there
@@ -191,7 +193,7 @@ by their names in ``make test`` (for example ``top_r1`` is the top-level test ``
      - reported high, believed not to hold
      - None. An accepted mark on the ``tlast`` beat ends the current row and the row it opens in the
        same cycle, so two row-end records are written.
-     - ``top_b4_tlast_mark``, ``ingest`` (mark on the ``tlast`` beat of a truncated block)
+     - ``top_tlast_mark_truncated_block``, ``ingest`` (mark on the ``tlast`` beat of a truncated block)
    * - B5
      - The syndrome store relied on the register-file macros returning the old word when a read meets a
        write of the same word, and on the one-port macros holding their read data through write and idle
@@ -248,7 +250,7 @@ accumulator and the corrector never use read data that the macros leave undefine
        the block is shifted, as section Framing states.
      - ``ingest`` (1, 50, 90, 91, 136, 150 and 181 stray bytes), ``framing_sweep_stray`` (1 to 181 stray
        bytes, failing from 91 bytes on as section Framing states, listed as a known failure),
-       ``top_c1_stray_bytes``
+       ``top_stray_bytes_before_row_0``
    * - C2
      - Row ``r`` opens at ``A`` with its start mark repeated on the next byte, and row ``r`` also holds
        one inserted byte, so row ``r + 1`` starts at ``A + 183``. The repeat at ``A + 1`` is held. At
@@ -283,7 +285,7 @@ accumulator and the corrector never use read data that the macros leave undefine
        well as nearer it than ``A``. A third row is then lost only for ``n = 137`` with a false mark 46 or
        47 bytes in and for ``n = 138`` with one 46 bytes in.
      - ``ingest`` (row 4 cut to 150 bytes, false mark 60 bytes into row 5), ``framing_sweep``,
-       ``top_c3_cut_then_false_mark``
+       ``top_cut_row_then_false_mark``
    * - C4
      - A block of exactly 208 rows has a row-start mark on its ``tlast`` beat, which is the next block's
        row 0 mark seen one byte early. The mark lies 181 bytes after the start of row 207, so it is

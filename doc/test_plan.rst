@@ -64,18 +64,18 @@ Corner cases of the requirements
      - trace, ``c_lost_row_later_pass``, ``c_lost_row_cleared``
    * - Errors in parity bytes: parity columns, parity rows and both, and parity errors whose only
        nonzero syndrome is the first, which give the locator 1 with register length 1.
-     - ``top_parity_errors``, ``top_s4``
+     - ``top_parity_errors``, ``top_parity_rows_and_columns``
      - trace (``L_r = 1``, degree 0, failed)
    * - A candidate whose root lies in the shortened part of the row code, at the first and the last
        shortened position, and a two-root candidate with one valid root.
      - ``top_shortened_root``
      - trace (roots counted over the valid and the unshortened positions)
    * - Seventeen failed rows force an errors-only column pass.
-     - ``top_17_failed_rows`` (the same test as ``top_r5``)
+     - ``top_17_failed_rows`` (the block of ``top_bitmaps_of_delivered_block``, with its trace checked)
      - trace (17 failures, erasure list of pass 2 empty)
    * - Reset in mid-block while the next block's header has already been accepted and another is
        presented through the reset.
-     - ``top_reset_mid_block`` (the same test as ``top_reset``), ``top_reset_busy``
+     - ``top_reset_mid_block`` (the sequence of ``top_reset``, with the reset edges checked), ``top_reset_busy``
      - test checks at the reset edges
    * - A block for a stream without a ring is dropped without a record, as is a tag past the stream
        count, and the stream's next block is decoded once it has a ring.
@@ -123,74 +123,75 @@ unit tests named in that table are not repeated here.
      - Tests
      - Shown by
    * - R1, header pairing after enable, late, extra and lost ``tlast``
-     - ``top_r1``, ``top_r1_enable``
+     - ``top_header_pairing``, ``top_enable_mid_traffic``
      - ``c_discard_disabled``, ``c_stale_header``, ``c_record_multi_header``
    * - R2, syndrome banks change hands at short gaps
-     - ``top_r2``
+     - ``top_syndrome_bank_handover``
      - records compared with the model
    * - R3, a truncated block dropped for ``ENGINE_BUSY``
-     - ``top_r3``
+     - ``top_engine_busy_truncated_block``
      - ``c_drop_engine_busy``
    * - R4, four Chien lanes
      - ``top_p4``
      - exact ``L`` in every record
    * - R5, bitmaps of the delivered block
-     - ``top_r5``, ``top_17_failed_rows``
+     - ``top_bitmaps_of_delivered_block``, ``top_17_failed_rows``
      - trace
    * - R6, next-block rows against the later passes
-     - ``top_r6``
+     - ``top_start_phase_sweep``
      - exact ``L`` in every record
    * - R7, a lost row's write meets a pass-1 result
-     - ``top_r7``
+     - ``top_lost_row_meets_row_result``
      - ``c_record_lost_rows``
    * - R8, two fixes in one buffer word
-     - ``top_r8``
+     - ``top_fixes_sharing_buffer_word``
      - records compared with the model
    * - L1, missing rows after a truncated block
-     - ``top_l1``
+     - ``top_truncated_block``
      - ``c_record_lost_rows``
    * - L2, lost ``tlast`` and the next block's header
-     - ``top_l2``
+     - ``top_lost_tlast_headers``
      - ``c_stale_header``
    * - L3, ring change and raw mode
-     - ``top_l3``, ``top_raw_boundary``, ``top_commit_refused``
+     - ``top_ring_change``, ``top_raw_boundary``, ``top_commit_refused``
      - ``c_ring_switch``, ``c_record_ring_switch``, ``c_commit_refused``
    * - L4, statistics window after reset
      - ``top_errors``
      - statistics compared with the model
    * - L5, slipped byte and false mark
-     - ``top_l5``
+     - ``top_slipped_bytes_and_marks``
      - ``c_record_lost_rows``
    * - S1, lost header
-     - ``top_s1``
+     - ``top_missing_header``
      - ``c_drop_no_header``
    * - S2, ``tvalid`` pause in mid-row
-     - ``top_s2``
+     - ``top_tvalid_pause``
      - records compared with the model
    * - S3, lost rows full of zeros
-     - ``top_s3``, ``top_lost_row_third_pass``
+     - ``top_zero_lost_rows``, ``top_lost_row_third_pass``
      - ``c_lost_row_cleared``, ``c_row_forced_fail``
    * - S4, parity errors giving the locator 1
-     - ``top_s4``, ``top_parity_errors``
+     - ``top_parity_rows_and_columns``, ``top_parity_errors``
      - trace (``L_r = 1``, degree 0)
    * - S5, short rows
-     - ``top_s5``
+     - ``top_short_row``
      - ``c_record_lost_rows``
    * - S6, ring change while ``RING_SWITCH`` is set
-     - ``top_commit_refused``, ``top_l3``
+     - ``top_commit_refused``, ``top_ring_change``
      - ``c_ring_switch``, ``c_commit_refused``
    * - B1, false marks and short rows under the held-mark and re-anchor rules
-     - ``top_b1_false_marks``, ``top_b1_early_marks``, ``top_b1_short_rows``
+     - ``top_false_marks_early_in_row``, ``top_false_marks_late_in_row``, ``top_one_short_row``
      - ``c_record_lost_rows``
    * - B2, ring changes that are pending, captured and reached
-     - ``top_b2_slow_clear``, ``top_b2_clear_between``, ``top_b2_idle_stream``, ``top_b2_no_slots``,
-       ``top_b2_same_ring``, ``top_commit_refused``
+     - ``top_two_ring_changes_slow_clear``, ``top_two_ring_changes_early_clear``,
+       ``top_ring_change_idle_streams``, ``top_ring_change_without_slots``,
+       ``top_ring_change_back_before_capture``, ``top_commit_refused``
      - ``c_commit_refused``, ``c_ring_switch``
    * - B3, bytes after a held mark at the tail of a short row
-     - ``top_b3_short_row_tail``, also in the sixteen-lane build
+     - ``top_short_row_then_failed_last_row``, also in the sixteen-lane build
      - records compared with the model
    * - B4, a mark on a ``tlast`` beat
-     - ``top_b4_tlast_mark``
+     - ``top_tlast_mark_truncated_block``
      - records compared with the model
 
 Cover points
