@@ -87,10 +87,9 @@ module tb_apb_driver #(
     end
   end
 
-  // Run one transfer, setup then access phase
-  task automatic transfer(input bit write, input int address, input int wdata, output int rdata,
-                          output bit error);
-    bus.get(1);
+  // Run one transfer on a bus already held
+  task automatic run_transfer(input bit write, input int address, input int wdata, output int rdata,
+                              output bit error);
     request_write = write;
     request_address = address;
     request_wdata = wdata;
@@ -99,7 +98,27 @@ module tb_apb_driver #(
     wait (done);
     rdata = response_data;
     error = response_error;
+  endtask
+
+  // Run one transfer, setup then access phase
+  task automatic transfer(input bit write, input int address, input int wdata, output int rdata,
+                          output bit error);
+    bus.get(1);
+    run_transfer(write, address, wdata, rdata, error);
     bus.put(1);
+  endtask
+
+  // Write with its access phase in the given cycle, or as soon after it as the bus allows. The request
+  // is raised at the falling edge two cycles ahead, so the rising edge that starts the setup phase always
+  // sees it.
+  task automatic write_in_cycle(input int address, input int data, input longint access_cycle);
+    int rdata;
+    bit error;
+    bus.get(1);
+    do @(negedge clk_i); while (now_i < access_cycle - 2);
+    run_transfer(1'b1, address, data, rdata, error);
+    bus.put(1);
+    if (error) $error("APB write of %h to %h returned PSLVERR", data, address);
   endtask
 
   task automatic write(input int address, input int data);

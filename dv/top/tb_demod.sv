@@ -41,6 +41,8 @@ module tb_demod #(
   int beats_seen;
   int headers_accepted;
   int blocks_sent;
+  int blocks_started = 0;
+  longint largest_gap = -1;
 
   initial begin
     data_req_o = '0;
@@ -101,8 +103,8 @@ module tb_demod #(
     wait_header_taken();
   endtask
 
-  // Queue the beats of one block, pausing tvalid at random, and wait until all are taken
-  task automatic send_block(input int id, input int pause_index = -1, input int pause_cycles = 0);
+  // Queue the beats of one block behind any queued before, pausing tvalid at random
+  task automatic queue_block(input int id, input int pause_index = -1, input int pause_cycles = 0);
     int count;
     int packed_beat;
     slot_t slot;
@@ -122,6 +124,11 @@ module tb_demod #(
       slot.last = packed_beat[10];
       beats.push_back(slot);
     end
+  endtask
+
+  // Queue one block and wait until all its beats are taken
+  task automatic send_block(input int id, input int pause_index = -1, input int pause_cycles = 0);
+    queue_block(id, pause_index, pause_cycles);
     wait (beats.size() == 0);
   endtask
 
@@ -139,7 +146,9 @@ module tb_demod #(
       if (data_req_o.tvalid && data_rsp_i.tready) begin
         if (!in_block) begin
           void'(tb_block_start(sending.size() > 0 ? sending[0] : -1, now_i));
+          if (blocks_started > 0 && now_i - last_tlast - 1 > largest_gap) largest_gap = now_i - last_tlast - 1;
           last_arrival <= now_i;
+          blocks_started++;
         end
         beats_seen++;
         if (data_req_o.tlast) begin

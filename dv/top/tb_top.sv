@@ -164,6 +164,54 @@ module tb #(
     apb.read(tb_reg(which, stream, count), data);
   endtask
 
+  // Commit timing
+
+  // With timed_commits set, the model takes each commit at the end of the cycle in which the design must
+  // apply it, found from the COMMIT write on the bus and the blocks on the data stream. Otherwise the model
+  // takes it once COMMIT reads zero, which is right only while idle cycles separate the blocks.
+  bit timed_commits = 1'b0;
+  bit commit_waiting = 1'b0;
+  bit commit_at_tlast;
+  longint commit_effect = -1;
+  longint shadow_access = -2;
+  int commits_timed = 0;
+
+  function automatic bit shadow_register(input int address);
+    int shadow;
+    int data;
+    for (int index = 0; index < tb_cfg_write_count(); index++) begin
+      tb_cfg_write(index, shadow, data);
+      if (shadow == address) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Take effect in the first cycle from the access phase that is free of a block or is a tlast cycle,
+  // but never in the cycle after the access phase of a shadow write
+  always @(posedge clk) begin
+    bit access;
+    bit beat;
+    if (!rst_n) begin
+      commit_waiting = 1'b0;
+    end else if (timed_commits) begin
+      access = apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite;
+      if (access && int'(apb_req.paddr) == tb_reg(REG_COMMIT, 0, 0)) begin
+        if (apb_req.pwdata[0]) commit_waiting = 1'b1;
+      end else if (access && shadow_register(int'(apb_req.paddr))) begin
+        shadow_access = now;
+      end
+      beat = data_req.tvalid && data_rsp.tready;
+      if (commit_waiting && now != shadow_access + 1 && (beat ? data_req.tlast : !demod.in_block)) begin
+        commit_waiting = 1'b0;
+        commit_effect = now;
+        commit_at_tlast = beat;
+        commits_timed++;
+        tb_cfg_commit_at(now);
+      end
+      tb_cfg_due(now);
+    end
+  end
+
   // Program the shadow copy, commit, and wait for it to become active
   task automatic commit_config(input bit expect_refused = 1'b0, input int max_tries = 32);
     int address;
@@ -187,7 +235,7 @@ module tb #(
       tb_check(data != 0, "refused commit reports its cause");
     end else begin
       tb_check(active == tb_cfg_ctrl_value(), "commit becomes active between blocks");
-      tb_cfg_committed();
+      if (!timed_commits) tb_cfg_committed();
     end
   endtask
 

@@ -50,6 +50,8 @@ package tb_top_pkg;
   import "DPI-C" function int tb_trace_lost_rows(input int pass);
   import "DPI-C" function int tb_trace_row_lost(input int row);
   import "DPI-C" function int tb_trace_row_flags(input int row);
+  import "DPI-C" function int tb_trace_rows_received();
+  import "DPI-C" function int tb_trace_over_length();
   import "DPI-C" function int tb_trace_rows_failed();
   import "DPI-C" function int tb_trace_cols_failed();
   import "DPI-C" function int tb_trace_column_errors(input int pass, input int col);
@@ -69,6 +71,10 @@ package tb_top_pkg;
   import "DPI-C" function int tb_cfg_ctrl_value();
   import "DPI-C" function int tb_cfg_passes_active();
   import "DPI-C" function void tb_cfg_committed();
+  import "DPI-C" function void tb_cfg_commit_at(input longint cycle);
+  import "DPI-C" function void tb_cfg_due(input longint cycle);
+  import "DPI-C" function int tb_commit_timed_status();
+  import "DPI-C" function longint tb_ring_base(input int stream);
   import "DPI-C" function int tb_reg(input int which, input int stream, input int count);
   import "DPI-C" function longint tb_reg_expected(input int which, input int stream, input int count);
   import "DPI-C" function int tb_commit_expected();
@@ -132,7 +138,8 @@ package tb_top_pkg;
     REG_TIME_LOAD_HI,
     REG_INT_ENABLE,
     REG_COUNT_QUEUE_FULL,
-    REG_CTRL
+    REG_CTRL,
+    REG_ACTIVE_POLICY
   } reg_select_e;
 
   // Model outcomes

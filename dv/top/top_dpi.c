@@ -104,6 +104,11 @@ static int blocks_in;
 static int write_errors_seen;
 static int verbose = 1;
 
+static dnd_config_t timed_config;
+static long long timed_cycle;
+static int timed_due;
+static int timed_status;
+
 static int pending_consumer_stream = -1;
 static uint32_t pending_consumer_value;
 static int consumer_follow = 1;
@@ -180,6 +185,7 @@ void tb_model_reset(void) {
   dnd_config_default(&config);
   dnd_system_init(&system_model, geometry, latency, handoff);
   pending_consumer_stream = -1;
+  timed_due = 0;
 }
 
 /* Blocks */
@@ -437,6 +443,14 @@ int tb_trace_row_flags(int row) {
   return trace_framed.flag_overflow[row] ? -1 : trace_framed.flag_count[row];
 }
 
+int tb_trace_rows_received(void) {
+  return trace_framed.rows_received;
+}
+
+int tb_trace_over_length(void) {
+  return trace_framed.over_length;
+}
+
 int tb_trace_rows_failed(void) {
   return trace_decoded.stats.rows_uncorrectable;
 }
@@ -572,11 +586,9 @@ int tb_commit_expected(void) {
   return (int)dnd_commit_check(&system_model, &config);
 }
 
-/* Make the committed copy active in the model */
-void tb_cfg_committed(void) {
-  dnd_system_config(&system_model, &config);
+static void remember_rings(const dnd_config_t *value) {
   for (int stream = 0; stream < geometry->streams; stream++) {
-    const dnd_ring_t *ring = &config.ring[stream];
+    const dnd_ring_t *ring = &value->ring[stream];
     int known = 0;
     if (ring->slots == 0) continue;
     for (int index = 0; index < rings_seen_count[stream]; index++) {
@@ -585,6 +597,41 @@ void tb_cfg_committed(void) {
     }
     if (!known && rings_seen_count[stream] < MAX_RINGS_SEEN) rings_seen[stream][rings_seen_count[stream]++] = *ring;
   }
+}
+
+/* Make the committed copy active in the model */
+void tb_cfg_committed(void) {
+  dnd_system_config(&system_model, &config);
+  remember_rings(&config);
+}
+
+/* Commit whose cycle the testbench has worked out: the shadow copy is taken there and applied to the model
+   before any event of a later cycle */
+
+void tb_cfg_commit_at(long long cycle) {
+  timed_config = config;
+  timed_cycle = cycle;
+  timed_due = 1;
+}
+
+static void timed_commit_apply(long long cycle) {
+  if (!timed_due || cycle <= timed_cycle) return;
+  timed_due = 0;
+  timed_status = (int)dnd_system_commit(&system_model, &timed_config);
+  if (timed_status == 0) remember_rings(&timed_config);
+  if (verbose) {
+    printf("[model] commit at the end of cycle %lld: %s, passes %d\n", timed_cycle,
+           timed_status ? "refused" : "active", system_model.active.passes);
+  }
+}
+
+void tb_cfg_due(long long cycle) {
+  timed_commit_apply(cycle);
+}
+
+/* COMMIT_STATUS of the last timed commit */
+int tb_commit_timed_status(void) {
+  return timed_status;
 }
 
 /* Register offsets from the software header */
@@ -620,7 +667,8 @@ enum {
   REG_TIME_LOAD_HI,
   REG_INT_ENABLE,
   REG_COUNT_QUEUE_FULL,
-  REG_CTRL
+  REG_CTRL,
+  REG_ACTIVE_POLICY
 };
 
 int tb_reg(int which, int stream, int count) {
@@ -657,6 +705,7 @@ int tb_reg(int which, int stream, int count) {
     case REG_INT_ENABLE: return DND_INT_ENABLE_OFFSET;
     case REG_COUNT_QUEUE_FULL: return DND_COUNT_DROPPED_QUEUE_FULL_OFFSET;
     case REG_CTRL: return DND_CTRL_OFFSET;
+    case REG_ACTIVE_POLICY: return DND_ACTIVE_POLICY_OFFSET;
     default: return -1;
   }
 }
@@ -670,6 +719,11 @@ int tb_ring_pending_mask(void) {
 #endif
 }
 
+/* Base of the ring the output uses for a stream */
+long long tb_ring_base(int stream) {
+  return system_model.ring[stream].ring_valid ? (long long)system_model.ring[stream].ring.base : -1;
+}
+
 /* Switches of a stream the output has made visible so far */
 int tb_switch_rises(int stream) {
   return system_model.ring[stream].switch_rises;
@@ -679,6 +733,8 @@ int tb_switch_rises(int stream) {
 long long tb_reg_expected(int which, int stream, int count) {
   const dnd_system_t *model = &system_model;
   switch (which) {
+    case REG_ACTIVE_CTRL: return ctrl_value(&model->active);
+    case REG_ACTIVE_POLICY: return policy_value(&model->active);
     case REG_PRODUCER: return model->ring[stream].producer;
     case REG_OLD_PRODUCER: return model->ring[stream].ring_switch ? (long long)model->ring[stream].old_producer : -1;
     case REG_RING_STATUS:
@@ -714,6 +770,7 @@ long long tb_reg_expected(int which, int stream, int count) {
 /* Traffic seen at the ports */
 
 void tb_header(long long cycle, long long value) {
+  timed_commit_apply(cycle);
   dnd_system_header(&system_model, (uint64_t)cycle, (uint64_t)value);
 }
 
@@ -744,6 +801,7 @@ static void report(const dnd_expected_t *item, const char *when, long long cycle
 /* Take in the first beat of a block */
 int tb_block_start(int id, long long arrival) {
   dnd_expected_t *item = (dnd_expected_t *)calloc(1, sizeof(*item));
+  timed_commit_apply(arrival);
   blocks_in++;
   if (block_open) fail("block started while the previous one is still open");
   dnd_system_start(&system_model, (uint64_t)arrival, item);
@@ -773,6 +831,7 @@ int tb_block_start(int id, long long arrival) {
 int tb_block_sent(int id, long long tlast) {
   dnd_expected_t *item = open_block;
   dnd_expected_t closed;
+  timed_commit_apply(tlast);
   if (!block_open) {
     fail("block %d ended without a first beat", id);
     return -1;
@@ -868,6 +927,7 @@ void tb_mem_response(long long address, int bytes, long long time, int response)
   uint64_t last = first + (uint64_t)bytes - 1;
   const uint64_t record_offset = dnd_record_offset(geometry);
 
+  timed_commit_apply(time);
   if (response != 0) write_errors_seen++;
   for (int stream = 0; stream < geometry->streams; stream++) {
     for (int index = 0; index < rings_seen_count[stream]; index++) {
