@@ -112,6 +112,12 @@ TOP_RUNS_REVIEW := false_marks_early_in_row false_marks_late_in_row one_short_ro
 	short_row_then_failed_last_row tlast_mark_truncated_block stray_bytes_before_row_0 cut_row_then_false_mark
 TOP_RUNS += $(TOP_RUNS_REVIEW)
 
+# Commits at block boundaries, ring changes after a refused drop record and the end of a block
+TOP_RUNS_BOUNDARY := commit_back_to_back commit_one_beat_block commit_in_last_beat ring_change_after_refused_drop \
+	mark_on_last_beat false_mark_in_last_row one_beat_over_length mark_past_last_row false_mark_before_inserted_byte \
+	repeated_mark_with_inserted_byte
+TOP_RUNS += $(TOP_RUNS_BOUNDARY)
+
 # Corner cases of the requirements
 TOP_RUNS_CORNER := row_10_erasures row_11_erasures col_2e_f_16 col_2e_f_17 lost_row_third_pass parity_errors \
 	shortened_root 17_failed_rows reset_mid_block stream_without_ring

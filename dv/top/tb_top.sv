@@ -1319,6 +1319,7 @@ module tb #(
   `include "tb_top_review.svh"
   `include "tb_top_corner.svh"
   `include "tb_top_long.svh"
+  `include "tb_top_boundary.svh"
 
   // Watchdog
   initial begin
@@ -1417,7 +1418,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 3;
+  localparam int GROUPS = 4;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1443,6 +1444,14 @@ module tb #(
     bit found;
     @(group_start);
     run_long_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_boundary_test(group_test, found);
     group_found |= found;
     groups_done++;
   end
