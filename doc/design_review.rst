@@ -300,7 +300,7 @@ accumulator and the corrector never use read data that the macros leave undefine
        to 181 bytes into row 207 still opens a row past the last row, so row 207 is lost, but the block
        is not flagged. ``rows_received`` is ``min(rA + 1, ROWS)`` and reads ``ROWS`` after such a mark.
      - ``top_mark_on_last_beat``, ``top_false_mark_in_last_row``, ``top_one_beat_over_length``,
-       ``ingest``, ``framing_sweep``
+       ``top_mark_past_last_row``, ``ingest``, ``framing_sweep``
    * - C5
      - A commit gives stream ``s`` a new ring, so a change is pending. The next block of ``s`` is dropped
        for want of a buffer while twelve drop records wait, so its drop record is refused and it gets no
@@ -315,8 +315,7 @@ accumulator and the corrector never use read data that the macros leave undefine
      - The interface specification now says what the design does. The refused drop record has captured the
        change, which ends with the stream's next block that reaches the output, so further ring changes of
        the stream are refused until then.
-     - none yet. The lock-out and the reference model's different reading are listed among the known
-       issues of the README
+     - ``top_ring_change_after_refused_drop``
    * - C6
      - Blocks arrive back to back, each first beat in the cycle after the previous ``tlast``, which
        section Data stream allows. A commit takes effect only at the end of a cycle in which no block is
@@ -328,7 +327,7 @@ accumulator and the corrector never use read data that the macros leave undefine
      - high
      - The interface specification now states that the ``tlast`` cycle is open, so blocks sent with no idle
        cycle between them hold a commit off. The design is unchanged.
-     - none yet. Listed among the known issues of the README
+     - ``top_commit_back_to_back``, ``top_commit_one_beat_block``, ``top_commit_in_last_beat``
    * - C7
      - The design description gives as the reason why the row FIFO cannot collide that a byte leaves it
        less than ``D0`` cycles after it arrives. With ``tvalid`` low for 1,000 cycles in mid-row, the

@@ -194,6 +194,64 @@ unit tests named in that table are not repeated here.
      - ``top_tlast_mark_truncated_block``
      - records compared with the model
 
+Commits, ring changes and the end of a block
+--------------------------------------------
+
+These tests check the rules for commits at block boundaries, ring changes after a refused drop record
+and the framing at the end of a block. In the commit tests the blocks are sent back to back, each first
+beat in the cycle after the previous ``tlast``. The testbench plans the cycle of every beat before it
+queues the blocks, watches the COMMIT write on the bus and the beats on the data stream, and hands the
+shadow copy to the model at the end of the cycle in which the commit must take effect. That cycle is the
+first one from the access phase of the COMMIT write that is free of an open block or is a ``tlast``
+cycle, but never the cycle directly after the access phase of a shadow write. The test then checks that
+the planned cycle and the observed one agree, that COMMIT read one up to that cycle and zero after it,
+and that COMMIT_STATUS, ACTIVE_CTRL and ACTIVE_POLICY equal the model's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Tests
+     - Shown by
+   * - Ten blocks back to back over three streams. A commit that changes the pass count and one that
+       moves a ring, each requested in mid-block, apply from the next block on.
+     - ``top_commit_back_to_back``
+     - effect cycle equal to the planned ``tlast``, records compared with the model
+   * - The same with one-beat blocks at the boundaries. One commit is written in the single cycle of a
+       one-beat block. A one-beat block that follows a decoded block is dropped because the engine is
+       still busy, and the block after it finds no free syndrome bank.
+     - ``top_commit_one_beat_block``
+     - effect cycle, ``c_drop_engine_busy``, ``c_drop_no_bank``, records compared with the model
+   * - COMMIT written in the ``tlast`` cycle, with the next block in the following cycle.
+     - ``top_commit_in_last_beat``
+     - effect cycle, records compared with the model
+   * - A ring change for an idle stream after its drop record was refused for want of queue room. A
+       second change is taken, the next block lands in the second ring, and RING_PENDING reads one
+       after that block's first beat and zero once its record has landed.
+     - ``top_ring_change_after_refused_drop``
+     - ``c_drop_queue_full``, ``c_ring_switch``, RING_STATUS compared with the model
+   * - A full block with a row-start mark on its ``tlast`` beat keeps its last row and is not flagged.
+     - ``top_mark_on_last_beat``
+     - model framing, records and COUNT_OVER_LENGTH compared with the model
+   * - A false mark 150 bytes into the last row loses that row only, and the block is not flagged.
+     - ``top_false_mark_in_last_row``
+     - model framing, records and COUNT_OVER_LENGTH compared with the model
+   * - A block of ``ROWS * COLS + 1`` beats is flagged over-length.
+     - ``top_one_beat_over_length``
+     - ``c_over_length``, COUNT_OVER_LENGTH compared with the model
+   * - A mark that jumps past the last row gives ``ROWS`` rows received and no over-length flag.
+     - ``top_mark_past_last_row``
+     - model framing, records compared with the model
+   * - A false mark 181 bytes into a row that holds one inserted byte costs that row and the next only.
+     - ``top_false_mark_before_inserted_byte``
+     - model framing, block delivered exact
+   * - A start mark repeated on the next byte in a row that holds one inserted byte. The framing rules
+       keep the held mark for a row cut to one byte, so every later row moves one row late. This test
+       is listed as a known failure.
+     - ``top_repeated_mark_with_inserted_byte``
+     - model framing (fails by the rules)
+
 Cover points
 ------------
 
