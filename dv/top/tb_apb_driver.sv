@@ -75,6 +75,11 @@ module tb_apb_driver #(
           waited++;
           if (apb_rsp_i.pready || waited >= TIMEOUT_CYCLES) begin
             if (!apb_rsp_i.pready) $error("APB transfer at %h got no PREADY", request_address);
+
+            // Flag unknown read data, which the two-state copy below would turn into zeros
+            if (!request_write && $isunknown(apb_rsp_i.prdata)) begin
+              $error("APB read of %h returned unknown bits %h", request_address, apb_rsp_i.prdata);
+            end
             response_data = apb_rsp_i.prdata;
             response_error = apb_rsp_i.pslverr;
             apb_req_o <= '0;
