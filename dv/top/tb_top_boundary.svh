@@ -209,7 +209,7 @@ task automatic test_commit_one_beat_block();
 
   wait_records(longint'(latency_of(3)) + 2 * BLOCK_PERIOD);
   check_ring_status(1, "ring change of stream 1 ended");
-  tb_check(tb_ring_base(1) == moved, "the drop record of block 4 and block 7 were written into the new ring");
+  tb_check(tb_ring_base(1) == moved, "blocks 4 and 7 of stream 1 were written into the new ring");
   $display("[case] %0d blocks dropped for a busy engine and %0d for want of a syndrome bank",
            tb_reg_expected(REG_COUNT_ENGINE_BUSY, 0, 0), tb_reg_expected(REG_COUNT_NO_BANK, 0, 0));
   tb_check(tb_reg_expected(REG_COUNT_ENGINE_BUSY, 0, 0) > 0, "a one-beat block at a boundary is dropped in the model");
