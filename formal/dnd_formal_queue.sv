@@ -108,6 +108,17 @@ module dnd_formal_queue (
     assign entry_buffer[slot] = entry[slot].buffer;
   end
 
+  // Drop records waiting in the cycle before, counting one that arrived and not one that left
+  logic [4:0] waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= drop_level + 5'(push && !arrival_buffered);
+    end
+  end
+
   // Count what is held and where each owned buffer sits
   logic [5:0] shadow_level_q;
   logic [BUF_COUNT-1:0][3:0] slot_of_q;
@@ -190,8 +201,9 @@ module dnd_formal_queue (
       // Queue or refuse every arrival, never both
       a_admit_or_refuse :
       assert (push == (arrival_valid_i && !overflow) && (!overflow || arrival_valid_i));
-      a_refuse_drop_only :
-      assert (!overflow || (!arrival_buffered && drop_level == 5'(DROP_SLOTS)));
+      a_refuse_when_full :
+      assert (overflow == (arrival_valid_i && !arrival_buffered && waiting_q >= 5'(DROP_SLOTS)));
+      a_waiting_covers_level : assert (drop_level <= waiting_q);
 
       // Never overwrite a held entry
       a_push_room : assert (!push || level < 5'(DEPTH));

@@ -44,7 +44,8 @@ module dnd_formal_queue_dut (
       .pop_i              (pop_i),
       .release_i          (pop_i && head_has_buffer),
       .release_buffer_i   (head_o.buffer),
-      .overflow_o         (overflow_o)
+      .overflow_o         (overflow_o),
+      .drop_room_o        ()
   );
 
   // Release the buffer of a popped block as the DMA does

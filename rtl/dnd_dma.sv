@@ -20,6 +20,7 @@ module dnd_dma #(
     input completion_t completion_i,
     input logic fill_drop_i,  // dropped at its tlast (from the ingest, at T + D0)
     input logic [dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
+    output logic drop_room_o,  // a drop record of a block whose first beat is now will be queued
     // Buffer reads and release
     output logic buf_valid_o,
     output buf_access_t buf_o,
@@ -155,7 +156,8 @@ module dnd_dma #(
       .pop_i              (finish),
       .release_i          (finish && head_has_buffer),
       .release_buffer_i   (head.buffer),
-      .overflow_o         (overflow)
+      .overflow_o         (overflow),
+      .drop_room_o        (drop_room_o)
   );
 
   assign head_has_buffer = head.drop_reason == DROP_NONE;

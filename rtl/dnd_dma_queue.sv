@@ -25,7 +25,8 @@ module dnd_dma_queue #(
     input  logic                                pop_i,
     input  logic                                release_i,
     input  logic        [dnd_pkg::BUF_ID_W-1:0] release_buffer_i,
-    output logic                                overflow_o
+    output logic                                overflow_o,
+    output logic                                drop_room_o
 );
 
   import dnd_pkg::*;
@@ -77,17 +78,22 @@ module dnd_dma_queue #(
   logic                        arrival_is_drop;
   logic                        head_is_drop;
   logic                        push;
-  logic                        drop_room;
+  logic                        drop_room_q;
+  logic                        drop_room_next;
   completion_t                 completions_q   [BUF_COUNT];
   completion_t                 completion_kept;
   logic        [BUF_COUNT-1:0] done_q;
   logic        [BUF_COUNT-1:0] fill_dropped_q;
 
   // Admit every buffered block and drops while they have room
+  // The room for a drop is settled in the cycle of the block's first beat, one cycle before it
+  // arrives here, so that the ingest knows then whether the block gets a record. A drop record
+  // that leaves in that cycle still counts as waiting.
   assign arrival_is_drop = arrival_i.drop_reason != DROP_NONE;
-  assign drop_room = drop_level_q < LEVEL_W'(DROP_SLOTS);
-  assign push = arrival_valid_i && (!arrival_is_drop || drop_room);
-  assign overflow_o = arrival_valid_i && arrival_is_drop && !drop_room;
+  assign drop_room_next = drop_level_q + LEVEL_W'(push && arrival_is_drop) < LEVEL_W'(DROP_SLOTS);
+  assign drop_room_o = drop_room_next;
+  assign push = arrival_valid_i && (!arrival_is_drop || drop_room_q);
+  assign overflow_o = arrival_valid_i && arrival_is_drop && !drop_room_q;
 
   always_comb begin
     arrival_entry.header       = arrival_i.header;
@@ -117,7 +123,9 @@ module dnd_dma_queue #(
       read_q       <= '0;
       level_q      <= '0;
       drop_level_q <= '0;
+      drop_room_q  <= 1'b1;
     end else begin
+      drop_room_q <= drop_room_next;
       if (push) begin
         write_q <= write_q == LAST ? '0 : write_q + 1'b1;
       end
@@ -205,6 +213,16 @@ module dnd_dma_queue #(
 
 `ifndef SYNTHESIS
   logic [BUF_COUNT-1:0] owned_q;
+  logic [  LEVEL_W-1:0] waiting_q;
+
+  // Count the drop records of the cycle before, including one that arrived or left in it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= drop_level_q + LEVEL_W'(push && arrival_is_drop);
+    end
+  end
 
   // Track which buffers have an entry in service
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,8 +279,13 @@ module dnd_dma_queue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !arrival_valid_i |-> !push && !overflow_o);
   a_refuse_drop_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_o |-> arrival_is_drop);
+  a_refuse_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      overflow_o |-> arrival_is_drop && int'(drop_level_q) == DROP_SLOTS);
+      overflow_o == (arrival_valid_i && arrival_is_drop && int'(waiting_q) >= DROP_SLOTS));
+  a_drop_room_real :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_room_q |-> int'(drop_level_q) < DROP_SLOTS);
 
   // Pointers agree with the level
   a_pointers_level :

@@ -77,9 +77,10 @@ module dnd_ingest #(
     output logic handoff_valid_o,  // at T + D0 for kept and dropped-at-tlast blocks
     output handoff_t handoff_o,
     // Output DMA, one entry per block that leaves a record
+    input logic drop_room_i,  // a drop record started now will be queued
     output logic arrival_valid_o,
     output block_ctx_t arrival_o,
-    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_capture_o,  // arrival carries a ring change
+    output logic [dnd_pkg::MAX_STREAMS-1:0] ring_capture_o,  // first beat, block carries a change
     // Counted events
     output dnd_pkg::ingest_events_t events_o
 );
@@ -114,6 +115,7 @@ module dnd_ingest #(
   logic free_bank;
   logic admit;
   logic record_drop;
+  logic record_room;
   logic block_end;
   logic keep;
 
@@ -556,14 +558,19 @@ module dnd_ingest #(
   end
 
   // Report the blocks that carry a ring change
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_capture_o <= '0;
-    end else begin
-      ring_capture_o <= '0;
-      if ((admit || record_drop) && ring_pending_i[stream]) begin
-        ring_capture_o[stream] <= 1'b1;
-      end
+  // Only a block that gets a record captures the change, so a drop record also needs queue room.
+  // The report is not registered, because a one-beat block ends in its first cycle and a commit can
+  // take effect at its end. Each stream compares the tag itself to keep the stream multiplexers off
+  // this path into the commit logic.
+  assign record_room = free_valid_i && bank_free || drop_room_i;
+
+  for (genvar s = 0; s < dnd_pkg::MAX_STREAMS; s++) begin : g_capture
+    if (s < BUILD.streams) begin : g_built
+      assign ring_capture_o[s] = first && cfg_i.enable && header_found
+          && stream_tag == dnd_pkg::HEADER_STREAM_W'(s) && cfg_i.ring[s].slots != '0
+          && record_room && ring_pending_i[s];
+    end else begin : g_unbuilt
+      assign ring_capture_o[s] = 1'b0;
     end
   end
 
@@ -617,8 +624,11 @@ module dnd_ingest #(
       block_end && beat_store |-> !timer_active_q[beat_bank]);
   a_capture_with_arrival :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ring_capture_o != '0) == (arrival_valid_o && arrival_o.ring_change)
-          && (ring_capture_o == '0 || ring_capture_o == dnd_pkg::MAX_STREAMS'(1) << arrival_o.stream));
+      ring_capture_o != '0 |=> arrival_valid_o && arrival_o.ring_change);
+  a_capture_with_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_capture_o == ((admit || record_drop && drop_room_i) && ring_pending_i[stream] ?
+          dnd_pkg::MAX_STREAMS'(1) << stream : '0));
   a_handoff_with_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handoff_valid_o |-> fill_done_o != fill_drop_o && fill_buffer_o == handoff_o.buffer);

@@ -55,6 +55,7 @@ module dnd_top #(
   time_t                                            now;
   time_t                                            timebase_load;
   logic                                             block_open;
+  logic                                             drop_room;
 
   // Buffer pool ownership
   logic                                             free_valid;
@@ -240,6 +241,7 @@ module dnd_top #(
       .bank_release_i      (bank_release),
       .handoff_valid_o     (handoff_valid),
       .handoff_o           (handoff),
+      .drop_room_i         (drop_room),
       .arrival_valid_o     (arrival_valid),
       .arrival_o           (arrival),
       .ring_capture_o      (ring_capture),
@@ -428,6 +430,7 @@ module dnd_top #(
       .completion_i        (completion),
       .fill_drop_i         (fill_drop),
       .fill_buffer_i       (fill_buffer),
+      .drop_room_o         (drop_room),
       .buf_valid_o         (dma_buf_valid),
       .buf_o               (dma_buf),
       .buf_rdata_i         (dma_buf_rdata),

@@ -107,6 +107,8 @@ module tb_dma #(
   completion_t                         completion;
   logic                                fill_drop;
   logic        [   BUF_ID_W-1:0]       fill_buffer;
+  logic                                drop_room;
+  logic                                drop_room_last;
   logic                                buf_valid;
   buf_access_t                         buf_access;
   logic        [ BUF_WORD_W-1:0]       buf_rdata;
@@ -142,6 +144,7 @@ module tb_dma #(
       .completion_i        (completion),
       .fill_drop_i         (fill_drop),
       .fill_buffer_i       (fill_buffer),
+      .drop_room_o         (drop_room),
       .buf_valid_o         (buf_valid),
       .buf_o               (buf_access),
       .buf_rdata_i         (buf_rdata),
@@ -704,7 +707,18 @@ module tb_dma #(
         end
       end
 
-      // New arrivals enter the reference
+      // New arrivals enter the reference. The room reported in the cycle before a drop arrives
+      // must match the plan, because the ingest decides from it whether the block captures a
+      // ring change.
+      if (arrival_valid && blocks[arrived_count].ctx.drop_reason != DROP_NONE) begin
+        check(drop_room_last == !blocks[arrived_count].refused, $sformatf(
+              "block %0d: drop room %0d before a drop record, planned refusal %0d",
+              arrived_count,
+              drop_room_last,
+              blocks[arrived_count].refused
+              ));
+      end
+      drop_room_last = drop_room;
       if (arrival_valid) begin
         if (!blocks[arrived_count].refused && blocks[arrived_count].ctx.ring_change) begin
           reach_order.push_back(
@@ -810,7 +824,7 @@ module tb_dma #(
     block.ctx.policy = {MAX_PASSES{ERASE_FAILED}};
     block.ctx.bank = 1'($urandom());
     block.ctx.ring = configured[planned.stream];
-    block.ctx.ring_change = random_range(0, 3) == 0;
+    block.ctx.ring_change = random_range(0, 3) == 0 || planned.refused;
     block.ctx.ring_epoch = 1'($urandom());
     block.ctx.multi_header = random_range(0, 3) == 0;
     block.ctx.drop_reason = planned.has_buffer ? DROP_NONE : planned.reason;

@@ -208,6 +208,11 @@ module tb_ingest;
   logic           [MAX_STREAMS-1:0] ring_pending = '0;
   logic           [MAX_STREAMS-1:0] ring_epoch = '0;
   logic           [MAX_STREAMS-1:0] ring_capture;
+  logic           [MAX_STREAMS-1:0] capture_last = '0;
+  logic                             drop_room = 1'b1;
+  logic                             drop_room_last = 1'b1;
+  bit                               queue_full = 1'b0;
+  bit                               change_forced = 1'b0;
   ingest_events_t                   events;
 
   dnd_ingest #(
@@ -263,6 +268,7 @@ module tb_ingest;
       .bank_release_i      (bank_release),
       .handoff_valid_o     (handoff_valid),
       .handoff_o           (handoff),
+      .drop_room_i         (drop_room),
       .arrival_valid_o     (arrival_valid),
       .arrival_o           (arrival),
       .ring_capture_o      (ring_capture),
@@ -637,7 +643,8 @@ module tb_ingest;
                 && arrival.arrival_time == now - 1'b1
                 && arrival.ring_change == blocks[index].ring_change
                 && arrival.ring_epoch == blocks[index].ring_epoch
-                && ring_capture == (blocks[index].ring_change ?
+                && capture_last == (blocks[index].ring_change
+                    && (reason == DROP_NONE || drop_room_last) ?
                     MAX_STREAMS'(1) << blocks[index].header[63:56] : '0),
               $sformatf(
               "arrival of block %0d, drop reason %0d expected %0d",
@@ -646,16 +653,24 @@ module tb_ingest;
               reason
               ));
           if (reason != DROP_NONE) begin
-            $display("[ingest] block %0d recorded as dropped for want of a bank",
-                     blocks[index].number);
+            $display(
+                "[ingest] block %0d recorded as dropped for want of a bank, ring change %0d, queue room %0d",
+                blocks[index].number, blocks[index].ring_change, drop_room_last);
           end
         end
       end
       if (!found) check(1'b0, "arrival without a block");
     end
-    if (rst_n && !arrival_valid && ring_capture != '0) begin
+    if (rst_n && !arrival_valid && capture_last != '0) begin
       check(1'b0, "ring change capture without an arrival");
     end
+  end
+
+  // Drop record room, and the capture and the room of the cycle before each arrival
+  always @(posedge clk) begin
+    drop_room <= !queue_full && $urandom_range(3) != 0;
+    drop_room_last <= drop_room;
+    capture_last <= ring_capture;
   end
 
   // Hand-off checks
@@ -835,7 +850,7 @@ module tb_ingest;
     block.done = 1'b0;
     block.expect_keep = 1'b0;
     block.tlast_cycle = 0;
-    block.ring_change = 1'($urandom());
+    block.ring_change = 1'($urandom()) || change_forced;
     block.ring_epoch = 1'($urandom());
     block_count++;
     check_fault_cost(slot, kind, block.number);
@@ -1051,7 +1066,14 @@ module tb_ingest;
     repeat (decode_cycles + 200) @(posedge clk);
     send_block(KIND_SHORT, 64, 1, 0, 0, 0);
     send_block(KIND_SHORT, 1, 1, 0, 1, 0);
+
+    // The tiny block is dropped for want of a bank while the output queue has no room, so it carries
+    // its stream's pending ring change but captures nothing
+    queue_full = 1'b1;
+    change_forced = 1'b1;
     send_block(KIND_TINY, 1, 1, 0, 1, 0);
+    queue_full = 1'b0;
+    change_forced = 1'b0;
     repeat (decode_cycles + 200) @(posedge clk);
     send_block(KIND_ERRORS, 64, 1, 0, 0, 1);
     drain();
