@@ -32,6 +32,7 @@ module dnd_ingest #(
     input logic [dnd_pkg::MAX_STREAMS-1:0] ring_pending_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] ring_epoch_i,
     output logic block_open_o,  // a framed block has begun and not ended (incl. this cycle's beat)
+    output logic block_end_o,  // this cycle's beat is a tlast
     input dnd_pkg::time_t now_i,
     // Buffer pool
     input logic free_valid_i,
@@ -218,6 +219,7 @@ module dnd_ingest #(
   assign beat_store = first ? admit : store_q;
   assign beat_bank = first ? free_bank : bank_q;
   assign block_end = beat && data_req_i.tlast;
+  assign block_end_o = block_end;
 
   // Keep a block at tlast only if the engine is free and no kept block waits for its hand-off
   assign keep = engine_release_i && !(timer_active_q[!beat_bank] && kept_q[!beat_bank]);

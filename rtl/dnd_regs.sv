@@ -17,6 +17,7 @@ module dnd_regs #(
     output logic irq_o,
     output cfg_t cfg_o,
     input logic block_open_i,
+    input logic block_end_i,
     input dnd_pkg::time_t now_i,
     output dnd_pkg::time_t timebase_load_o,
     input dnd_pkg::ingest_events_t ingest_events_i,
@@ -625,6 +626,7 @@ module dnd_regs #(
       .slots_select_i      (target_slots),
       .stride_select_i     (target_stride),
       .block_open_i        (block_open_i),
+      .block_end_i         (block_end_i),
       .ring_switch_i       (ring_switch_i),
       .ring_capture_i      (ring_capture_i),
       .ring_reached_i      (ring_reached_i),
@@ -752,6 +754,10 @@ module dnd_regs #(
 
   // Assertions
 `ifndef SYNTHESIS
+  logic at_boundary;
+
+  assign at_boundary = !block_open_i || block_end_i;
+
   default clocking @(posedge clk_i);
   endclocking
 
@@ -773,8 +779,8 @@ module dnd_regs #(
   error_in_access_only :
   assert property (disable iff (!rst_ni) apb_rsp_o.pslverr |-> access);
 
-  cfg_changes_between_blocks :
-  assert property (disable iff (!rst_ni) $changed(cfg_o) |-> $past(!block_open_i && commit_done));
+  cfg_changes_at_boundary :
+  assert property (disable iff (!rst_ni) $changed(cfg_o) |-> $past(commit_done && at_boundary));
 
   one_consumer_write :
   assert property (disable iff (!rst_ni) $onehot0(consumer_write_o));

@@ -20,6 +20,7 @@ module dnd_regs_config #(
     input logic [dnd_pkg::MAX_STREAMS-1:0] slots_select_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] stride_select_i,
     input logic block_open_i,
+    input logic block_end_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] ring_switch_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] ring_capture_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] ring_reached_i,
@@ -69,6 +70,7 @@ module dnd_regs_config #(
   logic                   shadow_write;
   logic                   shadow_written_q;
   logic                   request;
+  logic                   boundary;
   logic                   pending_q;
   logic                   apply;
   logic                   refuse;
@@ -157,9 +159,10 @@ module dnd_regs_config #(
     end
   end
 
-  // Apply or refuse a commit while no block is open
+  // Apply or refuse a commit at a block boundary
   assign request = write_i && commit_select_i && write_data_i[COMMIT_REQUEST_LSB];
-  assign apply = (pending_q || request) && !block_open_i && !shadow_written_q;
+  assign boundary = !block_open_i || block_end_i;
+  assign apply = (pending_q || request) && boundary && !shadow_written_q;
   assign switch_conflict = ring_changed_q & (ring_switch_i | ring_captured_q | ring_capture_i);
   assign refuse = passes_bad_q || policy_bad_q || |layout_bad_q || |switch_conflict;
 
@@ -186,10 +189,9 @@ module dnd_regs_config #(
   end
 
   // Track one ring change per stream from the commit to the output
-  // A capture still on its way from the ingest refuses a commit as a captured change does, because
-  // a block one beat long lets a commit through in the cycle after its first beat. The epoch toggles
-  // at each change that ends at the output, so a later block still carrying that change cannot end
-  // the next one.
+  // A capture in this cycle refuses a commit as a captured change does, because a one-beat block
+  // captures at the boundary where the commit takes effect. The epoch toggles at each change that
+  // ends at the output, so a later block still carrying that change cannot end the next one.
   for (genvar s = 0; s < MAX_STREAMS; s++) begin : gen_reached
     assign ring_reached[s] = ring_reached_i[s] && ring_reached_epoch_i == ring_epoch_q[s]
         && ring_pending_q[s];
@@ -233,8 +235,11 @@ module dnd_regs_config #(
   default clocking @(posedge clk_i);
   endclocking
 
-  apply_between_blocks :
-  assert property (disable iff (!rst_ni) apply |-> !block_open_i);
+  apply_at_boundary :
+  assert property (disable iff (!rst_ni) apply |-> !block_open_i || block_end_i);
+
+  end_inside_block :
+  assert property (disable iff (!rst_ni) block_end_i |-> block_open_i);
 
   active_changes_on_commit :
   assert property (disable iff (!rst_ni) $changed(active_q) |-> $past(done_o));

@@ -55,6 +55,7 @@ module dnd_top #(
   time_t                                            now;
   time_t                                            timebase_load;
   logic                                             block_open;
+  logic                                             block_end;
   logic                                             drop_room;
 
   // Buffer pool ownership
@@ -201,6 +202,7 @@ module dnd_top #(
       .ring_pending_i      (ring_pending),
       .ring_epoch_i        (ring_epoch),
       .block_open_o        (block_open),
+      .block_end_o         (block_end),
       .now_i               (now),
       .free_valid_i        (free_valid),
       .free_buffer_i       (free_buffer),
@@ -493,6 +495,7 @@ module dnd_top #(
       .irq_o                (irq_o),
       .cfg_o                (cfg),
       .block_open_i         (block_open),
+      .block_end_i          (block_end),
       .now_i                (now),
       .timebase_load_o      (timebase_load),
       .ingest_events_i      (ingest_events),

@@ -164,6 +164,7 @@ module tb_ingest;
   stream_rsp_t                      header_rsp;
   cfg_t                             cfg;
   logic                             block_open;
+  logic                             block_end;
   logic                             free_valid;
   logic           [   BUF_ID_W-1:0] free_buffer;
   logic                             alloc;
@@ -228,6 +229,7 @@ module tb_ingest;
       .ring_pending_i      (ring_pending),
       .ring_epoch_i        (ring_epoch),
       .block_open_o        (block_open),
+      .block_end_o         (block_end),
       .now_i               (now),
       .free_valid_i        (free_valid),
       .free_buffer_i       (free_buffer),
@@ -671,6 +673,13 @@ module tb_ingest;
     drop_room <= !queue_full && $urandom_range(3) != 0;
     drop_room_last <= drop_room;
     capture_last <= ring_capture;
+  end
+
+  // Block end flag of the commit logic
+  always @(posedge clk) begin
+    if (rst_n && block_end != (data_req.tvalid && data_req.tlast)) begin
+      check(1'b0, "block_end_o differs from the tlast beat");
+    end
   end
 
   // Hand-off checks

@@ -152,10 +152,12 @@ DPI_EXPORT void dnd_ring_commit(int stream, int slots) {
   }
 }
 
-/* A block of the stream is admitted: the change it carries, or -1 */
-DPI_EXPORT int dnd_ring_admit(int stream) {
+/* First beat of a block of the stream: the change it carries, or -1. Only a block that gets a
+   record carries and captures the change, so a block whose drop record is refused leaves it as
+   it was. */
+DPI_EXPORT int dnd_ring_admit(int stream, int record) {
   ring_state_t *state = &ring_state[stream];
-  if (!state->pending) return -1;
+  if (!record || !state->pending) return -1;
   state->captured = 1;
   return state->change;
 }

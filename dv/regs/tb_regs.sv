@@ -44,7 +44,10 @@ module tb_regs #(
     input int stream,
     input int slots
   );
-  import "DPI-C" function int dnd_ring_admit(input int stream);
+  import "DPI-C" function int dnd_ring_admit(
+    input int stream,
+    input int record
+  );
   import "DPI-C" function int dnd_ring_epoch(input int stream);
   import "DPI-C" function void dnd_ring_reach(
     input int stream,
@@ -70,6 +73,7 @@ module tb_regs #(
   logic           [           11:0]                 paddr = '0;
   logic           [           31:0]                 pwdata = '0;
   logic                                             block_open = 1'b0;
+  logic                                             block_end = 1'b0;
   logic                                             sync_in = 1'b0;
   ingest_events_t                                   ingest_events = '0;
   dma_events_t                                      dma_events = '0;
@@ -150,6 +154,7 @@ module tb_regs #(
       .irq_o                (irq),
       .cfg_o                (cfg),
       .block_open_i         (block_open),
+      .block_end_i          (block_end),
       .now_i                (now),
       .timebase_load_o      (timebase_load),
       .ingest_events_i      (ingest_events),
@@ -178,7 +183,7 @@ module tb_regs #(
   // Drive after the edge, sample just before it
   clocking cb @(posedge clk);
     default input #1step output #1;
-    output psel, penable, pwrite, paddr, pwdata, block_open, ingest_events, dma_events;
+    output psel, penable, pwrite, paddr, pwdata, block_open, block_end, ingest_events, dma_events;
     output producer, consumer, ring_switch, ring_capture, ring_reached, ring_reached_epoch;
     output old_producer, record_valid, record;
     input apb_rsp, irq, cfg, now, cycle, consumer_write, consumer_data, switch_clear;
@@ -364,6 +369,22 @@ module tb_regs #(
     check(same, {what, ": active configuration differs from the model"});
   endfunction
 
+  function automatic bit cfg_matches(input cfg_t value, input soft_cfg_t model);
+    bit same;
+    same = value.enable == get("CTRL_ENABLE", model.ctrl) && value.raw_mode ==
+        get("CTRL_RAW_MODE", model.ctrl) && value.passes == get("CTRL_PASSES", model.ctrl);
+    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+      same &= value.policy[pass] == policy_of(model.policy, pass);
+    end
+    for (int k = 0; k < STAT_COUNT; k++) same &= value.threshold[k] == model.threshold[k];
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      same &= value.ring[s].base == model.base[s];
+      same &= value.ring[s].slots == model.slots[s];
+      same &= value.ring[s].stride == model.stride[s];
+    end
+    return same;
+  endfunction
+
   task automatic write_shadow(input soft_cfg_t value);
     apb_write(offset("CTRL"), value.ctrl);
     apb_write(offset("POLICY"), value.policy);
@@ -405,6 +426,104 @@ module tb_regs #(
     end
     return value;
   endfunction
+
+  // Reference of the commit instants
+  // The active copy may change only in the cycle after an instant.
+  bit            shadow_address           [logic [11:0]];
+  logic   [11:0] commit_address;
+  logic   [31:0] commit_request_mask;
+  bit            monitor_on = 1'b0;
+  bit            commit_waiting = 1'b0;
+  bit            shadow_written = 1'b0;
+  bit            commit_effect = 1'b0;
+  longint        commit_effect_cycle = -1;
+  longint        commit_access_cycle = -1;
+  int            commit_effects = 0;
+  cfg_t          cfg_before;
+
+  task automatic start_commit_monitor();
+    commit_address = offset("COMMIT");
+    commit_request_mask = field_mask("COMMIT_REQUEST");
+    shadow_address[offset("CTRL")] = 1'b1;
+    shadow_address[offset("POLICY")] = 1'b1;
+    for (int k = 0; k < STAT_COUNT; k++) shadow_address[offset("THRESHOLD", k)] = 1'b1;
+    for (int s = 0; s < STREAMS; s++) begin
+      shadow_address[offset("RING_BASE_LO", s)] = 1'b1;
+      shadow_address[offset("RING_BASE_HI", s)] = 1'b1;
+      shadow_address[offset("RING_SLOTS", s)]   = 1'b1;
+      shadow_address[offset("RING_STRIDE", s)]  = 1'b1;
+    end
+    cfg_before = cb.cfg;
+    monitor_on = 1'b1;
+  endtask
+
+  always @(cb) begin
+    if (monitor_on) begin
+      bit access;
+      bit request;
+      access  = psel && penable && cb.apb_rsp.pready;
+      request = access && pwrite && paddr == commit_address && (pwdata & commit_request_mask) != 0;
+
+      // Check the active copy against the instant of the cycle before
+      if (cb.cfg != cfg_before && !commit_effect) begin
+        check(1'b0, $sformatf(
+              "active configuration changed in cycle %0d without a commit instant", cb.cycle));
+      end
+      cfg_before = cb.cfg;
+      commit_effect = 1'b0;
+
+      // Step the reference
+      if (request) commit_access_cycle = cb.cycle;
+      if ((commit_waiting || request) && (!block_open || block_end) && !shadow_written) begin
+        commit_waiting = 1'b0;
+        commit_effect = 1'b1;
+        commit_effect_cycle = cb.cycle;
+        commit_effects++;
+      end else if (request) begin
+        commit_waiting = 1'b1;
+      end
+      shadow_written = access && pwrite && shadow_address.exists(paddr);
+    end
+  end
+
+  // Blocks at the ingest, and the active copy each one saw at its first beat
+  typedef struct {
+    longint first_cycle;
+    longint last_cycle;
+    cfg_t   cfg;
+  } block_seen_t;
+
+  block_seen_t blocks_seen[$];
+
+  task automatic send_blocks(input int beats[$], input int gap);
+    foreach (beats[index]) begin
+      block_seen_t seen;
+      cb.block_open <= 1'b0;
+      cb.block_end  <= 1'b0;
+      repeat (gap) @(cb);
+      for (int beat = 0; beat < beats[index]; beat++) begin
+        cb.block_open <= 1'b1;
+        cb.block_end  <= beat == beats[index] - 1;
+        @(cb);
+        if (beat == 0) begin
+          seen.first_cycle = cb.cycle;
+          seen.cfg = cb.cfg;
+        end
+      end
+      seen.last_cycle = cb.cycle;
+      blocks_seen.push_back(seen);
+    end
+    cb.block_open <= 1'b0;
+    cb.block_end  <= 1'b0;
+  endtask
+
+  // Write COMMIT with its access phase in the given cycle
+  task automatic commit_in_cycle(input longint access_cycle);
+    while (cb.cycle < access_cycle - 2) @(cb);
+    check(cb.cycle == access_cycle - 2, $sformatf("COMMIT write placed for cycle %0d", access_cycle
+          ));
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+  endtask
 
   // Threshold pulse monitor
   int threshold_pulses = 0;
@@ -666,8 +785,10 @@ module tb_regs #(
     end
   endtask
 
-  // Admit a block at the ingest, which carries the change pending at its first beat
-  task automatic admit_block(input int stream);
+  // Start a one-beat block at the ingest. A block that gets a record carries the change pending at
+  // its first beat and reports the capture in that cycle. A block whose drop record is refused
+  // captures nothing and never reaches the output.
+  task automatic admit_block(input int stream, input bit record = 1'b1);
     flight_t block;
     block.stream = stream;
     block.base   = active_model.base[stream];
@@ -681,13 +802,15 @@ module tb_regs #(
           cb.pending_out[stream],
           cb.epoch_out[stream]
           ));
-    block.change = dnd_ring_admit(stream);
-    if (block.change >= 0) begin
-      cb.ring_capture <= MAX_STREAMS'(1) << stream;
-      @(cb);
-      cb.ring_capture <= '0;
-    end
-    flight.push_back(block);
+    block.change = dnd_ring_admit(stream, int'(record));
+    cb.block_open <= 1'b1;
+    cb.block_end  <= 1'b1;
+    if (block.change >= 0) cb.ring_capture <= MAX_STREAMS'(1) << stream;
+    @(cb);
+    cb.block_open   <= 1'b0;
+    cb.block_end    <= 1'b0;
+    cb.ring_capture <= '0;
+    if (record) flight.push_back(block);
     @(cb);
   endtask
 
@@ -766,7 +889,7 @@ module tb_regs #(
     check_active("after a zero write to COMMIT");
     expect_read(offset("INT_STATUS"), 0, "no cause after a zero write to COMMIT");
 
-    // A commit waits while a block is open
+    // A commit waits for the tlast of an open block
     repeat (6) begin
       int hold = $urandom_range(12, 1);
       value = legal_cfg();
@@ -779,12 +902,14 @@ module tb_regs #(
         check_active("while the block is open");
       end
       expect_read(offset("COMMIT"), put("COMMIT_REQUEST", 1), "COMMIT pending");
-      cb.block_open <= 1'b0;
+      cb.block_end <= 1'b1;
       @(cb);
-      check_active("in the first cycle without a block");
+      check_active("in the tlast cycle");
+      cb.block_open <= 1'b0;
+      cb.block_end  <= 1'b0;
       @(cb);
       commit_taken(value);
-      check_active("after the block closed");
+      check_active("after the tlast");
       expect_read(offset("COMMIT"), 0, "COMMIT after the block closed");
     end
 
@@ -821,6 +946,176 @@ module tb_regs #(
     check_active("commit after the shadow write");
     clear_interrupts();
     expect_read(offset("INT_STATUS"), 0, "interrupt status cleared");
+  endtask
+
+  // Commits under back-to-back blocks
+  function automatic longint first_beat_cycle(input longint start, input int beats[$],
+                                              input int index);
+    longint cycle_at = start + 1;
+    for (int earlier = 0; earlier < index; earlier++) cycle_at += beats[earlier];
+    return cycle_at;
+  endfunction
+
+  function automatic void check_blocks(input soft_cfg_t prior, input soft_cfg_t after, string what);
+    foreach (blocks_seen[index]) begin
+      bit late = blocks_seen[index].first_cycle > commit_effect_cycle;
+      check(cfg_matches(blocks_seen[index].cfg, late ? after : prior), $sformatf(
+            "%s: block %0d, first beat in cycle %0d and commit instant %0d, should run with the %s configuration",
+            what,
+            index,
+            blocks_seen[index].first_cycle,
+            commit_effect_cycle,
+            late ? "new" : "old"
+            ));
+    end
+  endfunction
+
+  // Send the blocks, write COMMIT with its access phase in the given cycle, and check the outcome
+  task automatic commit_during_blocks(input int beats[$], input longint start, input longint access,
+                                      input longint expected_instant, input soft_cfg_t value,
+                                      string what);
+    soft_cfg_t prior = active_model;
+    int effects = commit_effects;
+    blocks_seen.delete();
+    fork
+      send_blocks(beats, 0);
+      begin
+        commit_in_cycle(access);
+        if (expected_instant >= access + 3) begin
+          expect_read(offset("COMMIT"), put("COMMIT_REQUEST", 1), {what, ": COMMIT while waiting"});
+        end
+      end
+    join
+    idle(2);
+    check(
+        commit_access_cycle == access && commit_effect_cycle == expected_instant
+          && commit_effects == effects + 1,
+        $sformatf(
+        "%s: access phase %0d and instant %0d, expected %0d and %0d",
+        what,
+        commit_access_cycle,
+        commit_effect_cycle,
+        access,
+        expected_instant
+        ));
+    commit_taken(value);
+    check_blocks(prior, value, what);
+    check_active(what);
+    expect_read(offset("COMMIT"), 0, {what, ": COMMIT after the instant"});
+    expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), {what, ": cause"});
+    clear_interrupts();
+  endtask
+
+  task automatic test_commit_boundaries();
+    soft_cfg_t prior;
+    soft_cfg_t value;
+    int beats[$];
+    int target;
+    longint start;
+    longint first;
+    longint last;
+    int effects;
+    $display("[regs] commits under back-to-back blocks");
+    cb.block_open <= 1'b0;
+    cb.block_end  <= 1'b0;
+    clear_interrupts();
+
+    // Requested in mid-block, taken at that block's tlast
+    for (int round = 0; round < 6; round++) begin
+      value = legal_cfg();
+      write_shadow(value);
+      beats.delete();
+      repeat (6) beats.push_back($urandom_range(24, 4));
+      target = $urandom_range(4, 1);
+      start  = cb.cycle;
+      first  = first_beat_cycle(start, beats, target);
+      last   = first + beats[target] - 1;
+      commit_during_blocks(beats, start, first + $urandom_range(beats[target] - 2, 0), last, value,
+                           $sformatf("commit in mid-block, round %0d", round));
+    end
+
+    // Written in the tlast cycle, taken at its end
+    for (int round = 0; round < 4; round++) begin
+      value = legal_cfg();
+      write_shadow(value);
+      beats.delete();
+      repeat (6) beats.push_back($urandom_range(24, 4));
+      target = $urandom_range(4, 1);
+      start  = cb.cycle;
+      last   = first_beat_cycle(start, beats, target) + beats[target] - 1;
+      commit_during_blocks(beats, start, last, last, value, $sformatf(
+                           "commit in the tlast cycle, round %0d", round));
+    end
+
+    // One-beat blocks at the boundary
+    value = legal_cfg();
+    write_shadow(value);
+    beats = '{10, 1, 1, 1, 1, 1};
+    start = cb.cycle;
+    commit_during_blocks(beats, start, start + 4, start + 10, value,
+                         "commit taken before a one-beat block");
+    value = legal_cfg();
+    write_shadow(value);
+    start = cb.cycle;
+    first = first_beat_cycle(start, beats, 3);
+    commit_during_blocks(beats, start, first, first, value, "commit written in a one-beat block");
+
+    // A shadow write in the cycle before the tlast holds the commit to the next block's tlast
+    value = legal_cfg();
+    write_shadow(value);
+    prior = active_model;
+    beats = '{12, 12, 12};
+    blocks_seen.delete();
+    effects = commit_effects;
+    start   = cb.cycle;
+    fork
+      send_blocks(beats, 0);
+      begin
+        commit_in_cycle(start + 4);
+        while (cb.cycle < start + 12 - 3) @(cb);
+        value.ctrl = put("CTRL_ENABLE", 1) | put("CTRL_PASSES", $urandom_range(6, 1));
+        apb_write(offset("CTRL"), value.ctrl);
+        shadow_model = value;
+      end
+    join
+    idle(2);
+    check(commit_effect_cycle == start + 24 && commit_effects == effects + 1, $sformatf(
+          "commit after a shadow write before the tlast: instant %0d, expected %0d",
+          commit_effect_cycle,
+          start + 24
+          ));
+    commit_taken(value);
+    check_blocks(prior, value, "commit after a shadow write before the tlast");
+    check_active("commit after a shadow write before the tlast");
+    clear_interrupts();
+
+    // A second request in the same block is merged
+    value = legal_cfg();
+    write_shadow(value);
+    prior = active_model;
+    beats = '{20, 6};
+    blocks_seen.delete();
+    effects = commit_effects;
+    start   = cb.cycle;
+    fork
+      send_blocks(beats, 0);
+      begin
+        commit_in_cycle(start + 3);
+        commit_in_cycle(start + 8);
+        expect_read(offset("COMMIT"), put("COMMIT_REQUEST", 1), "COMMIT after a second request");
+      end
+    join
+    idle(2);
+    check(commit_effect_cycle == start + 20 && commit_effects == effects + 1, $sformatf(
+          "two requests in one block: instant %0d and %0d instants, expected %0d and one",
+          commit_effect_cycle,
+          commit_effects - effects,
+          start + 20
+          ));
+    commit_taken(value);
+    check_blocks(prior, value, "two requests in one block");
+    expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), "merged commit cause");
+    clear_interrupts();
   endtask
 
   // Refused commits keep the active copy and the shadow
@@ -1055,6 +1350,73 @@ module tb_regs #(
     check(switch_drive[stream], "the next change switched the output");
     clear_switch(stream);
     check_ring_status("next change switched and cleared");
+
+    // A block whose drop record is refused leaves the change uncaptured
+    $display("[regs] drop record refused, change left uncaptured");
+    first = active_model;
+    first.base[stream] = first.base[stream] + 64'h5_0000;
+    second = first;
+    second.slots[stream] = second.slots[stream] + 2;
+    ring_commit(first, 1'b1, "change before a refused drop record");
+    admit_block(stream, 1'b0);
+    check_ring_status("change after a refused drop record");
+    ring_commit(second, 1'b1, "change replaced after a refused drop record");
+    admit_block(stream);
+    check_ring_status("replacing change captured");
+    serve_block();
+    check(output_slots[stream] == second.slots[stream] && switch_drive[stream],
+          "the output switched to the ring of the second commit");
+    clear_switch(stream);
+    check_ring_status("replacing change switched and cleared");
+
+    // A one-beat block at the commit instant, first with a record and then with a refused one
+    for (int record = 1; record >= 0; record--) begin
+      longint start;
+      logic [MAX_STREAMS-1:0] refusals;
+      if (record != 0) $display("[regs] one-beat block at the commit instant, with a record");
+      else $display("[regs] one-beat block at the commit instant, drop record refused");
+      first = active_model;
+      first.base[stream] = first.base[stream] + 64'h6_0000;
+      ring_commit(first, 1'b1, "change before a one-beat block");
+      second = first;
+      second.stride[stream] = second.stride[stream] + 256;
+      write_shadow(second);
+      idle(2);
+      blocks_seen.delete();
+      start = cb.cycle;
+      fork
+        commit_in_cycle(start + 3);
+        begin
+          while (cb.cycle < start + 2) @(cb);
+          admit_block(stream, 1'(record));
+        end
+      join
+      check(commit_effect_cycle == start + 3, $sformatf(
+            "commit instant %0d, expected the one-beat block's cycle %0d",
+            commit_effect_cycle,
+            start + 3
+            ));
+      refusals = '0;
+      refusals[stream] = dnd_ring_refuses(stream, int'(switch_drive[stream])) != 0;
+      check(refusals[stream] == 1'(record), "the reference refuses only a captured change");
+      if (refusals != '0) begin
+        check_active("change captured at the commit instant");
+        expect_read(offset("COMMIT_STATUS"), put("COMMIT_STATUS_RING_SWITCH", 32'(refusals)),
+                    "change captured at the commit instant: COMMIT_STATUS");
+        expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_ERROR", 1),
+                    "change captured at the commit instant: cause");
+      end else begin
+        commit_taken(second);
+        check_active("change replaced at the instant of a refused drop record");
+        expect_read(offset("COMMIT_STATUS"), 0,
+                    "refused drop at the commit instant: COMMIT_STATUS");
+        expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1),
+                    "refused drop at the commit instant: cause");
+      end
+      clear_interrupts();
+      check_ring_status("one-beat block at the commit instant");
+      settle_rings();
+    end
     settle_rings();
   endtask
 
@@ -1505,7 +1867,9 @@ module tb_regs #(
     test_reset();
     test_map();
     test_read_write();
+    start_commit_monitor();
     test_commit_timing();
+    test_commit_boundaries();
     test_commit_refused();
     test_ring_pending();
     test_live();
