@@ -727,24 +727,29 @@ indices start at 0, without setting ``RING_SWITCH`` and without the record flag.
 
 Only one ring change per stream is on its way to the output at a time. A commit that changes any of
 the stream's ring fields to a ring with at least one slot makes a ring change pending for the stream,
-and the stream's ``RING_PENDING`` bit is set. Every block of the stream that gets a record while the
-change is pending carries it, whether it is admitted or dropped at its first beat for want of a buffer
-or a syndrome bank, and the first such block captures the change. A drop record moves the output to its
-ring like any other record, which is why it carries the change too. A block whose drop record is then
-refused because the queue is full has captured the change at its first beat but never reaches the
-output, so the change ends only with the stream's next block that does. The change ends, and
-``RING_PENDING`` clears, when the output reaches a block that carries it. If that block's ring differs
-from the ring the stream has at the output, the output adopts it or switches to it as described above.
-If it is the same ring, nothing else happens. Note that the first ring a stream is given after reset
-is a ring change like any other, so it stays pending until the output reaches the stream's first block.
+and the stream's ``RING_PENDING`` bit is set. Only a block that gets a record carries and captures a
+pending change. Every block of the stream that gets a record while the change is pending carries it,
+whether it is admitted or dropped at its first beat for want of a buffer or a syndrome bank, and the
+first such block captures the change. A drop record moves the output to its ring like any other record,
+which is why it carries the change too. A block whose drop record is refused because the queue is full
+gets no record, so it captures nothing. The change then stays uncaptured and ``RING_PENDING`` stays
+one.
 
-A commit that changes the stream's ring is refused while ``RING_SWITCH`` is set or while a block has
-captured the pending change. Until a block has captured it, you can change the ring again, and the new
-fields replace the pending change. A commit that changes the ring to one without slots makes no change
-pending and ends a change that is pending, because no block of the stream reaches the output while it
-has no slots. Every switch therefore raises its own interrupt, and ``OLD_PRODUCER`` always holds the
-final index of the ring the stream used just before the switch. A stream without traffic can be given
-a new ring as long as no block has captured its pending change.
+The change ends, and ``RING_PENDING`` clears, in the cycle in which the output takes from the queue
+the first block that carries it, before any of that block's writes. If that block's ring differs from
+the ring the stream has at the output, the output adopts it or switches to it as described above. If it
+is the same ring, nothing else happens. You can rely on the order only: the bit reads one after the
+first beat of the capturing block and zero once that block's record has landed. Note that the first
+ring a stream is given after reset is a ring change like any other, so it stays pending until the
+output takes the stream's first block.
+
+A commit that changes the stream's ring is refused while ``RING_SWITCH`` is set or while a queued
+block has captured the pending change. Until a block has captured it, you can change the ring again,
+and the new fields replace the pending change. A commit that changes the ring to one without slots
+makes no change pending and ends a change that is pending, because no block of the stream reaches the
+output while it has no slots. Every switch therefore raises its own interrupt, and ``OLD_PRODUCER``
+always holds the final index of the ring the stream used just before the switch. A stream without
+traffic can always be given a new ring once no queued block has captured its change.
 
 Reset
 ~~~~~
@@ -1347,19 +1352,22 @@ without effect on the decoder. The active copy drives the decoder, and every blo
 its first beat. ACTIVE_CTRL and ACTIVE_POLICY show the active copy of CTRL and POLICY.
 
 To apply the shadow copy, write one to COMMIT. The commit takes effect at the end of the first
-cycle, counted from the access phase of that write, in which no block is open. A block is open from
-its first beat up to and including its ``tlast`` beat. If no block is open during the access phase, the
-new configuration is therefore active in the next cycle. Note that blocks sent back to back, each
-first beat in the cycle after the previous ``tlast``, leave no such cycle, so a commit waits until the
-source leaves at least one cycle without a beat between two blocks. COMMIT reads
-one until the commit has taken effect or has been refused. A second request while one is pending
-is merged with it.
+cycle, counted from the access phase of that write, that is either free of an open block or is the
+``tlast`` cycle of the open block (a block boundary). A block is open from its first beat up to and
+including its ``tlast`` beat. The block that starts in the next cycle runs under the new
+configuration, even when it follows the ``tlast`` with no idle cycle. Every earlier block keeps the
+configuration it captured at its first beat for its whole life, so a commit never changes a block in
+flight. If no block is open during the access phase, the new configuration is active in the next
+cycle, and a commit written in a block's ``tlast`` cycle applies to the next block. Blocks sent back
+to back do not hold a commit off. COMMIT reads one until the commit has taken effect or has been
+refused. A second request while one is pending is merged with it.
 
 Note that the commit is checked and copied in the cycle it takes effect. A write to a shadow
 register while a commit is pending is included if its access phase comes before that cycle. The
 commit never takes effect in the cycle directly after the access phase of a shadow write, because
-the check needs that cycle, and it waits one more cycle instead. To be sure which values are
-committed, wait until COMMIT reads zero before you write the shadow registers again.
+the check needs that cycle. It waits one more cycle instead, or for the block's ``tlast`` if that
+cycle lies inside a block. To be sure which values are committed, wait until COMMIT reads zero before
+you write the shadow registers again.
 
 The commit is refused when any of the following holds. A refused commit leaves the active copy and
 the shadow copy unchanged, sets the COMMIT_ERROR interrupt cause and records the reasons in
@@ -1536,10 +1544,12 @@ Where a case is not listed, the two requests touch different state and their ord
    * - A header beat and a block's first beat
      - The header is a candidate of that block
    * - A commit and an open block
-     - The commit waits for the first cycle in which no block is open. The block keeps the
-       configuration it captured
+     - The commit takes effect at the end of the block's ``tlast`` cycle. The block keeps the
+       configuration it captured, and a block that starts in the next cycle runs under the new one
    * - A commit and a block's first beat in the same cycle
-     - The beat opens a block, so the commit waits for that block's ``tlast``
+     - The beat opens a block, so the commit waits for that block's ``tlast``. A one-beat block is
+       its own ``tlast``, so the commit takes effect at the end of that cycle and the block keeps the
+       old configuration
    * - A block's ``tlast`` and the previous block's decode-complete at ``T`` or ``T + 1``
      - The block is kept
    * - A buffer's clear finishing and a block's first beat
@@ -1551,8 +1561,10 @@ Where a case is not listed, the two requests touch different state and their ord
    * - A write of one to ``RING_SWITCH`` and a new switch of the stream
      - The bit stays set
    * - A commit that changes a stream's ring and the first beat of a block of that stream
-     - The beat opens a block, so the commit waits. If the block carries the pending change, the
-       commit is refused
+     - The commit waits for the block's ``tlast``. If the block gets a record and so carries the
+       pending change, the commit is refused, also when the block is one beat long
+   * - A pending ring change and a drop record refused for want of queue room
+     - The block captures nothing, so the change stays uncaptured and can still be replaced
    * - A write of one to an interrupt status bit and a new event of that cause
      - The bit stays set
    * - A write of one to a ``STAT_CROSSED`` bit and a new crossing
