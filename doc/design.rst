@@ -301,7 +301,18 @@ Admission and hand-off
 Admission is decided in the cycle of the first beat from the active configuration, the header, the
 stream's slot count, the pool's free buffer and the two bank busy flags. An admitted block allocates the
 lowest free buffer and the lowest free bank, binds the bank one cycle later and sends its arrival context
-to the DMA. A block refused for want of a buffer or a bank sends a drop context instead.
+to the DMA. A block refused for want of a buffer or a bank sends a drop context instead. Every later
+stage takes the pass count, policy, raw mode and ring from the block's own copy (per-bank registers and
+the arrival context), never from the active configuration, so a commit at the block's ``tlast`` cannot
+reach it. The statistics thresholds are the one setting read live: the compare uses the active copy
+when the record lands, as the interface specification, section Statistics, requires.
+
+In the same cycle the ingest raises ``ring_capture_o`` for the block's stream if the stream has a
+pending ring change and the block gets a record. A drop context gets a record only if the DMA queue has
+room for it, which the queue reports for that cycle on ``drop_room_o``. The capture is combinational
+because a one-beat block ends in its first cycle, and a commit can take effect at the end of it. Each
+stream's bit compares the header's stream tag with its own number, so no stream multiplexer lies on the
+path into the commit logic.
 
 At ``tlast`` the bank's hand-off timer is loaded and the keep rule is applied. A block is kept if the
 scheduler reports its engine free (no block in decode, or its decode-complete in this cycle or the next)
@@ -615,6 +626,11 @@ Output DMA
 ``dnd_dma`` serves blocks in arrival order from ``dnd_dma_queue``, a 16-entry queue with four places for
 blocks that hold a buffer and twelve for drop records. Decode-complete and drop-at-``tlast`` completions
 are stored per buffer, and the head is served once its buffer has completed, or at once for a drop record.
+Room for a drop record is settled in the cycle of the block's first beat, one cycle before its context
+arrives. The queue adds a drop arriving in that cycle to the drop count and registers whether the sum
+is below twelve, so a drop record that leaves in the first-beat cycle still counts. The same bit, taken
+before the register, is ``drop_room_o``, so the ingest and the queue always agree on which drop records
+are refused.
 
 The service state machine runs ring, check, data, build and record states. In the ring state
 ``dnd_dma_ring`` applies a ring switch if the head block captured other ring fields than the stream's
@@ -652,8 +668,10 @@ read therefore returns the value of its setup cycle, as for the other registers.
 input reaches a statistics register in the cycle in which it is decoded.
 
 ``dnd_regs_config`` holds the shadow and active copies of ``cfg_t``. It checks the shadow one cycle ahead,
-which is why a commit does not apply in the cycle after a shadow write, and copies it when no block is open.
-It also tracks one ring change per stream with three bits:
+which is why a commit does not apply in the cycle after a shadow write, and copies it at a block boundary,
+that is in a cycle with ``block_open_i`` low or ``block_end_i`` high. Both come from the ingest and follow
+``tvalid`` and ``tlast`` of the current beat, so the copy made at the end of a ``tlast`` cycle is what the
+next block's first beat sees. It also tracks one ring change per stream with three bits:
 
 .. list-table:: Ring change state per stream
    :header-rows: 1
@@ -665,27 +683,31 @@ It also tracks one ring change per stream with three bits:
      - By a commit that changes the ring to one with slots
      - By a commit that changes the ring to one without slots, or by a reached pulse of the current epoch
    * - captured
-     - By a capture pulse from the ingest while pending
+     - By a capture from the ingest while pending
      - With pending, and by every commit that changes the ring
    * - epoch
      - Toggles when a reached pulse ends the change
      - Reset only
 
-The ingest reads the pending and epoch bits of the block's stream at the first beat, stores them in the
-block context (``ring_change`` and ``ring_epoch`` of ``block_ctx_t``) for every block that gets a record,
-and raises ``ring_capture_o`` for the stream in the cycle after. A commit that changes a ring is refused
-while ``RING_SWITCH``, captured or that capture pulse is set. The pulse is included because a block one beat
-long closes before its capture is registered, and a commit can apply in that cycle. The epoch is needed
-because every block that gets a record while a change is pending carries it. When a change ends without a switch,
-the next change can be committed and captured while later blocks that carry the old change still wait in
-the queue, and those must not end the new one. Blocks that carry the old change were all admitted before
-the new commit, so they leave the queue before any block of the new change and one bit tells them apart.
-The reached pulse clears pending at the same clock edge at which the DMA sets ``RING_SWITCH``, so no commit
-can slip between the two.
+The ingest reads the pending and epoch bits of the block's stream at the first beat and stores them in
+the block context (``ring_change`` and ``ring_epoch`` of ``block_ctx_t``). In the same cycle it raises
+``ring_capture_o`` for the stream if the block gets a record (section Admission and hand-off). A block
+whose drop record the queue refuses raises nothing, so the change stays uncaptured and a later commit
+can replace it. A commit that changes a ring is refused while ``RING_SWITCH``, captured or the capture of
+the current cycle is set. The capture of the current cycle is included because a one-beat block captures
+at the boundary where the commit takes effect, and the block's first beat comes before the commit.
 
-Note that a drop record refused by a full arrival queue is lost together with the change it carries. If
-it was the only carrier, the change stays captured until the next block of the stream reaches the
-output, and ring changes of that stream are refused until then.
+The epoch is needed because every block that gets a record while a change is pending carries it. When a
+change ends without a switch, the next change can be committed and captured while later blocks that carry
+the old change still wait in the queue, and those must not end the new one. Blocks that carry the old
+change were all admitted before the new commit, so they leave the queue before any block of the new
+change and one bit tells them apart. A replaced change keeps the epoch, because no queued block carries
+it. The reached pulse clears pending at the same clock edge at which the DMA sets ``RING_SWITCH``, so no
+commit can slip between the two.
+
+The capture path runs from the header and data ports through the ingest's admission into the commit
+check and the enable of the active copy. The commit check itself stays one cycle ahead, and only the
+capture of the current cycle and the boundary are taken combinationally.
 
 The ``LATENCY`` register reads a constant table from ``decode_latency``. Event counters, interrupt status
 and the per-stream live registers are flops. The register map is in the interface specification, section
@@ -856,6 +878,15 @@ with slots until the output reaches a block that carries the change. A ring chan
 replaced, so a stream without traffic can always be given a new ring. A first version cleared the bit
 only on an adoption or a clear of ``RING_SWITCH``, which locked out idle streams, rings without slots and
 changes back to the output's ring.
+
+A commit now takes effect at a block boundary. The plan and the first build waited for a cycle with no
+open block, and blocks sent back to back leave no such cycle, so a commit could wait for as long as the
+traffic ran (review case C6). Every consumer already used the block's own copy of the configuration, so
+the commit now also takes effect at the end of a ``tlast`` cycle. The ingest's capture of a ring change
+moved to the first-beat cycle for the one-beat block that this allows. The capture also used to count
+blocks whose drop record the queue then refused, which locked further ring changes of an idle stream
+(review case C5). The queue now settles the room for a drop record in the first-beat cycle and reports
+it to the ingest, so only a block that gets a record captures the change.
 
 The keep rule at ``tlast`` also checks that no kept block of the other bank still waits for its hand-off.
 The pass-1 failure list holds 16 positions and a count. The row syndromes and the row erasure info are two
