@@ -312,10 +312,16 @@ accumulator and the corrector never use read data that the macros leave undefine
        stream without traffic can always be given a new ring. ``RING_PENDING`` reads one in both
        outcomes, so software cannot tell them apart.
      - high
-     - The interface specification now says what the design does. The refused drop record has captured the
-       change, which ends with the stream's next block that reaches the output, so further ring changes of
-       the stream are refused until then.
-     - ``top_ring_change_after_refused_drop``
+     - Only a block that gets a record captures the change. The output queue settles the room for a drop
+       record in the cycle of the block's first beat and reports it to the ingest, which raises the
+       capture only for an admitted block or a drop record that will be queued. A refused drop record
+       leaves the change uncaptured, ``RING_PENDING`` stays one, and a later commit can replace the
+       change.
+     - ``top_ring_change_after_refused_drop``, ``regs`` (a refused drop record followed by an accepted
+       second commit, and a one-beat block at the commit instant with and without a record),
+       ``dma_dvd_128`` and ``dma_small_64`` (the room reported before each drop record against the
+       planned refusals, and a refused drop record that carries a change and is never reached),
+       ``ingest`` (a block dropped for want of a bank while the queue has no room captures nothing)
    * - C6
      - Blocks arrive back to back, each first beat in the cycle after the previous ``tlast``, which
        section Data stream allows. A commit takes effect only at the end of a cycle in which no block is
@@ -325,9 +331,14 @@ accumulator and the corrector never use read data that the macros leave undefine
        enable the decoder, change a ring or end a pending change. The specification does not say whether
        the ``tlast`` cycle is open, so the outcome is left open for verification.
      - high
-     - The interface specification now states that the ``tlast`` cycle is open, so blocks sent with no idle
-       cycle between them hold a commit off. The design is unchanged.
-     - ``top_commit_back_to_back``, ``top_commit_one_beat_block``, ``top_commit_in_last_beat``
+     - A commit takes effect at the end of the first cycle, from its access phase on, that is free of an
+       open block or is the ``tlast`` cycle of the open block. Every unit already took its settings from
+       the block's own copy, so a block in flight is never changed. The ingest's ring capture moved to the
+       first beat, because a one-beat block can now end at the commit instant.
+     - ``top_commit_back_to_back``, ``top_commit_in_last_beat``, ``top_commit_one_beat_block``, ``regs``
+       (commits in mid-block under back-to-back blocks, in the ``tlast`` cycle, before and in a one-beat
+       block, after a shadow write in the cycle before the ``tlast`` and with a merged second request,
+       each against the testbench's own reference of the commit instant)
    * - C7
      - The design description gives as the reason why the row FIFO cannot collide that a byte leaves it
        less than ``D0`` cycles after it arrives. With ``tvalid`` low for 1,000 cycles in mid-row, the
