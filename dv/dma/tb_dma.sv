@@ -892,7 +892,10 @@ module tb_dma #(
         next_cycle();
         arrival_valid = 1'b0;
         arrival = random_ctx();
-        driving = requests.size() > 0;
+
+        // Clear the flag whether or not requests remain. The sequence can delete the queue in this
+        // same cycle, and a flag left set would then never clear.
+        driving = 1'b0;
       end
     end
   end
