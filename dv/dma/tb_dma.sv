@@ -1034,9 +1034,22 @@ module tb_dma #(
     completion_delay_max = completion_delay;
   endtask
 
+  // Reset, then restart with a block in the first cycle after it
+  task automatic reset_and_restart(int block_count, string name);
+    rst_n = 1'b0;
+    reset_model();
+    repeat (3) next_cycle();
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    release_reset = 1'b1;
+    traffic(block_count, 20, 20, 10);
+    settle(name);
+  endtask
+
   // Test sequence
   initial begin
     int block_count;
+    int arrivals;
+    int arrival_cycle;
     int stream;
     int seed;
     logic [AXI_ADDR_W-1:0] base;
@@ -1145,13 +1158,20 @@ module tb_dma #(
     repeat (GEOMETRY == 0 ? 3000 : 600) next_cycle();
     requests.delete();
     drive_all();
-    rst_n = 1'b0;
-    reset_model();
-    repeat (3) next_cycle();
-    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
-    release_reset = 1'b1;
+    reset_and_restart(block_count, "reset");
+
+    // Cut the traffic in the cycle after a block arrives, and reset at once
+    $display("[%0d] phase reset after an arrival", cycle);
+    knobs(30, 30, 64, 10, 50);
+    arrivals = arrived_count + block_count / 2;
     traffic(block_count, 20, 20, 10);
-    settle("reset");
+    while (arrived_count < arrivals) next_cycle();
+    arrival_cycle = cycle;
+    requests.delete();
+    drive_all();
+    check(cycle - arrival_cycle <= 1, $sformatf(
+          "reset %0d cycles after block %0d arrived", cycle - arrival_cycle, arrivals - 1));
+    reset_and_restart(block_count, "reset after an arrival");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dma: FAILED");
