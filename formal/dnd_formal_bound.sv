@@ -123,6 +123,7 @@ module dnd_formal_bound (
       .codewords_o (codewords),
       .window_o    (window),
       .credit_o    (credit),
+      .first_o     (),
       .late_o      (late)
   );
 

@@ -11,6 +11,7 @@ module dnd_formal_deadline #(
     output logic [ dnd_pkg::INDEX_W:0] codewords_o,
     output logic [                9:0] window_o,
     output logic [                9:0] credit_o,
+    output logic [                9:0] first_o,
     output logic                       late_o
 );
 
@@ -55,6 +56,7 @@ module dnd_formal_deadline #(
   end
 
   assign credit_o = credit_q;
+  assign first_o = CREDIT_W'(row_pass ? ROW_FIRST : COL_FIRST);
   assign late_o = state_i == STATE_PASS && done_count_i < codewords_o && credit_q == '0
                   && !done_valid_i;
 

@@ -157,6 +157,9 @@ module dnd_formal_pass_time (
 
   // Track the deadline of the next done
   logic [INDEX_W:0] codewords;
+  logic [      9:0] window;
+  logic [      9:0] credit;
+  logic [      9:0] first_credit;
   logic             late;
 
   dnd_formal_deadline #(
@@ -168,8 +171,9 @@ module dnd_formal_pass_time (
       .done_count_i(done_count),
       .done_valid_i(done_valid),
       .codewords_o (codewords),
-      .window_o    (),
-      .credit_o    (),
+      .window_o    (window),
+      .credit_o    (credit),
+      .first_o     (first_credit),
       .late_o      (late)
   );
 
@@ -242,10 +246,62 @@ module dnd_formal_pass_time (
                                 : col_history_q;
   assign in_corrector = (INDEX_W + 1)'($countones(pass_history));
 
+  // Count the cycles in which the corrector could take a result but none comes
+  // Up to the last accept of a pass, the accepts and so the dones run late by exactly this count,
+  // so the deadlines hold while it stays within the first deadline less the window and done delay.
+  logic [INDEX_W:0] accepted;
+  logic             waiting;
+  logic [      9:0] waited_q;
+  int               wait_budget;
+
+  assign accepted = done_count + in_corrector;
+  assign waiting = state == STATE_PASS && window_left_q == '0 && !accept && accepted < codewords;
+  assign wait_budget = int'(first_credit) - int'(window) - DONE_DELAY;
+
+  always_ff @(posedge clk_i) begin
+    if (state != STATE_PASS) begin
+      waited_q <= '0;
+    end else if (waiting) begin
+      waited_q <= waited_q + 1'b1;
+    end
+  end
+
+  // Balance the credit against the waits and the windows taken
+  int credit_track;
+
+  assign credit_track = int'(credit) + int'(waited_q) + int'(in_corrector) * int'(window)
+      - int'(first_credit) - int'(window_left_q);
+
+  // Find the cycles left to the dones of the oldest and the newest accepted result
+  int oldest_left;
+  int newest_left;
+
+  always_comb begin
+    oldest_left = 0;
+    newest_left = 0;
+    for (int age = HISTORY - 1; age >= 0; age--) begin
+      if (pass_history[age]) newest_left = int'(window) + DONE_DELAY - 1 - age;
+    end
+    for (int age = 0; age < HISTORY; age++) begin
+      if (pass_history[age]) oldest_left = int'(window) + DONE_DELAY - 1 - age;
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       // Report every codeword of a later pass by its deadline
       a_done_by_deadline : assert (!late);
+
+      // Keep the corrector's waits within the budget of the pass
+      a_wait_within_budget : assert (state != STATE_PASS || int'(waited_q) <= wait_budget);
+
+      // Tie the deadline to the waits, the results in the corrector and the open window
+      // After the last accept the waits are no longer counted, and the credit falls below the balance
+      a_credit_follows_waits :
+      assert (state != STATE_PASS || (accepted < codewords ? credit_track == 0 : credit_track <= 0));
+      a_credit_covers_dones :
+      assert (state != STATE_PASS || (in_corrector == '0 || int'(credit) >= oldest_left)
+          && (in_corrector < 2 || int'(credit) + int'(window) >= newest_left));
 
       // Report only codewords of the current pass that the engine has taken
       a_done_taken : assert (!done_valid || state == STATE_PASS && done_count < taken_count);

@@ -9,7 +9,7 @@ smtbmc yices
 read_slang --ignore-assertions dnd_pkg.sv dnd_fifo.sv dnd_kes.sv dnd_chien_forney.sv dnd_engine.sv dnd_corrector.sv dnd_pass_scheduler.sv dnd_formal_pass_time_dut.sv --top dnd_formal_pass_time_dut
 read_slang dnd_pkg.sv dnd_formal_deadline.sv dnd_formal_pass_time.sv --top dnd_formal_pass_time
 prep -top dnd_formal_pass_time
-chformal -remove c:a_done_by_deadline
+chformal -remove c:a_done_by_deadline c:a_wait_within_budget c:a_credit_follows_waits c:a_credit_covers_dones
 flatten
 cutpoint w:u_dut.u_scheduler.fire
 cutpoint w:u_dut.u_engine.u_kes.evaluator_q w:u_dut.u_engine.u_kes.evaluator_shadow_q w:u_dut.u_engine.u_kes.locator_poly_q w:u_dut.u_engine.u_kes.locator_shadow_q

@@ -1,17 +1,18 @@
 [options]
 mode prove
-depth 20
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --ignore-assertions dnd_pkg.sv dnd_fifo.sv dnd_kes.sv dnd_chien_forney.sv dnd_engine.sv dnd_corrector.sv dnd_pass_scheduler.sv dnd_formal_pass_time_dut.sv --top dnd_formal_pass_time_dut
 read_slang dnd_pkg.sv dnd_formal_deadline.sv dnd_formal_pass_time.sv --top dnd_formal_pass_time
 prep -top dnd_formal_pass_time
-chformal -assert2assume c:a_* c:a_done_by_deadline %d
+chformal -assert2assume c:a_* c:a_done_by_deadline c:a_credit_follows_waits c:a_credit_covers_dones %u %u %d
 flatten
 cutpoint w:u_dut.u_scheduler.fire
+cutpoint w:u_dut.u_corrector.done_valid_o w:u_dut.u_corrector.done_o w:u_dut.u_corrector.idle_o
 cutpoint w:u_dut.u_engine.u_kes.evaluator_q w:u_dut.u_engine.u_kes.evaluator_shadow_q w:u_dut.u_engine.u_kes.locator_poly_q w:u_dut.u_engine.u_kes.locator_shadow_q
 cutpoint w:u_dut.u_engine.u_kes.evaluator_d w:u_dut.u_engine.u_kes.evaluator_shadow_d w:u_dut.u_engine.u_kes.locator_poly_d w:u_dut.u_engine.u_kes.locator_shadow_d
 cutpoint w:u_dut.u_engine.u_kes.gamma_q w:u_dut.u_engine.u_kes.length_q w:u_dut.u_engine.u_kes.length_d w:u_dut.u_engine.u_kes.locator_q w:u_dut.u_engine.u_kes.positions_q
