@@ -132,10 +132,10 @@ checker-faults:
 
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
-PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time
+PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline
 FORMAL_JOBS ?= $(words $(PROOFS))
 # Proofs that do not close yet, run only by name (make proof-NAME)
-OPEN_PROOFS := pass_time_deadline
+OPEN_PROOFS := pass_time_wait
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
