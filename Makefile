@@ -133,15 +133,23 @@ checker-faults:
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
 PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline
-FORMAL_JOBS ?= $(words $(PROOFS))
-# Proofs that do not close yet, run only by name (make proof-NAME)
+FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
+# Proofs that do not close yet. They run with the others and are listed in dv/known_failures.txt, so
+# they are reported but do not fail the target.
 OPEN_PROOFS := pass_time_wait
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
 	-@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(FORMAL_JOBS)) \
-	  $(addprefix proof-,$(PROOFS))
-	@passed=$$(ls $(BUILD_DIR)/formal/results | grep -c '\.pass$$'); \
+	  $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
+	@for proof in $(OPEN_PROOFS); do \
+	  if test -f $(BUILD_DIR)/formal/results/$$proof.pass; then \
+	    echo "[formal] $$proof now passes: take it off the open proofs and the known failures"; \
+	  else \
+	    echo "[formal] $$proof is a known failure (dv/known_failures.txt)"; \
+	  fi; \
+	done
+	@passed=$$(for proof in $(PROOFS); do test -f $(BUILD_DIR)/formal/results/$$proof.pass && echo $$proof; done | wc -l); \
 	failed=$$(( $(words $(PROOFS)) - passed )); \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
