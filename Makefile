@@ -86,7 +86,9 @@ include dv/tests.mk
 # Verilator test must have left its data, so a regression that has not run is run first. Under make -j
 # the report waits for a test target on the same command line, because a second regression started
 # beside it would rebuild the testbenches that the first one is running.
-COVERAGE_TESTS = $(filter-out codec model model_framing_gaps framing_sweep framing_sweep_stray sim_%,$(TESTS))
+# A known failing run stops before it writes its data, so it is not expected to leave any.
+KNOWN_FAILING := $(shell awk '!/^\#/ {print $$1}' dv/known_failures.txt)
+COVERAGE_TESTS = $(filter-out codec model model_framing_gaps framing_sweep framing_sweep_stray sim_% $(KNOWN_FAILING),$(TESTS))
 .PHONY: coverage
 coverage: | $(filter test,$(MAKECMDGOALS))
 	@test -f $(COVERAGE_DATA)/complete || $(MAKE) --no-print-directory test
