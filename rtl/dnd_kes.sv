@@ -35,9 +35,9 @@ module dnd_kes #(
     return kind == CW_ROW ? ROW_PARITY : COL_PARITY;
   endfunction
 
-  // Erasure locator alpha^(n-1-position)
-  function automatic symbol_t erasure_locator(input cw_kind_e kind, input symbol_t position);
-    return gf_exp((kind == CW_ROW ? ROW_LAST : COL_LAST) - position);
+  // Erasure locator exponent n-1-position
+  function automatic symbol_t erasure_exponent(input cw_kind_e kind, input symbol_t position);
+    return (kind == CW_ROW ? ROW_LAST : COL_LAST) - position;
   endfunction
 
   // Control
@@ -53,7 +53,7 @@ module dnd_kes #(
   logic                          force_fail_q;
   logic        [    INDEX_W-1:0] index_q;
   count_t                        erasure_count_q;
-  positions_t                    positions_q;
+  symbol_t     [ MAX_PARITY-1:0] exponents_q;
   symbol_t                       locator_q;
 
   // Solver array. The evaluator and its shadow are stored rotated by the iteration count, so
@@ -175,6 +175,24 @@ module dnd_kes #(
     end
   end
 
+  // Tabulate the first locator by position
+  typedef logic [MAX_DIM-1:0][SYM_W-1:0] locators_t;
+
+  function automatic locators_t locators_of(input symbol_t last);
+    locators_t locators;
+    for (int position = 0; position < MAX_DIM; position++) begin
+      locators[position] = gf_exp(last - symbol_t'(position));
+    end
+    return locators;
+  endfunction
+
+  localparam locators_t ROW_LOCATORS = locators_of(ROW_LAST);
+  localparam locators_t COL_LOCATORS = locators_of(COL_LAST);
+
+  function automatic symbol_t first_locator(input cw_kind_e kind, input symbol_t position);
+    return kind == CW_ROW ? ROW_LOCATORS[position] : COL_LOCATORS[position];
+  endfunction
+
   // Load a job or run one iteration
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -183,10 +201,14 @@ module dnd_kes #(
       force_fail_q    <= job_i.force_fail;
       index_q         <= job_i.index;
       erasure_count_q <= job_i.erasure_count;
-      positions_q     <= job_i.erasure_pos;
-      locator_q       <= erasure_locator(job_i.kind, job_i.erasure_pos[0]);
+      locator_q       <= first_locator(job_i.kind, job_i.erasure_pos[0]);
       gamma_q         <= 8'h01;
       length_q        <= job_i.erasure_count;
+      // Turn the positions into exponents here, so that an iteration only looks up the antilog
+      // table on a register. A subtraction in front of that lookup limits the clock.
+      for (int erasure = 0; erasure < MAX_PARITY; erasure++) begin
+        exponents_q[erasure] <= erasure_exponent(job_i.kind, job_i.erasure_pos[erasure]);
+      end
       for (int entry = 0; entry < CELLS; entry++) begin
         evaluator_q[entry] <= count_t'(entry) < parity_of(job_i.kind) ? job_i.syndrome[entry] : '0;
         evaluator_shadow_q[entry] <= count_t'(entry + 1) < parity_of(
@@ -200,8 +222,8 @@ module dnd_kes #(
         locator_shadow_q[entry] <= entry == 1 ? 8'h01 : '0;
       end
     end else if (busy_q) begin
-      positions_q        <= positions_q >> INDEX_W;
-      locator_q          <= erasure_locator(kind_q, positions_q[1]);
+      exponents_q        <= exponents_q >> SYM_W;
+      locator_q          <= gf_exp(exponents_q[1]);
       gamma_q            <= swap ? discrepancy : gamma_q;
       length_q           <= length_d;
       evaluator_q        <= evaluator_d;
