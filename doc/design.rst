@@ -452,12 +452,14 @@ Key-equation solver
 
 ``dnd_kes`` is an inversionless reformulated Berlekamp-Massey array with 16 evaluator cells and 17
 locator cells. It runs one iteration per cycle, ``p`` iterations per codeword (``p`` the parity count).
-The first ``f`` iterations multiply in the erasure factors, with the erasure locator
-``alpha^(n-1-position)`` taken from a shifted position list. The remaining iterations are ordinary riBM
-steps. The evaluator is stored rotated by the iteration count, so cell 0 always holds the discrepancy
-and no summation is needed. The register length starts at ``f`` and follows the length rule offset by the
-erasures. The result carries the locator, the evaluator and the register length ``L_r``. The next job is
-accepted in the last iteration of the current one.
+The first ``f`` iterations multiply in the erasure factors ``alpha^(n-1-position)``. The exponents
+``n-1-position`` are formed when the job is accepted and shifted once per iteration, so an iteration only
+looks up the antilog table on a register. The first factor is read at accept from a per-kind table
+indexed by the position. The remaining iterations are ordinary riBM steps. The evaluator is stored
+rotated by the iteration count, so cell 0 always holds the discrepancy and no summation is needed. The
+register length starts at ``f`` and follows the length rule offset by the erasures. The result carries
+the locator, the evaluator and the register length ``L_r``. The next job is accepted in the last
+iteration of the current one.
 
 Chien search and Forney
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -758,7 +760,8 @@ structure was built around.
    * - Column accumulation
      - Exponent, table lookup and product in three stages, then read-modify-write with forwarding
    * - Solver iteration
-     - Discrepancy in a register (rotated evaluator), two multiplies and an XOR per cell
+     - Discrepancy in a register (rotated evaluator), two multiplies and an XOR per cell, erasure
+       locator looked up on a registered exponent
    * - Chien and Forney
      - Term stepping, lane evaluation, root and inverse, error value, rank and placement in separate stages
    * - Corrector address and multipliers
@@ -775,9 +778,9 @@ structure was built around.
      - History read, sum update and threshold compare in separate stages
 
 Synthesis of the default build at the slow corner (``make synth``) meets the 2,778 ps clock with a worst
-setup slack of +187 ps before layout. The worst paths are in the solver, from the codeword kind through
-the accept decision into the locator registers. The first runs failed in three places, which were fixed
-in the RTL: the output DMA selected the queue head, the stream's ring and the next slot address in one
+setup slack of +292 ps before layout. The worst paths are in the statistics block, from the update counts
+into the totals, and no solver path is among the ten worst. The first runs failed in three places, which
+were fixed in the RTL: the output DMA selected the queue head, the stream's ring and the next slot address in one
 cycle, so the head, the ring state, the ring comparison and a one-hot stream select are now registered,
 and the 64-bit address sums are split into halves. The register read multiplexer is split by address
 area in the setup phase, the statistics start their sums from registered values and select the stream of a
