@@ -378,9 +378,10 @@ Row syndromes and flags
 ``dnd_ingest_row_syndrome`` multiplies each byte by its per-lane weight and adds it into the row's
 syndromes. The weight of column 0 is ``alpha^(j*(COLS-1))``, and each byte steps it by a constant
 ``alpha^-j``, so the per-byte logic is one variable multiply and one XOR per lane. The first ten flagged
-columns are kept as positions, and an eleventh sets the row's overflow bit. A second row end in the same
-cycle would wait in a slot register for the next cycle. The framer ends at most one row per cycle, so the
-slot stays empty.
+columns are kept as positions, and an eleventh sets the row's overflow bit. A row that ends at a mark
+leaves out the byte of that beat, and a row that ends at ``tlast`` takes it in. Because the framer clears
+the mark of a ``tlast`` beat, it never ends two rows in one cycle, so each row end is registered as it
+arrives and an assertion checks that the two kinds never come together.
 
 First pass
 ~~~~~~~~~~

@@ -62,8 +62,6 @@ module dnd_ingest_row_syndrome #(
 
   row_event_t before_event;
   row_event_t after_event;
-  logic       slot_valid_q;
-  row_event_t slot_q;
 
   assign row_start = placed_valid_i && placed_i.col == '0;
 
@@ -114,23 +112,15 @@ module dnd_ingest_row_syndrome #(
   assign before_event = '{frame: before_i, syndrome: syndrome_q, info: info_q};
   assign after_event  = '{frame: after_i, syndrome: syndrome_d, info: info_d};
 
-  // Issue one row end per cycle, and keep a second one that comes in the same cycle in a slot
+  // Issue the row end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_valid_o <= 1'b0;
       event_o       <= '0;
-      slot_valid_q  <= 1'b0;
-      slot_q        <= '0;
     end else begin
-      event_valid_o <= slot_valid_q || before_valid_i || after_valid_i;
-      if (slot_valid_q) begin
-        event_o      <= slot_q;
-        slot_valid_q <= before_valid_i || after_valid_i;
-        slot_q       <= before_valid_i ? before_event : after_event;
-      end else if (before_valid_i) begin
-        event_o      <= before_event;
-        slot_valid_q <= after_valid_i;
-        slot_q       <= after_event;
+      event_valid_o <= before_valid_i || after_valid_i;
+      if (before_valid_i) begin
+        event_o <= before_event;
       end else if (after_valid_i) begin
         event_o <= after_event;
       end
@@ -138,9 +128,8 @@ module dnd_ingest_row_syndrome #(
   end
 
   // Assertions
-  a_slot_never_doubles :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_valid_q |-> !(before_valid_i && after_valid_i));
+  a_one_row_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(before_valid_i && after_valid_i));
   a_flags_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(info_q.flag_count) <= PARITY);
   a_before_not_placed_mid_row :
