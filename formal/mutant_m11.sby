@@ -1,20 +1,0 @@
-[options]
-mode prove
-depth 3
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang --ignore-assertions dnd_pkg.sv dnd_ingest_pkg.sv dnd_ingest_row_syndrome.sv dnd_ingest_row_syndrome_mutant.sv dnd_formal_row_syndrome_miter_dut.sv --top dnd_formal_row_syndrome_miter_dut
-read_slang dnd_pkg.sv dnd_ingest_pkg.sv dnd_formal_row_syndrome_miter.sv --top dnd_formal_row_syndrome_miter
-prep -top dnd_formal_row_syndrome_miter
-
-[files]
-../rtl/dnd_pkg.sv
-../rtl/dnd_gf_tables.svh
-../rtl/dnd_ingest_pkg.sv
-../rtl/dnd_ingest_row_syndrome.sv
-../rtl/dnd_ingest_row_syndrome_mutant.sv
-dnd_formal_row_syndrome_miter_dut.sv
-dnd_formal_row_syndrome_miter.sv
