@@ -156,9 +156,15 @@ def draw(args):
         for number, text, kind in candidates(path):
             if (relative, str(number)) not in taken:
                 pool[kind].append(f"{relative}:{number}")
+    # Split an odd count of both kinds with the extra fault on the control side
+    if args.kind == "both":
+        control_count = (args.count + 1) // 2
+        counts = [("control", control_count), ("data", args.count - control_count)]
+    else:
+        counts = [(args.kind, args.count)]
     picks = []
-    control_count = (args.count + 1) // 2
-    for kind, count in (("control", control_count), ("data", args.count - control_count)):
+    for kind, count in counts:
+        print(f"[mutant] drawing {count} {kind} of {len(pool[kind])} candidate lines, seed {args.seed}")
         picks += [(kind, item) for item in shuffled(pool[kind], args.seed)[:count]]
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for kind, item in picks:
@@ -338,6 +344,8 @@ def main():
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--kind", choices=["control", "data", "both"], default="both",
+                             help="draw only control or only data faults, or half of each")
     draw_parser.add_argument("files", nargs="+")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
