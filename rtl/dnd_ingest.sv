@@ -92,7 +92,6 @@ module dnd_ingest #(
   localparam int unsigned ROW_FIFO_DEPTH = 2 ** $clog2(HANDOFF_DELAY);
   localparam int unsigned TIMER_W = $clog2(HANDOFF_DELAY + 1);
   localparam int unsigned BUF_ID_W = dnd_pkg::BUF_ID_W;
-  localparam int unsigned STREAM_W = dnd_pkg::STREAM_W;
 
   typedef logic [TIMER_W-1:0] timer_t;
 
@@ -106,17 +105,11 @@ module dnd_ingest #(
   logic beat_store;
   logic beat_bank;
   logic header_found;
-  logic [dnd_pkg::HEADER_W-1:0] header;
-  logic header_multi;
   logic header_stale;
-  logic [dnd_pkg::HEADER_STREAM_W-1:0] stream_tag;
-  logic [STREAM_W-1:0] stream;
   logic stream_ok;
-  logic bank_free;
   logic free_bank;
   logic admit;
   logic record_drop;
-  logic record_room;
   logic block_end;
   logic keep;
 
@@ -190,30 +183,36 @@ module dnd_ingest #(
   assign first = beat && !in_block_q;
   assign block_open_o = beat || in_block_q;
 
-  // Pair headers with blocks
-  dnd_ingest_header #(
-      .header_req_t(header_req_t)
-  ) u_header (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .header_req_i(header_req_i),
-      .ready_i     (ready),
-      .first_beat_i(first),
-      .found_o     (header_found),
-      .header_o    (header),
-      .multi_o     (header_multi),
-      .stale_o     (header_stale)
+  // Pair the header and admit the block
+  dnd_ingest_admission #(
+      .BUILD       (BUILD),
+      .header_req_t(header_req_t),
+      .cfg_t       (cfg_t),
+      .block_ctx_t (block_ctx_t)
+  ) u_admission (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .header_req_i   (header_req_i),
+      .ready_i        (ready),
+      .first_i        (first),
+      .cfg_i          (cfg_i),
+      .ring_pending_i (ring_pending_i),
+      .ring_epoch_i   (ring_epoch_i),
+      .now_i          (now_i),
+      .free_valid_i   (free_valid_i),
+      .free_buffer_i  (free_buffer_i),
+      .bank_busy_i    (bank_busy_q),
+      .drop_room_i    (drop_room_i),
+      .admit_o        (admit),
+      .free_bank_o    (free_bank),
+      .record_drop_o  (record_drop),
+      .header_found_o (header_found),
+      .stream_ok_o    (stream_ok),
+      .header_stale_o (header_stale),
+      .arrival_valid_o(arrival_valid_o),
+      .arrival_o      (arrival_o),
+      .ring_capture_o (ring_capture_o)
   );
-
-  // Admit a block at its first beat
-  assign stream_tag = header[dnd_pkg::HEADER_STREAM_LSB+:dnd_pkg::HEADER_STREAM_W];
-  assign stream = STREAM_W'(stream_tag);
-  assign stream_ok = int'(stream_tag) < int'(BUILD.streams) && cfg_i.ring[stream].slots != '0;
-  assign bank_free = !(bank_busy_q[0] && bank_busy_q[1]);
-  assign free_bank = bank_busy_q[0];
-  assign record_drop = first && cfg_i.enable && header_found && stream_ok
-                    && !(free_valid_i && bank_free);
-  assign admit = first && cfg_i.enable && header_found && stream_ok && free_valid_i && bank_free;
   assign alloc_o = admit;
 
   assign beat_store = first ? admit : store_q;
@@ -533,49 +532,6 @@ module dnd_ingest #(
     end
   end
 
-  // Record every admitted block and every drop for want of a buffer or bank
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arrival_valid_o <= 1'b0;
-      arrival_o       <= '0;
-    end else begin
-      arrival_valid_o <= admit || record_drop;
-      if (admit || record_drop) begin
-        arrival_o.header <= header;
-        arrival_o.stream <= stream;
-        arrival_o.arrival_time <= now_i;
-        arrival_o.buffer <= free_buffer_i;
-        arrival_o.bank <= free_bank;
-        arrival_o.raw_mode <= cfg_i.raw_mode;
-        arrival_o.passes <= cfg_i.passes;
-        arrival_o.policy <= cfg_i.policy;
-        arrival_o.ring <= cfg_i.ring[stream];
-        arrival_o.ring_change <= ring_pending_i[stream];
-        arrival_o.ring_epoch <= ring_epoch_i[stream];
-        arrival_o.multi_header <= header_multi;
-        arrival_o.drop_reason  <= admit ? dnd_pkg::DROP_NONE
-                                : !free_valid_i ? dnd_pkg::DROP_NO_BUFFER : dnd_pkg::DROP_NO_BANK;
-      end
-    end
-  end
-
-  // Report the blocks that carry a ring change
-  // Only a block that gets a record captures the change, so a drop record also needs queue room.
-  // The report is not registered, because a one-beat block ends in its first cycle and a commit can
-  // take effect at its end. Each stream compares the tag itself to keep the stream multiplexers off
-  // this path into the commit logic.
-  assign record_room = free_valid_i && bank_free || drop_room_i;
-
-  for (genvar s = 0; s < dnd_pkg::MAX_STREAMS; s++) begin : g_capture
-    if (s < BUILD.streams) begin : g_built
-      assign ring_capture_o[s] = first && cfg_i.enable && header_found
-          && stream_tag == dnd_pkg::HEADER_STREAM_W'(s) && cfg_i.ring[s].slots != '0
-          && record_room && ring_pending_i[s];
-    end else begin : g_unbuilt
-      assign ring_capture_o[s] = 1'b0;
-    end
-  end
-
   // Count events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -601,10 +557,6 @@ module dnd_ingest #(
   end
 
   // Assertions
-  a_alloc_needs_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_o |-> free_valid_i);
-  a_bind_free_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> !bank_busy_q[free_bank]);
   a_one_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fire[0] && fire[1]));
   a_all_landed_at_handoff :
@@ -624,13 +576,6 @@ module dnd_ingest #(
   a_tlast_has_timer_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       block_end && beat_store |-> !timer_active_q[beat_bank]);
-  a_capture_with_arrival :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_capture_o != '0 |=> arrival_valid_o && arrival_o.ring_change);
-  a_capture_with_record :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_capture_o == ((admit || record_drop && drop_room_i) && ring_pending_i[stream] ?
-          dnd_pkg::MAX_STREAMS'(1) << stream : '0));
   a_handoff_with_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handoff_valid_o |-> fill_done_o != fill_drop_o && fill_buffer_o == handoff_o.buffer);

@@ -14,6 +14,7 @@ rtl/dnd_kes.sv
 rtl/dnd_chien_forney.sv
 rtl/dnd_engine.sv
 rtl/dnd_ingest_header.sv
+rtl/dnd_ingest_admission.sv
 rtl/dnd_ingest_framer.sv
 rtl/dnd_ingest_row_syndrome.sv
 rtl/dnd_ingest_first_pass.sv

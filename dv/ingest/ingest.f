@@ -5,6 +5,7 @@ rtl/dnd_fifo.sv
 rtl/dnd_fakeregfile.sv
 rtl/dnd_ram_1r1w.sv
 rtl/dnd_ingest_header.sv
+rtl/dnd_ingest_admission.sv
 rtl/dnd_ingest_framer.sv
 rtl/dnd_ingest_row_syndrome.sv
 rtl/dnd_ingest_first_pass.sv
