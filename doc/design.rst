@@ -31,8 +31,8 @@ and you will find references to its sections here rather than repeats of it.
      - ``dnd_syndrome_store``, ``dnd_ram_1r1w``
      - 2 banks of column syndromes, row syndromes and row erasure info
    * - Ingest front end
-     - ``dnd_ingest`` and ``dnd_ingest_header``, ``_framer``, ``_row_syndrome``, ``_first_pass``,
-       ``_row_fifo``, ``_col_accum``, ``_writer``, ``_lost_walker``, ``_tally``
+     - ``dnd_ingest`` and ``dnd_ingest_header``, ``_admission``, ``_framer``, ``_row_syndrome``,
+       ``_first_pass``, ``_row_fifo``, ``_col_accum``, ``_writer``, ``_lost_walker``, ``_tally``
      - row FIFO
    * - Decode engine
      - ``dnd_engine``, ``dnd_kes``, ``dnd_chien_forney``
@@ -297,6 +297,10 @@ specification, section Header stream.
 
 Admission and hand-off
 ~~~~~~~~~~~~~~~~~~~~~~
+
+``dnd_ingest_admission`` holds the header pairing, the admission decision, the arrival and drop contexts
+and the ring-change report. The per-bank registers, the hand-off timers and the event counts stay in
+``dnd_ingest``, which passes the bank busy flags in and takes the decision back.
 
 Admission is decided in the cycle of the first beat from the active configuration, the header, the
 stream's slot count, the pool's free buffer and the two bank busy flags. An admitted block allocates the
