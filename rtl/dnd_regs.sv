@@ -44,44 +44,12 @@ module dnd_regs #(
 );
 
   import dnd_pkg::*;
+  import dnd_regs_pkg::*;
 
-  // The map lists every field, and only some are used here
-  /* verilator lint_off UNUSEDPARAM */
-  `include "dnd_regs_map.svh"
-  /* verilator lint_on UNUSEDPARAM */
-
-  localparam int unsigned WORD_W = APB_DATA_W;
-  localparam int unsigned ADDR_W = APB_ADDR_W;
   localparam int unsigned STREAMS = BUILD.streams;
-  localparam int unsigned MIN_STRIDE = min_slot_stride(BUILD);
-  localparam int unsigned COUNTER_COUNT = 11;
-  localparam int unsigned CAUSE_COUNT = 7;
   localparam int unsigned PASS_COUNTS = 2 ** PASS_W;
-  localparam int unsigned COUNT_INDEX_W = $clog2(STAT_COUNT);
-  localparam int unsigned STATS_SLOTS = 2 ** COUNT_INDEX_W;
-  localparam int unsigned AREA_WORDS = 64;
-  localparam int unsigned STATS_WORDS = 128;
 
-  typedef logic [WORD_W-1:0] word_t;
-  typedef logic [ADDR_W-1:0] address_t;
-
-  localparam address_t RING_AREA = RING_BASE_LO_OFFSET;
-  localparam address_t STATS_AREA = STAT_TOTAL_OFFSET;
-  localparam address_t STATS_END = STATS_AREA + address_t'(STATS_WORDS * 4);
   typedef logic [PASS_COUNTS-1:0][WORD_W-1:0] latency_table_t;
-
-  typedef enum logic [1:0] {
-    STATS_TOTAL  = 2'd0,
-    STATS_WINDOW = 2'd1,
-    STATS_FILL   = 2'd2
-  } stats_kind_e;
-
-  typedef enum logic [1:0] {
-    AREA_NONE   = 2'd0,
-    AREA_GLOBAL = 2'd1,
-    AREA_RING   = 2'd2,
-    AREA_STATS  = 2'd3
-  } read_area_e;
 
   // Latency per pass count
   function automatic latency_table_t latency_table();
@@ -94,21 +62,6 @@ module dnd_regs #(
 
   localparam latency_table_t LATENCY_TABLE = latency_table();
 
-  // Event counter addresses, in the order of event_pulse
-  localparam address_t COUNTER_OFFSET[COUNTER_COUNT] = '{
-      COUNT_DISCARDED_DISABLED_OFFSET,
-      COUNT_DROPPED_NO_HEADER_OFFSET,
-      COUNT_DROPPED_BAD_STREAM_OFFSET,
-      COUNT_DROPPED_NO_BUFFER_OFFSET,
-      COUNT_DROPPED_NO_BANK_OFFSET,
-      COUNT_DROPPED_ENGINE_BUSY_OFFSET,
-      COUNT_STALE_HEADER_OFFSET,
-      COUNT_OVER_LENGTH_OFFSET,
-      COUNT_DROPPED_QUEUE_FULL_OFFSET,
-      COUNT_DISCARDED_RING_FULL_OFFSET,
-      COUNT_WRITE_ERROR_OFFSET
-  };
-
   // APB phases
   logic                                            pready_q;
   logic                                            setup;
@@ -119,6 +72,7 @@ module dnd_regs #(
   // Address decode
   logic                                            hit;
   logic                                            read_only;
+  read_area_e                                      read_area;
   logic                                            stats_read;
   stats_kind_e                                     stats_kind;
   logic        [COUNT_INDEX_W-1:0]                 stats_index;
@@ -140,27 +94,9 @@ module dnd_regs #(
   logic        [  MAX_STREAMS-1:0]                 target_ring_status;
   logic        [  MAX_STREAMS-1:0]                 target_crossed;
 
-  // Read words by area
-  word_t       [   AREA_WORDS-1:0]                 global_words;
-  word_t       [   AREA_WORDS-1:0]                 ring_words;
-  word_t       [  STATS_WORDS-1:0]                 stats_words;
-  read_area_e                                      read_area;
-
   // Read response
-  read_area_e                                      read_area_q;
-  word_t                                           global_read_q;
-  word_t                                           ring_read_q;
-  word_t                                           stats_read_word_q;
   word_t                                           read_data;
-  word_t       [  STATS_SLOTS-1:0]                 stats_totals;
-  word_t       [  STATS_SLOTS-1:0]                 stats_windows;
-  logic                                            error_q;
-  logic                                            stats_read_q;
-  stats_kind_e                                     stats_kind_q;
-  logic        [COUNT_INDEX_W-1:0]                 stats_index_q;
-  logic        [     STREAM_W-1:0]                 stats_stream_q;
-  word_t                                           stats_value;
-  logic        [       WORD_W-1:0]                 time_high_q;
+  logic                                            error;
 
   // Configuration
   cfg_t                                            shadow;
@@ -188,39 +124,15 @@ module dnd_regs #(
   logic        [  MAX_STREAMS-1:0]                 switch_clear_q;
   logic        [  MAX_STREAMS-1:0][STAT_COUNT-1:0] crossed_clear_q;
 
-  // Word index of an offset within its area
-  function automatic int unsigned word_of(address_t offset, address_t area_base);
-    return (int'(offset) - int'(area_base)) >> 2;
-  endfunction
-
-  // Field views of the configuration
-  function automatic word_t ctrl_word(logic enable, logic raw_mode, logic [PASS_W-1:0] passes);
-    word_t value;
-    value = '0;
-    value[CTRL_ENABLE_LSB] = enable;
-    value[CTRL_RAW_MODE_LSB] = raw_mode;
-    value[CTRL_PASSES_LSB+:CTRL_PASSES_WIDTH] = passes;
-    return value;
-  endfunction
-
-  function automatic word_t policy_word(erasure_policy_e [MAX_PASSES-1:0] policy);
-    word_t value;
-    value = '0;
-    for (int pass = 0; pass < MAX_PASSES; pass++) begin
-      value[POLICY_PASS1_LSB+pass*POLICY_PASS1_WIDTH+:POLICY_PASS1_WIDTH] = policy[pass];
-    end
-    return value;
-  endfunction
-
   // PPROT and PSTRB are ignored, every write is a full word
-  logic unused_request;
+  logic                                            unused_request;
   assign unused_request = ^{apb_req_i.pprot, apb_req_i.pstrb};
 
   // Track the APB phases
   assign address = apb_req_i.paddr;
   assign setup = apb_req_i.psel && !apb_req_i.penable;
   assign access = apb_req_i.psel && apb_req_i.penable && pready_q;
-  assign write_enable = access && apb_req_i.pwrite && !error_q;
+  assign write_enable = access && apb_req_i.pwrite && !error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,381 +143,88 @@ module dnd_regs #(
   end
 
   // Decode the address
-  always_comb begin
-    hit                = 1'b0;
-    read_only          = 1'b0;
-    stats_read         = 1'b0;
-    stats_kind         = STATS_TOTAL;
-    stats_index        = '0;
-    stats_stream       = '0;
-    target_ctrl        = 1'b0;
-    target_policy      = 1'b0;
-    target_commit      = 1'b0;
-    target_int_status  = 1'b0;
-    target_int_enable  = 1'b0;
-    target_load_lo     = 1'b0;
-    target_load_hi     = 1'b0;
-    target_time_lo     = 1'b0;
-    target_threshold   = '0;
-    target_base_lo     = '0;
-    target_base_hi     = '0;
-    target_slots       = '0;
-    target_stride      = '0;
-    target_consumer    = '0;
-    target_ring_status = '0;
-    target_crossed     = '0;
+  dnd_regs_decode #(
+      .BUILD(BUILD)
+  ) u_decode (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .address_i           (address),
+      .hit_o               (hit),
+      .read_only_o         (read_only),
+      .read_area_o         (read_area),
+      .stats_read_o        (stats_read),
+      .stats_kind_o        (stats_kind),
+      .stats_index_o       (stats_index),
+      .stats_stream_o      (stats_stream),
+      .target_ctrl_o       (target_ctrl),
+      .target_policy_o     (target_policy),
+      .target_commit_o     (target_commit),
+      .target_int_status_o (target_int_status),
+      .target_int_enable_o (target_int_enable),
+      .target_load_lo_o    (target_load_lo),
+      .target_load_hi_o    (target_load_hi),
+      .target_time_lo_o    (target_time_lo),
+      .target_threshold_o  (target_threshold),
+      .target_base_lo_o    (target_base_lo),
+      .target_base_hi_o    (target_base_hi),
+      .target_slots_o      (target_slots),
+      .target_stride_o     (target_stride),
+      .target_consumer_o   (target_consumer),
+      .target_ring_status_o(target_ring_status),
+      .target_crossed_o    (target_crossed)
+  );
 
-    // Global registers
-    case (address)
-      CTRL_OFFSET: begin
-        hit = 1'b1;
-        target_ctrl = 1'b1;
-      end
-      POLICY_OFFSET: begin
-        hit = 1'b1;
-        target_policy = 1'b1;
-      end
-      COMMIT_OFFSET: begin
-        hit = 1'b1;
-        target_commit = 1'b1;
-      end
-      COMMIT_STATUS_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      ACTIVE_CTRL_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      ACTIVE_POLICY_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      LATENCY_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      INT_STATUS_OFFSET: begin
-        hit = 1'b1;
-        target_int_status = 1'b1;
-      end
-      INT_ENABLE_OFFSET: begin
-        hit = 1'b1;
-        target_int_enable = 1'b1;
-      end
-      TIME_LO_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-        target_time_lo = 1'b1;
-      end
-      TIME_HI_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      TIME_LOAD_LO_OFFSET: begin
-        hit = 1'b1;
-        target_load_lo = 1'b1;
-      end
-      TIME_LOAD_HI_OFFSET: begin
-        hit = 1'b1;
-        target_load_hi = 1'b1;
-      end
-      BUILD_GEOMETRY_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      BUILD_CODE_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      BUILD_PORTS_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      RECORD_OFFSET_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      MIN_SLOT_STRIDE_OFFSET: begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      default: ;
-    endcase
-
-    // Thresholds
-    for (int k = 0; k < STAT_COUNT; k++) begin
-      if (address == THRESHOLD_OFFSET + address_t'(k) * THRESHOLD_STRIDE0) begin
-        hit = 1'b1;
-        target_threshold[k] = 1'b1;
-      end
-    end
-
-    // Event counters
-    for (int index = 0; index < COUNTER_COUNT; index++) begin
-      if (address == COUNTER_OFFSET[index]) begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-    end
-
-    // Rings of the built streams
-    for (int s = 0; s < STREAMS; s++) begin
-      if (address == RING_BASE_LO_OFFSET + address_t'(s) * RING_BASE_LO_STRIDE0) begin
-        hit = 1'b1;
-        target_base_lo[s] = 1'b1;
-      end
-      if (address == RING_BASE_HI_OFFSET + address_t'(s) * RING_BASE_HI_STRIDE0) begin
-        hit = 1'b1;
-        target_base_hi[s] = 1'b1;
-      end
-      if (address == RING_SLOTS_OFFSET + address_t'(s) * RING_SLOTS_STRIDE0) begin
-        hit = 1'b1;
-        target_slots[s] = 1'b1;
-      end
-      if (address == RING_STRIDE_OFFSET + address_t'(s) * RING_STRIDE_STRIDE0) begin
-        hit = 1'b1;
-        target_stride[s] = 1'b1;
-      end
-      if (address == CONSUMER_OFFSET + address_t'(s) * CONSUMER_STRIDE0) begin
-        hit = 1'b1;
-        target_consumer[s] = 1'b1;
-      end
-      if (address == PRODUCER_OFFSET + address_t'(s) * PRODUCER_STRIDE0) begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      if (address == OLD_PRODUCER_OFFSET + address_t'(s) * OLD_PRODUCER_STRIDE0) begin
-        hit = 1'b1;
-        read_only = 1'b1;
-      end
-      if (address == RING_STATUS_OFFSET + address_t'(s) * RING_STATUS_STRIDE0) begin
-        hit = 1'b1;
-        target_ring_status[s] = 1'b1;
-      end
-    end
-
-    // Statistics of the built streams, read from the statistics unit
-    for (int s = 0; s < STREAMS; s++) begin
-      for (int k = 0; k < STAT_COUNT; k++) begin
-        if (address == STAT_TOTAL_OFFSET + address_t'(s) * STAT_TOTAL_STRIDE0
-            + address_t'(k) * STAT_TOTAL_STRIDE1) begin
-          hit = 1'b1;
-          read_only = 1'b1;
-          stats_read = 1'b1;
-          stats_kind = STATS_TOTAL;
-          stats_index = COUNT_INDEX_W'(k);
-          stats_stream = STREAM_W'(s);
-        end
-        if (address == STAT_WINDOW_OFFSET + address_t'(s) * STAT_WINDOW_STRIDE0
-            + address_t'(k) * STAT_WINDOW_STRIDE1) begin
-          hit = 1'b1;
-          read_only = 1'b1;
-          stats_read = 1'b1;
-          stats_kind = STATS_WINDOW;
-          stats_index = COUNT_INDEX_W'(k);
-          stats_stream = STREAM_W'(s);
-        end
-      end
-      if (address == STAT_FILL_OFFSET + address_t'(s) * STAT_FILL_STRIDE0) begin
-        hit = 1'b1;
-        read_only = 1'b1;
-        stats_read = 1'b1;
-        stats_kind = STATS_FILL;
-        stats_stream = STREAM_W'(s);
-      end
-      if (address == STAT_CROSSED_OFFSET + address_t'(s) * STAT_CROSSED_STRIDE0) begin
-        hit = 1'b1;
-        target_crossed[s] = 1'b1;
-      end
-    end
-  end
-
-  // Gather the global words
-  always_comb begin
-    int unsigned word;
-    global_words = '0;
-
-    global_words[word_of(CTRL_OFFSET, '0)] =
-        ctrl_word(shadow.enable, shadow.raw_mode, shadow.passes);
-    global_words[word_of(POLICY_OFFSET, '0)] = policy_word(shadow.policy);
-    global_words[word_of(COMMIT_OFFSET, '0)][COMMIT_REQUEST_LSB] = commit_pending;
-
-    word = word_of(COMMIT_STATUS_OFFSET, '0);
-    global_words[word][COMMIT_STATUS_PASSES_LSB] = reason_passes;
-    global_words[word][COMMIT_STATUS_POLICY_LSB] = reason_policy;
-    global_words[word][COMMIT_STATUS_RING_LAYOUT_LSB+:MAX_STREAMS] = reason_layout;
-    global_words[word][COMMIT_STATUS_RING_SWITCH_LSB+:MAX_STREAMS] = reason_switch;
-
-    global_words[word_of(ACTIVE_CTRL_OFFSET, '0)] =
-        ctrl_word(active.enable, active.raw_mode, active.passes);
-    global_words[word_of(ACTIVE_POLICY_OFFSET, '0)] = policy_word(active.policy);
-    global_words[word_of(LATENCY_OFFSET, '0)] = LATENCY_TABLE[active.passes];
-    global_words[word_of(INT_STATUS_OFFSET, '0)][CAUSE_COUNT-1:0] = int_status_q;
-    global_words[word_of(INT_ENABLE_OFFSET, '0)][CAUSE_COUNT-1:0] = int_enable_q;
-    global_words[word_of(TIME_LO_OFFSET, '0)] = now_i[WORD_W-1:0];
-    global_words[word_of(TIME_HI_OFFSET, '0)] = time_high_q;
-    global_words[word_of(TIME_LOAD_LO_OFFSET, '0)] = load_value_q[WORD_W-1:0];
-    global_words[word_of(TIME_LOAD_HI_OFFSET, '0)] = load_value_q[TIME_W-1:WORD_W];
-
-    word = word_of(BUILD_GEOMETRY_OFFSET, '0);
-    global_words[word][BUILD_GEOMETRY_ROWS_LSB+:BUILD_GEOMETRY_ROWS_WIDTH] =
-        BUILD_GEOMETRY_ROWS_WIDTH'(BUILD.rows);
-    global_words[word][BUILD_GEOMETRY_COLS_LSB+:BUILD_GEOMETRY_COLS_WIDTH] =
-        BUILD_GEOMETRY_COLS_WIDTH'(BUILD.cols);
-
-    word = word_of(BUILD_CODE_OFFSET, '0);
-    global_words[word][BUILD_CODE_ROW_PARITY_LSB+:BUILD_CODE_ROW_PARITY_WIDTH] =
-        BUILD_CODE_ROW_PARITY_WIDTH'(BUILD.row_parity);
-    global_words[word][BUILD_CODE_COL_PARITY_LSB+:BUILD_CODE_COL_PARITY_WIDTH] =
-        BUILD_CODE_COL_PARITY_WIDTH'(BUILD.col_parity);
-    global_words[word][BUILD_CODE_CHIEN_LANES_LSB+:BUILD_CODE_CHIEN_LANES_WIDTH] =
-        BUILD_CODE_CHIEN_LANES_WIDTH'(BUILD.chien_lanes);
-
-    word = word_of(BUILD_PORTS_OFFSET, '0);
-    global_words[word][BUILD_PORTS_STREAMS_LSB+:BUILD_PORTS_STREAMS_WIDTH] =
-        BUILD_PORTS_STREAMS_WIDTH'(BUILD.streams);
-    global_words[word][BUILD_PORTS_AXI_DATA_WIDTH_LSB+:BUILD_PORTS_AXI_DATA_WIDTH_WIDTH] =
-        BUILD_PORTS_AXI_DATA_WIDTH_WIDTH'(AXI_DATA_WIDTH);
-
-    global_words[word_of(RECORD_OFFSET_OFFSET, '0)] = WORD_W'(record_offset(BUILD));
-    global_words[word_of(MIN_SLOT_STRIDE_OFFSET, '0)] = WORD_W'(MIN_STRIDE);
-
-    for (int k = 0; k < STAT_COUNT; k++) begin
-      word = word_of(THRESHOLD_OFFSET + address_t'(k) * THRESHOLD_STRIDE0, '0);
-      global_words[word][THRESHOLD_VALUE_LSB+:THRESHOLD_VALUE_WIDTH] = shadow.threshold[k];
-    end
-
-    for (int index = 0; index < COUNTER_COUNT; index++) begin
-      global_words[word_of(COUNTER_OFFSET[index], '0)] = counter_q[index];
-    end
-  end
-
-  // Gather the ring words of the built streams
-  always_comb begin
-    int unsigned word;
-    ring_words = '0;
-    for (int s = 0; s < STREAMS; s++) begin
-      word = word_of(RING_BASE_LO_OFFSET + address_t'(s) * RING_BASE_LO_STRIDE0, RING_AREA);
-      ring_words[word] = shadow.ring[s].base[WORD_W-1:0];
-
-      word = word_of(RING_BASE_HI_OFFSET + address_t'(s) * RING_BASE_HI_STRIDE0, RING_AREA);
-      ring_words[word] = shadow.ring[s].base[AXI_ADDR_W-1:WORD_W];
-
-      word = word_of(RING_SLOTS_OFFSET + address_t'(s) * RING_SLOTS_STRIDE0, RING_AREA);
-      ring_words[word][RING_SLOTS_COUNT_LSB+:RING_SLOTS_COUNT_WIDTH] = shadow.ring[s].slots;
-
-      word = word_of(RING_STRIDE_OFFSET + address_t'(s) * RING_STRIDE_STRIDE0, RING_AREA);
-      ring_words[word] = shadow.ring[s].stride;
-
-      word = word_of(CONSUMER_OFFSET + address_t'(s) * CONSUMER_STRIDE0, RING_AREA);
-      ring_words[word][CONSUMER_INDEX_LSB+:CONSUMER_INDEX_WIDTH] = consumer_i[s];
-
-      word = word_of(PRODUCER_OFFSET + address_t'(s) * PRODUCER_STRIDE0, RING_AREA);
-      ring_words[word][PRODUCER_INDEX_LSB+:PRODUCER_INDEX_WIDTH] = producer_i[s];
-
-      word = word_of(OLD_PRODUCER_OFFSET + address_t'(s) * OLD_PRODUCER_STRIDE0, RING_AREA);
-      ring_words[word][OLD_PRODUCER_INDEX_LSB+:OLD_PRODUCER_INDEX_WIDTH] = old_producer_i[s];
-
-      word = word_of(RING_STATUS_OFFSET + address_t'(s) * RING_STATUS_STRIDE0, RING_AREA);
-      ring_words[word][RING_STATUS_SWITCH_LSB] = ring_switch_i[s];
-      ring_words[word][RING_STATUS_PENDING_LSB] = ring_pending[s];
-    end
-  end
-
-  // Gather the crossing words, the only statistics words held here
-  always_comb begin
-    int unsigned word;
-    stats_words = '0;
-    for (int s = 0; s < STREAMS; s++) begin
-      word = word_of(STAT_CROSSED_OFFSET + address_t'(s) * STAT_CROSSED_STRIDE0, STATS_AREA);
-      stats_words[word][STAT_CROSSED_COUNTS_LSB+:STAT_CROSSED_COUNTS_WIDTH] = stats_crossed_i[s];
-    end
-  end
-
-  // Pick the area from the upper address bits
-  always_comb begin
-    read_area = AREA_NONE;
-    if (address[1:0] == '0) begin
-      if (address < RING_AREA) begin
-        read_area = AREA_GLOBAL;
-      end else if (address < STATS_AREA) begin
-        read_area = AREA_RING;
-      end else if (address < STATS_END) begin
-        read_area = AREA_STATS;
-      end
-    end
-  end
-
-  // Sample read data and errors in the setup phase
-  // Each area's word is registered on its own and the area is picked in the access phase. The
-  // paddr input delay leaves too little of the setup cycle for the whole map in one mux.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_area_q       <= AREA_NONE;
-      global_read_q     <= '0;
-      ring_read_q       <= '0;
-      stats_read_word_q <= '0;
-      error_q           <= 1'b0;
-      stats_read_q      <= 1'b0;
-      stats_kind_q      <= STATS_TOTAL;
-      stats_index_q     <= '0;
-      stats_stream_q    <= '0;
-      time_high_q       <= '0;
-    end else if (setup) begin
-      read_area_q       <= apb_req_i.pwrite ? AREA_NONE : read_area;
-      global_read_q     <= global_words[address[7:2]];
-      ring_read_q       <= ring_words[address[7:2]];
-      stats_read_word_q <= stats_words[address[8:2]];
-      error_q           <= !hit || (apb_req_i.pwrite && read_only);
-      stats_read_q      <= stats_read && !apb_req_i.pwrite;
-      stats_kind_q      <= stats_kind;
-      stats_index_q     <= stats_index;
-      stats_stream_q    <= stats_stream;
-      if (target_time_lo && !apb_req_i.pwrite) begin
-        time_high_q <= now_i[TIME_W-1:WORD_W];
-      end
-    end
-  end
-
-  // Pad the statistics words to the index range
-  always_comb begin
-    stats_totals = '0;
-    stats_windows = '0;
-    stats_totals[STAT_COUNT-1:0] = stats_total_i;
-    stats_windows[STAT_COUNT-1:0] = stats_window_i;
-  end
-
-  // Select the stream from a register
-  // The statistics unit picks the stream's words in the access phase and returns their values of
-  // the setup cycle. The address decode is too long to reach its registers in the setup phase.
-  assign stats_stream_o = stats_stream_q;
-
-  // Pick the statistics word, which arrives in the access phase
-  always_comb begin
-    stats_value = '0;
-    unique case (stats_kind_q)
-      STATS_TOTAL: stats_value = stats_totals[stats_index_q];
-      STATS_WINDOW: stats_value = stats_windows[stats_index_q];
-      default: stats_value[STAT_FILL_BLOCKS_LSB+:STAT_FILL_BLOCKS_WIDTH] = stats_fill_i;
-    endcase
-  end
-
-  // Pick the area word
-  always_comb begin
-    unique case (read_area_q)
-      AREA_GLOBAL: read_data = global_read_q;
-      AREA_RING: read_data = ring_read_q;
-      AREA_STATS: read_data = stats_read_word_q;
-      default: read_data = '0;
-    endcase
-  end
+  // Read data and errors
+  dnd_regs_read #(
+      .BUILD         (BUILD),
+      .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
+      .cfg_t         (cfg_t)
+  ) u_read (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .setup_i         (setup),
+      .write_i         (apb_req_i.pwrite),
+      .word_index_i    (address[STATS_INDEX_W+1:2]),
+      .hit_i           (hit),
+      .read_only_i     (read_only),
+      .read_area_i     (read_area),
+      .stats_read_i    (stats_read),
+      .stats_kind_i    (stats_kind),
+      .stats_index_i   (stats_index),
+      .stats_stream_i  (stats_stream),
+      .time_lo_select_i(target_time_lo),
+      .shadow_i        (shadow),
+      .active_i        (active),
+      .commit_pending_i(commit_pending),
+      .reason_passes_i (reason_passes),
+      .reason_policy_i (reason_policy),
+      .reason_layout_i (reason_layout),
+      .reason_switch_i (reason_switch),
+      .latency_i       (LATENCY_TABLE[active.passes]),
+      .int_status_i    (int_status_q),
+      .int_enable_i    (int_enable_q),
+      .now_i           (now_i),
+      .load_value_i    (load_value_q),
+      .counters_i      (counter_q),
+      .producer_i      (producer_i),
+      .consumer_i      (consumer_i),
+      .old_producer_i  (old_producer_i),
+      .ring_switch_i   (ring_switch_i),
+      .ring_pending_i  (ring_pending),
+      .stats_stream_o  (stats_stream_o),
+      .stats_total_i   (stats_total_i),
+      .stats_window_i  (stats_window_i),
+      .stats_fill_i    (stats_fill_i),
+      .stats_crossed_i (stats_crossed_i),
+      .read_data_o     (read_data),
+      .error_o         (error)
+  );
 
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = pready_q;
-    apb_rsp_o.prdata  = stats_read_q ? stats_value : read_data;
-    apb_rsp_o.pslverr = access && error_q;
+    apb_rsp_o.prdata  = read_data;
+    apb_rsp_o.pslverr = access && error;
   end
 
   // Shadow and active configuration

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/dnd_pkg.sv
 rtl/dnd_ingest_pkg.sv
+rtl/dnd_regs_pkg.sv
 rtl/dnd_fakeram_256x128.sv
 rtl/dnd_fakeregfile.sv
 rtl/dnd_ram_1rw.sv
@@ -36,5 +37,7 @@ rtl/dnd_dma.sv
 rtl/dnd_timebase.sv
 rtl/dnd_stats.sv
 rtl/dnd_regs_config.sv
+rtl/dnd_regs_decode.sv
+rtl/dnd_regs_read.sv
 rtl/dnd_regs.sv
 rtl/dnd_top.sv
