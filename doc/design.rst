@@ -44,7 +44,7 @@ and you will find references to its sections here rather than repeats of it.
      - ``dnd_dma`` and ``dnd_dma_queue``, ``_ring``, ``_fetch``, ``_packer``, ``_writer``, ``_skid``
      - flops only
    * - Registers, timebase, statistics
-     - ``dnd_regs``, ``dnd_regs_config``, ``dnd_timebase``, ``dnd_stats``
+     - ``dnd_regs`` and ``dnd_regs_decode``, ``_read``, ``_config``, ``dnd_timebase``, ``dnd_stats``
      - statistics history
 
 All modules share ``dnd_pkg``, which holds the geometry functions, the configuration struct and the job,
@@ -663,14 +663,19 @@ Registers, timebase and statistics
 
 ``dnd_regs`` is an APB4 slave with zero wait states. The address is decoded in the setup phase, read data
 and the error response are registered there, and writes take effect at the end of the access phase.
+``dnd_regs`` keeps the APB phases, the live registers, the interrupt logic and the event counters.
+``dnd_regs_decode`` turns the address into a hit, a read-only flag, the read area and one select per
+writable register. ``dnd_regs_read`` gathers the words of each area, registers the word of every area in
+the setup phase and picks the area in the access phase. The types, the area bounds and the counter
+addresses that these modules share are in ``dnd_regs_pkg``, which also includes the register map.
 
 Statistics reads are handled differently, because the address decode leaves too little of the setup cycle
 to select a stream's words. The setup phase registers only the decoded stream, count index and kind.
 ``dnd_stats`` selects the stream's totals, window sums and fill count from the registered stream in the
-access phase, and ``dnd_regs`` picks the word. The edge that loads the stream can also update that stream,
-so ``dnd_stats`` then returns the values that the update replaced: the totals from a register that keeps
-them, the window sums from the compare stage, and the fill count less the block in the update stage. A
-read therefore returns the value of its setup cycle, as for the other registers. Writes of ones to
+access phase, and ``dnd_regs_read`` picks the word. The edge that loads the stream can also update that
+stream, so ``dnd_stats`` then returns the values that the update replaced: the totals from a register that
+keeps them, the window sums from the compare stage, and the fill count less the block in the update stage.
+A read therefore returns the value of its setup cycle, as for the other registers. Writes of ones to
 ``STAT_CROSSED`` reach ``dnd_stats`` as registered clear bits one cycle after the access phase, so no APB
 input reaches a statistics register in the cycle in which it is decoded.
 
@@ -823,9 +828,9 @@ Each module ends with concurrent assertions and elaboration checks of its parame
 * DMA. Bursts stay inside a 4 KB page and are beat aligned, outstanding bursts stay within eight, responses
   are expected and carry ID 0, each buffer has one queue entry, and the slot address equals
   ``base + producer * stride``.
-* Registers, timebase and statistics. APB phases follow the protocol, the active configuration changes
-  only by a commit between blocks, the interrupt equals status and enable, the timebase steps by one except
-  at a load, and window sums stay within range.
+* Registers, timebase and statistics. APB phases follow the protocol, an address selects at most one
+  writable register, the active configuration changes only by a commit between blocks, the interrupt
+  equals status and enable, the timebase steps by one except at a load, and window sums stay within range.
 
 Changes from the original plan
 ------------------------------
