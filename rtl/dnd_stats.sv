@@ -59,6 +59,7 @@ module dnd_stats #(
   sums_t                                        update_sums_q;
   totals_t                                      update_totals_q;
   logic                                         forward;
+  logic    [        FILL_W-1:0]                 fill_seen;
   counts_t                                      history_data;
   counts_t                                      evicted;
   sums_t                                        old_sums;
@@ -67,6 +68,7 @@ module dnd_stats #(
   totals_t                                      new_totals;
   logic                                         compare_valid_q;
   logic    [      STREAM_W-1:0]                 compare_stream_q;
+  logic                                         compare_evict_q;
   sums_t                                        compare_old_q;
   sums_t                                        compare_new_q;
   logic    [    STAT_COUNT-1:0]                 crossing;
@@ -92,23 +94,21 @@ module dnd_stats #(
       .write_data_i(update_counts_q)
   );
 
-  // Advance the slot pointer and fill count
+  // Advance the slot pointer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
-      fill_q <= '0;
     end else if (take) begin
       head_q[stream] <= head_q[stream] + 1'b1;
-      if (fill_q[stream] != FILL_W'(WINDOW)) begin
-        fill_q[stream] <= fill_q[stream] + 1'b1;
-      end
     end
   end
 
   // Carry the block to the update stage
   // The stream's sums and totals are selected here so that the adds start from flops. A block of
-  // the same stream in the update stage is forwarded, because its write-back lands too late.
-  assign forward = update_valid_q && update_stream_q == stream;
+  // the same stream in the update stage is forwarded, because its write-back lands too late. The
+  // fill count is forwarded for the same reason.
+  assign forward   = update_valid_q && update_stream_q == stream;
+  assign fill_seen = fill_q[stream] + FILL_W'(forward && !update_evict_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,7 +124,7 @@ module dnd_stats #(
       if (take) begin
         update_stream_q  <= stream;
         update_address_q <= read_address;
-        update_evict_q   <= fill_q[stream] == FILL_W'(WINDOW);
+        update_evict_q   <= fill_seen == FILL_W'(WINDOW);
         update_counts_q  <= record_i.stats;
         update_sums_q    <= forward ? new_sums : window_q[stream];
         update_totals_q  <= forward ? new_totals : total_q[stream];
@@ -150,14 +150,18 @@ module dnd_stats #(
     end
   end
 
-  // Update sums and totals
+  // Update sums, totals and fill count together
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_q <= '0;
       total_q  <= '0;
+      fill_q   <= '0;
     end else if (update_valid_q) begin
       window_q[update_stream_q] <= new_sums;
       total_q[update_stream_q]  <= new_totals;
+      if (!update_evict_q) begin
+        fill_q[update_stream_q] <= fill_q[update_stream_q] + 1'b1;
+      end
     end
   end
 
@@ -166,12 +170,14 @@ module dnd_stats #(
     if (!rst_ni) begin
       compare_valid_q  <= 1'b0;
       compare_stream_q <= '0;
+      compare_evict_q  <= 1'b0;
       compare_old_q    <= '0;
       compare_new_q    <= '0;
     end else begin
       compare_valid_q <= update_valid_q;
       if (update_valid_q) begin
         compare_stream_q <= update_stream_q;
+        compare_evict_q  <= update_evict_q;
         compare_old_q    <= old_sums;
         compare_new_q    <= new_sums;
       end
@@ -221,10 +227,9 @@ module dnd_stats #(
 
   // Return the values of the setup cycle
   // The stream select is registered by the edge that ends the setup phase, and that edge can also
-  // update the stream. The values it replaced are restored here, from the compare stage for the
-  // sums and from the update stage for the fill count.
+  // update the stream. The values it replaced are restored here from the compare stage.
   assign read_replaced = compare_valid_q && compare_stream_q == read_stream_i;
-  assign read_filled = update_valid_q && !update_evict_q && update_stream_q == read_stream_i;
+  assign read_filled   = read_replaced && !compare_evict_q;
 
   always_comb begin
     total_o = read_replaced ? replaced_totals_q : total_q[read_stream_i];
@@ -256,6 +261,13 @@ module dnd_stats #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         update_valid_q |-> old_sums[k] >= SUM_W'(evicted[k]));
   end
+
+  fill_moves_with_sums :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $changed(fill_q) |-> $past(update_valid_q && !update_evict_q));
+
+  fill_seen_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> fill_seen <= FILL_W'(WINDOW));
 
   history_no_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
