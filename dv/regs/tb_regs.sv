@@ -1847,6 +1847,85 @@ module tb_regs #(
           "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
   endtask
 
+  // Read STAT_FILL and STAT_WINDOW around a record while the windows fill and once they are full
+  task automatic test_stats_fill_timing();
+    int fill_checks = 0;
+    $display("[regs] fill count and window sums around a record");
+
+    // Reset the design so that every window starts empty
+    // The reset returns the active copy to its reset value without a commit, so the commit monitor
+    // is stopped first.
+    monitor_on = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(cb);
+    shadow_model = reset_model();
+    active_model = reset_model();
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      history[s].delete();
+      crossed_model[s] = '0;
+      for (int k = 0; k < STAT_COUNT; k++) total_model[s][k] = 0;
+    end
+    threshold_pulses = 0;
+    expected_pulses  = 0;
+
+    // Step through every lead for both registers, five rounds on one stream at a time
+    for (int round = 0; round < 24 * STREAMS; round++) begin
+      int lead = round % 6 - 2;
+      bit fill = (round / 6) % 2 == 0;
+      int read_stream = (round / 5) % STREAMS;
+      int record_stream = round % 7 == 6 ? (read_stream + 1) % STREAMS : read_stream;
+      int k = $urandom_range(STAT_COUNT - 1);
+      string name = fill ? "STAT_FILL" : "STAT_WINDOW";
+      record_t value;
+      counts_t counts;
+      longint old_value;
+      longint new_value;
+      logic [31:0] expected;
+      logic [31:0] data;
+
+      // Model the record
+      for (int j = 0; j < STAT_COUNT; j++) counts[j] = 16'($urandom_range(1, 65535));
+      value = '0;
+      value.stream = 8'(record_stream);
+      value.stats = counts;
+      old_value = fill ? history[read_stream].size() : window_sum(read_stream, k);
+      model_block(record_stream, counts);
+      new_value = fill ? history[read_stream].size() : window_sum(read_stream, k);
+      if (fill && new_value != old_value) fill_checks++;
+
+      // Issue the record in cycle t and start the read in cycle t + lead
+      fork
+        begin
+          repeat (lead < 0 ? -lead : 0) @(cb);
+          cb.record_valid <= 1'b1;
+          cb.record <= value;
+          @(cb);
+          cb.record_valid <= 1'b0;
+        end
+        begin
+          repeat (lead > 0 ? lead : 0) @(cb);
+          apb_read(offset(name, read_stream, fill ? 0 : k), data);
+        end
+      join
+
+      // Both registers take the record at the end of cycle t + 1
+      expected = 32'(lead >= 2 ? new_value : old_value);
+      check(data === expected, $sformatf(
+            "%s of stream %0d, read %0d cycles after a record of stream %0d: %0d, expected %0d",
+            fill ? "STAT_FILL" : $sformatf("STAT_WINDOW %0d", k), read_stream, lead,
+            record_stream, data, expected));
+      idle(4);
+    end
+    for (int s = 0; s < STREAMS; s++) check_stream(s);
+    check(threshold_pulses == expected_pulses, $sformatf(
+          "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+    check(fill_checks >= 24, $sformatf("only %0d fill reads met a rising fill count", fill_checks));
+    $display("[regs] %0d fill reads met a rising fill count", fill_checks);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
 
   initial begin
@@ -1878,6 +1957,7 @@ module tb_regs #(
     test_timebase();
     test_stats();
     test_stats_read_timing();
+    test_stats_fill_timing();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "register tests failed");
