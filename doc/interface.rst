@@ -1503,14 +1503,14 @@ number of decoded blocks in the window (0 to 8), and until the window is full th
 count as zero. The totals are 32 bits wide and stop at all ones. They and the window sums are
 cleared only by reset.
 
-A record issued by the DMA in cycle t is added to the totals and window sums at the end of cycle
-t + 1. At the end of cycle t + 2 each window sum is compared with its threshold in the active
-configuration. If the sum before the block was at or below the threshold and the sum after it is
-above, the stream's STAT_CROSSED bit for that count is set and the THRESHOLD interrupt cause is
-raised, once for the block however many counts crossed. A sum that stays above its threshold
-raises nothing more until it has fallen to or below the threshold and risen above it again. Writing
-one to a STAT_CROSSED bit clears it one cycle after the access phase, and a crossing in the same
-cycle leaves it set.
+A record issued by the DMA in cycle t is taken into the stream's STAT_FILL, totals and window sums
+together, at the end of cycle t + 1. At the end of cycle t + 2 each window sum is compared with its
+threshold in the active configuration. If the sum before the block was at or below the threshold and
+the sum after it is above, the stream's STAT_CROSSED bit for that count is set and the THRESHOLD
+interrupt cause is raised, once for the block however many counts crossed. A sum that stays above its
+threshold raises nothing more until it has fallen to or below the threshold and risen above it again.
+Writing one to a STAT_CROSSED bit clears it one cycle after the access phase, and a crossing in the
+same cycle leaves it set.
 
 Reset
 -----
