@@ -674,10 +674,10 @@ to select a stream's words. The setup phase registers only the decoded stream, c
 ``dnd_stats`` selects the stream's totals, window sums and fill count from the registered stream in the
 access phase, and ``dnd_regs_read`` picks the word. The edge that loads the stream can also update that
 stream, so ``dnd_stats`` then returns the values that the update replaced: the totals from a register that
-keeps them, the window sums from the compare stage, and the fill count less the block in the update stage.
-A read therefore returns the value of its setup cycle, as for the other registers. Writes of ones to
-``STAT_CROSSED`` reach ``dnd_stats`` as registered clear bits one cycle after the access phase, so no APB
-input reaches a statistics register in the cycle in which it is decoded.
+keeps them, and the window sums and fill count from the compare stage. A read therefore returns the value
+of its setup cycle, as for the other registers. Writes of ones to ``STAT_CROSSED`` reach ``dnd_stats`` as
+registered clear bits one cycle after the access phase, so no APB input reaches a statistics register in
+the cycle in which it is decoded.
 
 ``dnd_regs_config`` holds the shadow and active copies of ``cfg_t``. It checks the shadow one cycle ahead,
 which is why a commit does not apply in the cycle after a shadow write, and copies it at a block boundary,
@@ -732,7 +732,11 @@ the rising edge loads the programmed value.
 history entry about to be replaced, the second updates the 20-bit window sums and the saturating 32-bit
 totals, and the third compares the sums with the thresholds. Each stream has a head pointer and a fill
 count (0 to 8) in reset flops, and an entry is subtracted only once the window is full, so the history
-RAM needs no initialization.
+RAM needs no initialization. The head pointer advances in the first stage, because the next block of the
+stream reads the history one cycle later. The fill count is written in the second stage together with the
+sums and totals, so STAT_FILL and the window sums always describe the same blocks. The first stage
+therefore adds a block of the same stream that is still in the second stage when it decides whether the
+window is full.
 
 Clocking and reset
 ------------------
@@ -830,7 +834,8 @@ Each module ends with concurrent assertions and elaboration checks of its parame
   ``base + producer * stride``.
 * Registers, timebase and statistics. APB phases follow the protocol, an address selects at most one
   writable register, the active configuration changes only by a commit between blocks, the interrupt
-  equals status and enable, the timebase steps by one except at a load, and window sums stay within range.
+  equals status and enable, the timebase steps by one except at a load, window sums stay within range
+  and the fill count changes only with them.
 
 Changes from the original plan
 ------------------------------
