@@ -220,6 +220,7 @@ module dnd_regs #(
       .error_o         (error)
   );
 
+  // Drive the response
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = pready_q;

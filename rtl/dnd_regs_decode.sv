@@ -268,6 +268,7 @@ module dnd_regs_decode #(
     end
   end
 
+  // Drive the decoded selects
   assign hit_o                = hit;
   assign read_only_o          = read_only;
   assign stats_read_o         = stats_read;

@@ -261,6 +261,7 @@ module dnd_regs_read #(
     endcase
   end
 
+  // Return the statistics word or the area word
   assign read_data_o = stats_read_q ? stats_value : read_data;
   assign error_o     = error_q;
 
