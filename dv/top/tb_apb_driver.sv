@@ -126,6 +126,16 @@ module tb_apb_driver #(
     if (error) $error("APB write of %h to %h returned PSLVERR", data, address);
   endtask
 
+  // Read with its setup phase in the given cycle, or as soon after it as the bus allows
+  task automatic read_in_cycle(input int address, input longint setup_cycle, output int data);
+    bit error;
+    bus.get(1);
+    do @(negedge clk_i); while (now_i < setup_cycle - 1);
+    run_transfer(1'b0, address, 0, data, error);
+    bus.put(1);
+    if (error) $error("APB read of %h returned PSLVERR", address);
+  endtask
+
   task automatic write(input int address, input int data);
     int rdata;
     bit error;

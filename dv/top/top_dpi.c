@@ -729,6 +729,11 @@ int tb_switch_rises(int stream) {
   return system_model.ring[stream].switch_rises;
 }
 
+/* Threshold crossings of one count of a stream in the model since reset */
+int tb_stat_crossings(int stream, int count) {
+  return system_model.stats[stream].crossings[count];
+}
+
 /* What the model expects a register to read, or -1 where it has no opinion */
 long long tb_reg_expected(int which, int stream, int count) {
   const dnd_system_t *model = &system_model;
