@@ -123,6 +123,13 @@ TOP_RUNS_CORNER := row_10_erasures row_11_erasures col_2e_f_16 col_2e_f_17 lost_
 	shortened_root 17_failed_rows reset_mid_block stream_without_ring
 TOP_RUNS += $(TOP_RUNS_CORNER)
 
+# Rules of the interface specification that no other test checks
+TOP_RUNS_RULES := interrupt_cause_meets_its_clear commit_deferred_by_late_shadow_write \
+	commit_merged_with_second_request commit_in_first_beat ring_change_meets_first_beat \
+	statistics_window_past_eight_blocks ring_index_limits header_candidates_at_first_beat \
+	register_access_refused raw_mode_at_block_boundaries
+TOP_RUNS += $(TOP_RUNS_RULES)
+
 # Long runs, each at two fixed seeds
 TOP_RUNS_LONG := long_b2b4 long_b2b4_seed2 long_b2b6 long_b2b6_seed2
 TOP_SEED_long_b2b4 := 1

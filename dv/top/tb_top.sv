@@ -1320,6 +1320,7 @@ module tb #(
   `include "tb_top_corner.svh"
   `include "tb_top_long.svh"
   `include "tb_top_boundary.svh"
+  `include "tb_top_rules.svh"
 
   // Watchdog
   initial begin
@@ -1418,7 +1419,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 4;
+  localparam int GROUPS = 5;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1452,6 +1453,14 @@ module tb #(
     bit found;
     @(group_start);
     run_boundary_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_rules_test(group_test, found);
     group_found |= found;
     groups_done++;
   end

@@ -1,0 +1,623 @@
+// Rules of the interface specification
+
+/* verilator coverage_off */
+
+// Send the header, then queue one block whose first beat and tlast fall in known cycles
+task automatic send_planned(input int id, input int stream, output longint arrival, output longint tlast);
+  idle(64);
+  demod.send_header(header_for(stream, id));
+  idle(4);
+  @(negedge clk);
+  arrival = now + 1;
+  tlast = arrival + longint'(tb_block_beats(id)) - 1;
+  demod.queue_block(id);
+  $display("[test] block %0d planned from cycle %0d to %0d", id, arrival, tlast);
+endtask
+
+task automatic write_at(input int address, input int data, input longint access_cycle, input string name);
+  apb.write_in_cycle(address, data, access_cycle);
+  if (apb.last_setup + 1 != access_cycle) begin
+    $display("ERROR %s: access phase in cycle %0d, planned %0d", name, apb.last_setup + 1, access_cycle);
+  end
+  tb_check(apb.last_setup + 1 == access_cycle, {name, ": access phase in the planned cycle"});
+endtask
+
+// Poll COMMIT after a timed commit and compare its effect cycle and outcome with the plan and the model
+task automatic commit_outcome(input string name, input int effects_before, input longint expected_effect);
+  int value;
+  longint last_one;
+  longint first_zero;
+  longint start;
+  last_one = -1;
+  first_zero = -1;
+  start = now;
+  do begin
+    reg_read(REG_COMMIT, 0, 0, value);
+    if (value[0]) begin
+      last_one = apb.last_setup;
+      idle(40);
+    end else begin
+      first_zero = apb.last_setup;
+    end
+  end while (value[0] && now - start < 3 * BLOCK_PERIOD);
+  $display("[test] %s: took effect at the end of cycle %0d, planned %0d, COMMIT read one last at %0d and zero at %0d",
+           name, commit_effect, expected_effect, last_one, first_zero);
+  tb_check(!value[0], {name, ": COMMIT reads zero afterwards"});
+  tb_check(commits_timed == effects_before + 1, {name, ": exactly one commit took effect"});
+  tb_check(commit_effect == expected_effect, {name, ": effect in the planned cycle"});
+  tb_check(last_one <= commit_effect, {name, ": COMMIT reads one until the commit takes effect"});
+  tb_check(first_zero > commit_effect, {name, ": COMMIT reads zero from the cycle after"});
+  reg_read(REG_COMMIT_STATUS, 0, 0, value);
+  if (value != tb_commit_timed_status()) begin
+    $display("ERROR COMMIT_STATUS reads %h, model %h: %s", value, tb_commit_timed_status(), name);
+  end
+  tb_check(value == tb_commit_timed_status(), {name, ": COMMIT_STATUS"});
+  check_active(name);
+endtask
+
+// COMMIT_DONE raised at a tlast against a read or a clear of INT_STATUS in the cycles around it. The
+// cause is set in the cycle after the commit takes effect, and a clear in the effect cycle loses.
+task automatic test_interrupt_cause_meets_its_clear();
+  string kinds[5] = '{"read set up", "read set up", "clear in access phase", "clear in access phase",
+                      "clear in access phase"};
+  int offsets[5] = '{0, 1, -1, 0, 1};
+  int read_bit[5] = '{0, 1, -1, -1, -1};
+  int kept_bit[5] = '{1, 1, 1, 1, 0};
+  $display("[test] COMMIT_DONE at a tlast against reads and clears of INT_STATUS");
+  default_config(1, 1);
+  tb_consumer_follow(0);
+  reg_write(REG_INT_ENABLE, 0, 1 << INT_COMMIT_DONE);
+  foreach (offsets[index]) begin
+    int id;
+    int value;
+    longint arrival;
+    longint tlast;
+    longint target;
+    string name;
+    clear_causes(1 << INT_COMMIT_DONE);
+    check_irq(0, "irq_o low once COMMIT_DONE is cleared");
+    id = tb_block_new();
+    tb_block_truncate(id, 1500);
+    send_planned(id, 0, arrival, tlast);
+    target = tlast + longint'(offsets[index]);
+    name = $sformatf("%s at tlast %s %0d", kinds[index], offsets[index] < 0 ? "-" : "+",
+                     offsets[index] < 0 ? -offsets[index] : offsets[index]);
+
+    // Commit the unchanged shadow copy while the block is open
+    wait_until(arrival + 200);
+    apb.write(tb_reg(REG_COMMIT, 0, 0), 1);
+    reg_read(REG_COMMIT, 0, 0, value);
+    tb_check(value[0] == 1'b1, {name, ": the commit waits for the open block"});
+
+    if (read_bit[index] >= 0) begin
+      apb.read_in_cycle(tb_reg(REG_INT_STATUS, 0, 0), target, value);
+      $display("[case] %s: INT_STATUS %h, set up in cycle %0d", name, value, apb.last_setup);
+      tb_check(apb.last_setup == target, {name, ": setup in the planned cycle"});
+      if (value[INT_COMMIT_DONE] != read_bit[index][0]) begin
+        $display("ERROR %s: COMMIT_DONE reads %b, expected %0d", name, value[INT_COMMIT_DONE], read_bit[index]);
+      end
+      tb_check(value[INT_COMMIT_DONE] == read_bit[index][0], {name, ": COMMIT_DONE in the cycle read"});
+    end else begin
+      write_at(tb_reg(REG_INT_STATUS, 0, 0), 1 << INT_COMMIT_DONE, target, name);
+    end
+
+    wait_until(tlast + 20);
+    tb_check(demod.last_arrival == arrival && demod.last_tlast == tlast, {name, ": block took its planned cycles"});
+    reg_read(REG_COMMIT, 0, 0, value);
+    tb_check(!value[0], {name, ": commit took effect at the tlast"});
+    reg_read(REG_INT_STATUS, 0, 0, value);
+    $display("[case] %s: COMMIT_DONE afterwards %b, expected %0d", name, value[INT_COMMIT_DONE], kept_bit[index]);
+    tb_check(value[INT_COMMIT_DONE] == kept_bit[index][0], {name, ": COMMIT_DONE afterwards"});
+    check_irq(kept_bit[index][0], {name, ": irq_o follows COMMIT_DONE"});
+  end
+  wait_records(longint'(latency_of(1)) + 20_000);
+  reg_write(REG_INT_ENABLE, 0, 0);
+  check_producers(1);
+  check_counters();
+endtask
+
+// A shadow write in the cycle before a tlast holds a pending commit off until the next block's tlast
+task automatic test_commit_deferred_by_late_shadow_write();
+  int effects;
+  $display("[test] shadow writes two cycles and one cycle before the tlast of a block with a commit pending");
+  timed_commits = 1'b1;
+  default_config(2, 2);
+  train_clear();
+  for (int index = 0; index < 4; index++) begin
+    int id;
+    id = tb_block_new();
+    tb_block_errors(id, 300, 10);
+    train_add(id, index % 2);
+  end
+
+  fork
+    send_train();
+    begin
+      wait (train_planned);
+
+      // Write CTRL two cycles before the tlast, so the commit still takes effect there
+      wait_until(train_arrival[0] + 1_000);
+      effects = commits_timed;
+      apb.write(tb_reg(REG_COMMIT, 0, 0), 1);
+      tb_cfg_passes(3);
+      write_at(tb_reg(REG_CTRL, 0, 0), tb_cfg_ctrl_value(), train_tlast[0] - 2, "CTRL two cycles before tlast 0");
+      commit_outcome("CTRL written two cycles before the tlast of block 0", effects, train_tlast[0]);
+
+      // Write CTRL in the cycle before the tlast, so the commit moves to the tlast of the next block
+      wait_until(train_arrival[1] + 1_000);
+      effects = commits_timed;
+      apb.write(tb_reg(REG_COMMIT, 0, 0), 1);
+      tb_cfg_passes(2);
+      write_at(tb_reg(REG_CTRL, 0, 0), tb_cfg_ctrl_value(), train_tlast[1] - 1, "CTRL one cycle before tlast 1");
+      commit_outcome("CTRL written in the cycle before the tlast of block 1", effects, train_tlast[2]);
+    end
+  join
+
+  wait_records(longint'(latency_of(3)) + 2 * BLOCK_PERIOD);
+  check_producers(2);
+  check_counters();
+endtask
+
+// A second COMMIT while one is pending is merged with it and takes the later shadow write
+task automatic test_commit_merged_with_second_request();
+  int effects;
+  int value;
+  $display("[test] two COMMIT writes and two CTRL writes in one block");
+  timed_commits = 1'b1;
+  default_config(2, 2);
+  train_clear();
+  for (int index = 0; index < 3; index++) begin
+    int id;
+    id = tb_block_new();
+    tb_block_errors(id, 300, 10);
+    train_add(id, index % 2);
+  end
+
+  fork
+    send_train();
+    begin
+      wait (train_planned);
+
+      // Request three passes
+      wait_until(train_arrival[0] + 1_000);
+      effects = commits_timed;
+      tb_cfg_passes(3);
+      apb.write(tb_reg(REG_CTRL, 0, 0), tb_cfg_ctrl_value());
+      apb.write(tb_reg(REG_COMMIT, 0, 0), 1);
+
+      // Request four passes while the first request waits
+      wait_until(train_arrival[0] + 10_000);
+      reg_read(REG_COMMIT, 0, 0, value);
+      tb_check(value[0] == 1'b1, "first request still pending in mid-block");
+      tb_cfg_passes(4);
+      apb.write(tb_reg(REG_CTRL, 0, 0), tb_cfg_ctrl_value());
+      apb.write(tb_reg(REG_COMMIT, 0, 0), 1);
+      commit_outcome("two requests merged at the tlast of block 0", effects, train_tlast[0]);
+      tb_check(tb_cfg_passes_active() == 4, "the model took the later CTRL write");
+
+      // Look for a second effect up to the next tlast
+      clear_causes(1 << INT_COMMIT_DONE);
+      wait_until(train_tlast[1] + 20);
+      reg_read(REG_INT_STATUS, 0, 0, value);
+      $display("[case] INT_STATUS %h after the tlast of block 1", value);
+      tb_check(value[INT_COMMIT_DONE] == 1'b0, "no second commit took effect");
+      reg_read(REG_COMMIT, 0, 0, value);
+      tb_check(value[0] == 1'b0, "COMMIT still reads zero");
+      tb_check(commits_timed == effects + 1, "the testbench saw one commit");
+    end
+  join
+
+  wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  check_producers(2);
+  check_counters();
+endtask
+
+// COMMIT written in the first-beat cycle of a block waits for that block's tlast
+task automatic test_commit_in_first_beat();
+  $display("[test] COMMIT written in the first-beat cycle of a full block");
+  timed_commits = 1'b1;
+  default_config(2, 2);
+  train_clear();
+  for (int index = 0; index < 3; index++) begin
+    int id;
+    id = tb_block_new();
+    tb_block_errors(id, 300, 10);
+    train_add(id, index % 2);
+  end
+
+  fork
+    send_train();
+    begin
+      wait (train_planned);
+      wait_until(train_arrival[1] - 400);
+      tb_cfg_passes(4);
+      boundary_commit("two passes to four, written in the first-beat cycle of block 1", train_tlast[1],
+                      train_arrival[1]);
+    end
+  join
+
+  wait_records(longint'(latency_of(4)) + 2 * BLOCK_PERIOD);
+  check_producers(2);
+  check_counters();
+endtask
+
+// A ring change that meets the first beat of a block carrying an earlier change is refused, also when the
+// block is one beat long
+task automatic test_ring_change_meets_first_beat();
+  longint ring_y;
+  longint ring_z;
+  longint ring_w;
+  int id;
+  $display("[test] ring change committed in the first-beat cycle of a block that captures a pending change");
+  timed_commits = 1'b1;
+  default_config(2, 1);
+  require_pending_field();
+  ring_y = ring_base(0) + 64'h0080_0000;
+  ring_z = ring_base(0) + 64'h00c0_0000;
+  ring_w = ring_base(0) + 64'h0040_0000;
+
+  $display("[test] stream 0 adopts its first ring, then a change to ring Y is made pending");
+  send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(1)) + 20_000);
+  tb_cfg_ring(0, ring_y, 4, RING_STRIDE);
+  boundary_commit("stream 0 changed to ring Y while idle");
+  check_ring_status(0, "change to ring Y pending");
+
+  $display("[test] change to ring Z written in the first-beat cycle of a block of stream 0");
+  train_clear();
+  id = tb_block_new();
+  tb_block_truncate(id, 3_000);
+  train_add(id, 1);
+  id = tb_block_new();
+  tb_block_truncate(id, 5_000);
+  train_add(id, 0);
+  fork
+    send_train();
+    begin
+      wait (train_planned);
+      wait_until(train_arrival[1] - 400);
+      tb_cfg_ring(0, ring_z, 4, RING_STRIDE);
+      boundary_commit("change to ring Z meets the first beat of a block of stream 0", train_tlast[1],
+                      train_arrival[1]);
+      $display("[case] model COMMIT_STATUS %h", tb_commit_timed_status());
+      tb_check(tb_commit_timed_status() == 1 << COMMIT_STATUS_SWITCH_LSB,
+               "the model refuses the change because the block captured ring Y");
+      clear_causes(1 << INT_COMMIT_ERROR);
+    end
+  join
+  wait_records(longint'(latency_of(1)) + 2 * BLOCK_PERIOD);
+  check_ring_status(0, "stream 0 switched to ring Y");
+  tb_check(tb_ring_base(0) == ring_y, "the block of stream 0 was written into ring Y");
+  reg_write(REG_RING_STATUS, 0, 1);
+  tb_switch_cleared(0);
+
+  $display("[test] change to ring Z made pending, then ring W written in the cycle of a one-beat block");
+  tb_cfg_ring(0, ring_z, 4, RING_STRIDE);
+  boundary_commit("stream 0 changed to ring Z while idle");
+  check_ring_status(0, "change to ring Z pending");
+  train_clear();
+  id = tb_block_new();
+  tb_block_truncate(id, 3_000);
+  train_add(id, 1);
+  id = tb_block_new();
+  tb_block_truncate(id, 1);
+  train_add(id, 0);
+  fork
+    send_train();
+    begin
+      wait (train_planned);
+      wait_until(train_arrival[1] - 400);
+      tb_cfg_ring(0, ring_w, 4, RING_STRIDE);
+      boundary_commit("change to ring W meets a one-beat block of stream 0", train_tlast[1], train_arrival[1]);
+      $display("[case] model COMMIT_STATUS %h", tb_commit_timed_status());
+      tb_check(tb_commit_timed_status() == 1 << COMMIT_STATUS_SWITCH_LSB,
+               "the model refuses the change because the one-beat block captured ring Z");
+      clear_causes(1 << INT_COMMIT_ERROR);
+    end
+  join
+  wait_records(longint'(latency_of(1)) + 2 * BLOCK_PERIOD);
+  check_ring_status(0, "stream 0 switched to ring Z");
+  tb_check(tb_ring_base(0) == ring_z, "the one-beat block of stream 0 was written into ring Z");
+  check_producers(2);
+  check_counters();
+endtask
+
+// Window sums over more than eight blocks: a crossing, a sum held above, a fall on eviction and a second
+// crossing. A drop record of the stream is left out.
+task automatic test_statistics_window_past_eight_blocks();
+  int heavy[10] = '{1, 0, 0, 0, 0, 0, 0, 0, 0, 1};
+  int crossings_at_clear[STAT_COUNT];
+  $display("[test] statistics of ten decoded blocks and one drop record of stream 0");
+  tb_cfg_threshold(0, 30);
+  tb_cfg_threshold(3, 100);
+  default_config(1, 1);
+  clear_causes(1 << INT_THRESHOLD);
+  for (int count = 0; count < int'(STAT_COUNT); count++) crossings_at_clear[count] = tb_stat_crossings(0, count);
+
+  foreach (heavy[index]) begin
+    int id;
+    int rows;
+    int value;
+    int expected_bits;
+    rows = heavy[index] != 0 ? 40 : 2;
+    id = tb_block_new();
+    for (int row = 0; row < rows; row++) tb_block_row_errors(id, 5 + 5 * row, 3, 3, 7, 0);
+    send(id, 0, 64);
+    if (index == 4) begin
+      id = tb_block_new();
+      tb_block_truncate(id, 1);
+      send(id, 0, 5);
+    end
+    wait_records(longint'(latency_of(1)) + 20_000);
+
+    // Totals, window sums and fill against the model
+    for (int count = 0; count < int'(STAT_COUNT); count++) begin
+      reg_read(REG_STAT_TOTAL, 0, count, value);
+      tb_check(longint'(value) == tb_reg_expected(REG_STAT_TOTAL, 0, count), "statistics total");
+      reg_read(REG_STAT_WINDOW, 0, count, value);
+      if (longint'(value) != tb_reg_expected(REG_STAT_WINDOW, 0, count)) begin
+        $display("ERROR window %0d reads %0d, model %0d", count, value, tb_reg_expected(REG_STAT_WINDOW, 0, count));
+      end
+      tb_check(longint'(value) == tb_reg_expected(REG_STAT_WINDOW, 0, count), "statistics window");
+    end
+    reg_read(REG_STAT_FILL, 0, 0, value);
+    tb_check(longint'(value) == tb_reg_expected(REG_STAT_FILL, 0, 0), "statistics window fill");
+    $display("[case] block %0d: fill %0d, window of count 0 %0d, of count 3 %0d", index + 1, value,
+             tb_reg_expected(REG_STAT_WINDOW, 0, 0), tb_reg_expected(REG_STAT_WINDOW, 0, 3));
+
+    // Crossings since the last clear against the model
+    expected_bits = 0;
+    for (int count = 0; count < int'(STAT_COUNT); count++) begin
+      if (tb_stat_crossings(0, count) != crossings_at_clear[count]) expected_bits |= 1 << count;
+    end
+    reg_read(REG_STAT_CROSSED, 0, 0, value);
+    if (value != expected_bits) $display("ERROR STAT_CROSSED reads %b, model %b", value[4:0], expected_bits[4:0]);
+    tb_check(value == expected_bits, "STAT_CROSSED since the last clear");
+    reg_read(REG_INT_STATUS, 0, 0, value);
+    tb_check(value[INT_THRESHOLD] == (expected_bits != 0), "THRESHOLD cause follows the crossings");
+
+    // Clear the crossings the block raised
+    if (expected_bits != 0) begin
+      reg_write(REG_STAT_CROSSED, 0, expected_bits);
+      reg_read(REG_STAT_CROSSED, 0, 0, value);
+      tb_check(value == 0, "written ones clear STAT_CROSSED");
+      clear_causes(1 << INT_THRESHOLD);
+      for (int count = 0; count < int'(STAT_COUNT); count++) crossings_at_clear[count] = tb_stat_crossings(0, count);
+    end
+  end
+
+  $display("[case] model crossings: count 0 %0d, count 3 %0d, drop records %0d", tb_stat_crossings(0, 0),
+           tb_stat_crossings(0, 3), tb_drops());
+  tb_check(tb_stat_crossings(0, 0) == 2 && tb_stat_crossings(0, 3) == 2, "the model crosses twice on counts 0 and 3");
+  tb_check(tb_reg_expected(REG_COUNT_ENGINE_BUSY, 0, 0) == 1, "the model drops the one-beat block with a record");
+  check_counters();
+  check_producers(1);
+endtask
+
+// A ring of one slot is always full, and a consumer index of slots or more is ignored
+task automatic test_ring_index_limits();
+  int bad_values[3] = '{4, 9, 16'hffff};
+  int value;
+  $display("[test] ring of one slot, and consumer writes past the ring");
+  tb_consumer_follow(0);
+  tb_cfg_enable(1);
+  tb_cfg_passes(1);
+  for (int stream = 0; stream < int'(BUILD.streams); stream++) begin
+    tb_cfg_ring(stream, ring_base(stream), stream == 0 ? 4 : (stream == 1 ? 1 : 0), RING_STRIDE);
+  end
+  commit_config();
+  clear_causes(1 << INT_DROP);
+
+  $display("[test] two blocks for the one-slot ring of stream 1");
+  for (int index = 0; index < 2; index++) begin
+    int id;
+    id = tb_block_new();
+    tb_block_truncate(id, 2_000);
+    send(id, 1, 64);
+  end
+  idle(latency_of(1) + 10_000);
+  tb_check(tb_reg_expected(REG_COUNT_RING_FULL, 0, 0) == 2, "the model discards both blocks");
+  check_counter(REG_COUNT_RING_FULL, "ring-full counter after the one-slot ring");
+  check_producers(2);
+  check_cause(INT_DROP, "ring-full discards set DROP");
+  clear_causes(1 << INT_DROP);
+
+  $display("[test] three blocks fill the four-slot ring of stream 0");
+  for (int index = 0; index < 3; index++) begin
+    int id;
+    id = tb_block_new();
+    tb_block_truncate(id, 2_000);
+    send(id, 0, 64);
+  end
+  wait_records(longint'(latency_of(1)) + 20_000);
+  check_producers(1);
+
+  foreach (bad_values[index]) begin
+    reg_write(REG_CONSUMER, 0, bad_values[index]);
+    reg_read(REG_CONSUMER, 0, 0, value);
+    $display("[case] CONSUMER written with %0d reads %0d", bad_values[index], value);
+    tb_check(value == 0, "consumer write of slots or more ignored");
+  end
+
+  $display("[test] a block for the full ring");
+  send(tb_block_new(), 0, 64);
+  idle(latency_of(1) + 10_000);
+  tb_check(tb_reg_expected(REG_COUNT_RING_FULL, 0, 0) == 3, "the model discards the block");
+  check_counter(REG_COUNT_RING_FULL, "ring-full counter after the ignored consumer writes");
+  check_producers(1);
+
+  $display("[test] consumer index 2 frees the ring");
+  reg_write(REG_CONSUMER, 0, 2);
+  tb_consumer_written(0, 2);
+  reg_read(REG_CONSUMER, 0, 0, value);
+  tb_check(value == 2, "consumer write below the slot count taken");
+  send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(1)) + 20_000);
+  check_producers(2);
+  check_counters();
+endtask
+
+// Headers accepted in a first-beat cycle are candidates of that block, and the newest candidate wins
+task automatic test_header_candidates_at_first_beat();
+  int ids[3];
+  int stale;
+  $display("[test] headers in the first-beat cycles of three blocks, two of them with stale candidates");
+  default_config(3, 1);
+  stale = int'(tb_reg_expected(REG_COUNT_STALE_HEADER, 0, 0));
+  train_clear();
+  ids[0] = tb_block_new();
+  tb_block_errors(ids[0], 100, 10);
+  ids[1] = tb_block_new();
+  tb_block_truncate(ids[1], 1);
+  ids[2] = tb_block_new();
+  tb_block_truncate(ids[2], 1);
+  for (int index = 0; index < 3; index++) train_add(ids[index], index);
+
+  // Stale header for the first block, another one accepted during it for the second
+  demod.send_header(header_for(1, 900));
+  fork
+    send_train();
+    begin
+      wait (train_planned);
+      wait_until(train_arrival[0] + 1_000);
+      demod.hold_header(header_for(2, 901));
+    end
+  join
+  wait_records(longint'(latency_of(1)) + 2 * BLOCK_PERIOD);
+  $display("[case] model: %0d stale headers, %0d engine-busy and %0d no-bank drops",
+           tb_reg_expected(REG_COUNT_STALE_HEADER, 0, 0) - stale, tb_reg_expected(REG_COUNT_ENGINE_BUSY, 0, 0),
+           tb_reg_expected(REG_COUNT_NO_BANK, 0, 0));
+  tb_check(tb_reg_expected(REG_COUNT_STALE_HEADER, 0, 0) == stale + 2, "the model counts two stale headers");
+  tb_check(tb_drops() == 2, "both one-beat blocks left drop records");
+  check_counters();
+  check_producers(3);
+endtask
+
+// Unmapped words, read-only registers and zero writes to W1C and W1S registers
+task automatic test_register_access_refused();
+  int unmapped[$] = '{'h01c, 'h028, 'h02c, 'h054, 'h05c, 'h074, 'h07c, 'h0ac, 'h0fc, 'h230, 'h23c, 'h3f0, 'h400,
+                      'hffc};
+  int read_only[$];
+  int value;
+  int read_before;
+  int read_after;
+  bit error;
+  $display("[test] register accesses that must be refused or have no effect");
+  default_config(1, 1);
+  send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(1)) + 20_000);
+  if (BUILD.streams < 8) begin
+    unmapped.push_back(tb_reg(REG_CONSUMER, int'(BUILD.streams), 0));
+    unmapped.push_back(tb_reg(REG_STAT_FILL, int'(BUILD.streams), 0));
+  end
+
+  $display("[test] unmapped words");
+  foreach (unmapped[index]) begin
+    apb.transfer(1'b0, unmapped[index], 0, value, error);
+    if (!error || value != 0) $display("ERROR read of %h: PSLVERR %b, data %h", unmapped[index], error, value);
+    tb_check(error && value == 0, "unmapped read returns zero with PSLVERR");
+    apb.transfer(1'b1, unmapped[index], -1, value, error);
+    tb_check(error, "unmapped write answered with PSLVERR");
+  end
+  reg_read(REG_CTRL, 0, 0, value);
+  tb_check(value == tb_cfg_ctrl_value(), "CTRL unchanged by unmapped writes");
+  check_active("after unmapped writes");
+
+  $display("[test] read-only registers");
+  read_only = '{tb_reg(REG_COMMIT_STATUS, 0, 0), tb_reg(REG_ACTIVE_CTRL, 0, 0), tb_reg(REG_ACTIVE_POLICY, 0, 0),
+                tb_reg(REG_LATENCY, 0, 0), tb_reg(REG_TIME_HI, 0, 0), 'h060, 'h064, 'h068,
+                tb_reg(REG_RECORD_OFFSET, 0, 0), tb_reg(REG_MIN_SLOT_STRIDE, 0, 0), tb_reg(REG_COUNT_DISABLED, 0, 0),
+                tb_reg(REG_COUNT_STALE_HEADER, 0, 0), tb_reg(REG_COUNT_WRITE_ERROR, 0, 0),
+                tb_reg(REG_PRODUCER, 0, 0), tb_reg(REG_OLD_PRODUCER, 0, 0), tb_reg(REG_STAT_TOTAL, 0, 3),
+                tb_reg(REG_STAT_WINDOW, 0, 3), tb_reg(REG_STAT_FILL, 0, 0)};
+  foreach (read_only[index]) begin
+    apb.read(read_only[index], read_before);
+    apb.transfer(1'b1, read_only[index], 32'h5a5a_a5a5, value, error);
+    apb.read(read_only[index], read_after);
+    if (!error || read_before != read_after) begin
+      $display("ERROR write to %h: PSLVERR %b, read %h before and %h after", read_only[index], error, read_before,
+               read_after);
+    end
+    tb_check(error, "write to a read-only register answered with PSLVERR");
+    tb_check(read_before == read_after, "write to a read-only register changes nothing");
+  end
+  apb.transfer(1'b1, tb_reg(REG_TIME_LO, 0, 0), 0, value, error);
+  tb_check(error, "write to TIME_LO answered with PSLVERR");
+  check_producers(1);
+  check_counters();
+  check_statistics(1);
+
+  $display("[test] zero writes to INT_STATUS and COMMIT");
+  reg_read(REG_INT_STATUS, 0, 0, read_before);
+  tb_check(read_before[INT_PRODUCER] == 1'b1, "PRODUCER cause set by the record");
+  reg_write(REG_INT_STATUS, 0, 0);
+  reg_read(REG_INT_STATUS, 0, 0, read_after);
+  tb_check(read_after == read_before, "zeros written to INT_STATUS clear nothing");
+  clear_causes(1 << INT_COMMIT_DONE);
+  reg_write(REG_COMMIT, 0, 0);
+  idle(10);
+  reg_read(REG_INT_STATUS, 0, 0, value);
+  tb_check(value[INT_COMMIT_DONE] == 1'b0, "a zero written to COMMIT requests nothing");
+  reg_read(REG_COMMIT, 0, 0, value);
+  tb_check(value == 0, "COMMIT reads zero after a zero write");
+
+  $display("[test] the PENDING bit of RING_STATUS is read only");
+  tb_cfg_ring(0, ring_base(0) + 64'h0080_0000, 4, RING_STRIDE);
+  commit_config();
+  check_ring_status(0, "ring change pending without traffic");
+  apb.transfer(1'b1, tb_reg(REG_RING_STATUS, 0, 0), -1, value, error);
+  tb_check(!error, "RING_STATUS takes a write");
+  check_ring_status(0, "a write of ones leaves PENDING set");
+endtask
+
+// Raw mode switched on by a COMMIT in a tlast cycle and off in mid-block, blocks back to back
+task automatic test_raw_mode_at_block_boundaries();
+  int streams[4] = '{0, 1, 0, 1};
+  $display("[test] raw mode on for blocks 1 and 2 of four back to back, with a slipped byte and a cut row");
+  timed_commits = 1'b1;
+  default_config(2, 2);
+  train_clear();
+  foreach (streams[index]) begin
+    int id;
+    id = tb_block_new();
+    tb_block_errors(id, 300, 10);
+    if (index == 1) tb_block_insert(id, tb_index(30, 40));
+    if (index == 2) tb_block_delete(id, tb_index(60, 100), int'(BUILD.cols) - 100);
+    train_add(id, streams[index]);
+  end
+
+  fork
+    send_train();
+    begin
+      wait (train_planned);
+      wait_until(train_tlast[0] - 400);
+      tb_cfg_raw(1);
+      boundary_commit("raw mode on, written in the tlast cycle of block 0", train_tlast[0], train_tlast[0]);
+      wait_until(train_arrival[2] + 1_000);
+      tb_cfg_raw(0);
+      boundary_commit("raw mode off, requested in block 2", train_tlast[2]);
+    end
+  join
+
+  wait_records(longint'(latency_of(2)) + 2 * BLOCK_PERIOD);
+  check_producers(2);
+  check_counters();
+  check_statistics(2);
+endtask
+
+task automatic run_rules_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    "interrupt_cause_meets_its_clear": test_interrupt_cause_meets_its_clear();
+    "commit_deferred_by_late_shadow_write": test_commit_deferred_by_late_shadow_write();
+    "commit_merged_with_second_request": test_commit_merged_with_second_request();
+    "commit_in_first_beat": test_commit_in_first_beat();
+    "ring_change_meets_first_beat": test_ring_change_meets_first_beat();
+    "statistics_window_past_eight_blocks": test_statistics_window_past_eight_blocks();
+    "ring_index_limits": test_ring_index_limits();
+    "header_candidates_at_first_beat": test_header_candidates_at_first_beat();
+    "register_access_refused": test_register_access_refused();
+    "raw_mode_at_block_boundaries": test_raw_mode_at_block_boundaries();
+    default: found = 1'b0;
+  endcase
+endtask
