@@ -21,6 +21,10 @@ module tb_apb_driver #(
     ACCESS
   } phase_e;
 
+  // Strobes and protection of writes, set by the test
+  logic [3:0] write_strobe = 4'hf;
+  logic [2:0] protection = 3'b000;
+
   semaphore bus = new(1);
   phase_e phase = IDLE;
   bit start;
@@ -58,7 +62,8 @@ module tb_apb_driver #(
             drive.pwrite = request_write;
             drive.paddr = request_address[dnd_pkg::APB_ADDR_W-1:0];
             drive.pwdata = request_wdata;
-            drive.pstrb = request_write ? 4'hf : 4'h0;
+            drive.pstrb = request_write ? write_strobe : 4'h0;
+            drive.pprot = protection;
             apb_req_o <= drive;
             last_setup <= now_i + 1;
             phase <= SETUP;

@@ -81,6 +81,7 @@ package tb_top_pkg;
   import "DPI-C" function int tb_ring_pending_mask();
   import "DPI-C" function int tb_switch_rises(input int stream);
   import "DPI-C" function int tb_stat_crossings(input int stream, input int count);
+  import "DPI-C" function void tb_buffers_free_at(input longint cycle);
 
   // Port traffic
   import "DPI-C" function void tb_header(input longint cycle, input longint value);

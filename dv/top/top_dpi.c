@@ -729,6 +729,11 @@ int tb_switch_rises(int stream) {
   return system_model.ring[stream].switch_rises;
 }
 
+/* Hold every buffer of the model until the given cycle, as the clear after reset does */
+void tb_buffers_free_at(long long cycle) {
+  for (int buffer = 0; buffer < DND_BUFFERS; buffer++) dnd_system_buffer_free(&system_model, buffer, (uint64_t)cycle);
+}
+
 /* Threshold crossings of one count of a stream in the model since reset */
 int tb_stat_crossings(int stream, int count) {
   return system_model.stats[stream].crossings[count];
