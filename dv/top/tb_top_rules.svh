@@ -605,6 +605,120 @@ task automatic test_raw_mode_at_block_boundaries();
   check_statistics(2);
 endtask
 
+// Writes with partial or no strobes and any protection still write the whole word
+task automatic test_partial_strobes_write_whole_word();
+  int value;
+  int address;
+  int data;
+  $display("[test] configuration written and committed with every strobe off, then with strobes 1010");
+  apb.write_strobe = 4'b0000;
+  apb.protection = 3'b111;
+  tb_cfg_threshold(2, 20'h12345);
+  default_config(1, 3);
+  for (int index = 0; index < tb_cfg_write_count(); index++) begin
+    tb_cfg_write(index, address, data);
+    apb.read(address, value);
+    if (value != data) $display("ERROR register %h reads %h, written %h without strobes", address, value, data);
+    tb_check(value == data, "a write without strobes stores the whole word");
+  end
+  check_active("commit written without strobes");
+
+  apb.write_strobe = 4'b1010;
+  apb.protection = 3'b101;
+  tb_cfg_passes(2);
+  tb_cfg_ring(0, ring_base(0), 4, RING_STRIDE);
+  commit_config();
+  check_active("commit written with strobes 1010");
+  reg_write(REG_TIME_LOAD_HI, 0, 32'h1234_5678);
+  reg_read(REG_TIME_LOAD_HI, 0, 0, value);
+  tb_check(value == 32'h1234_5678, "TIME_LOAD_HI takes all four bytes with strobes 1010");
+  reg_write(REG_TIME_LOAD_HI, 0, 0);
+
+  apb.write_strobe = 4'hf;
+  apb.protection = 3'b000;
+  send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(2)) + 20_000);
+  check_producers(1);
+  check_counters();
+endtask
+
+// A sync input held high through a reset loads the timebase once after the reset, and no more while high
+task automatic test_sync_held_through_reset();
+  int low;
+  longint offset;
+  longint later;
+  $display("[test] sync_i raised before a reset and held high for 2,000 cycles after it");
+  @(negedge clk);
+  sync = 1'b1;
+  reset_assert();
+  idle(4);
+  tb_model_reset();
+  reset_release();
+  idle(CLEAR_CYCLES + 20);
+
+  // Load value is the reset TIME_LOAD of zero, so the count trails the cycle by the load cycle
+  reg_read(REG_TIME_LO, 0, 0, low);
+  offset = apb.last_setup - longint'(low);
+  $display("[case] TIME_LO %0d set up in cycle %0d, so the timebase was loaded with zero in cycle %0d", low,
+           apb.last_setup, offset);
+  tb_check(offset >= 1 && offset <= 4, "one load within four cycles of the reset");
+
+  idle(2_000);
+  reg_read(REG_TIME_LO, 0, 0, low);
+  later = apb.last_setup - longint'(low);
+  tb_check(later == offset, "no second load while sync_i stays high");
+  @(negedge clk);
+  sync = 1'b0;
+  idle(40);
+  reg_read(REG_TIME_LO, 0, 0, low);
+  later = apb.last_setup - longint'(low);
+  $display("[case] load cycle seen after sync_i fell: %0d", later);
+  tb_check(later == offset, "no load when sync_i falls");
+  time_offset -= offset;
+endtask
+
+// A block that starts while the buffers are cleared after reset is dropped for NO_BUFFER
+task automatic test_block_during_buffer_clear();
+  int address;
+  int data;
+  int value;
+  int id;
+  $display("[test] block sent to an enabled decoder while the buffers are cleared after reset");
+  reset_assert();
+  idle(4);
+  tb_model_reset();
+  tb_buffers_free_at(CLEAR_CYCLES);
+  reset_release();
+
+  // Enable stream 0 only, to be done well inside the clear
+  tb_cfg_enable(1);
+  tb_cfg_passes(1);
+  tb_cfg_ring(0, ring_base(0), RING_SLOTS, RING_STRIDE);
+  for (int index = 0; index < tb_cfg_write_count(); index++) begin
+    tb_cfg_write(index, address, data);
+    if (index == 0 || (index >= 2 + int'(STAT_COUNT) && index < 6 + int'(STAT_COUNT))) apb.write(address, data);
+  end
+  apb.write(tb_reg(REG_COMMIT, 0, 0), 1);
+  do reg_read(REG_COMMIT, 0, 0, value); while (value[0]);
+  tb_cfg_committed();
+  reg_read(REG_ACTIVE_CTRL, 0, 0, value);
+  tb_check(value == tb_cfg_ctrl_value(), "decoder enabled during the clear");
+
+  id = tb_block_new();
+  tb_block_truncate(id, 300);
+  demod.send_header(header_for(0, id));
+  demod.send_block(id);
+  $display("[case] first beat in cycle %0d of the %0d-cycle clear", demod.last_arrival, CLEAR_CYCLES);
+  tb_check(demod.last_arrival < longint'(CLEAR_CYCLES) - 20, "the block started inside the clear");
+  tb_check(tb_reg_expected(REG_COUNT_NO_BUFFER, 0, 0) == 1, "the model drops the block for NO_BUFFER");
+
+  wait_until(longint'(CLEAR_CYCLES) + 100);
+  send(tb_block_new(), 0, 64);
+  wait_records(longint'(latency_of(1)) + 20_000);
+  check_producers(1);
+  check_counters();
+endtask
+
 task automatic run_rules_test(input string test, output bit found);
   found = 1'b1;
   case (test)
@@ -618,6 +732,9 @@ task automatic run_rules_test(input string test, output bit found);
     "header_candidates_at_first_beat": test_header_candidates_at_first_beat();
     "register_access_refused": test_register_access_refused();
     "raw_mode_at_block_boundaries": test_raw_mode_at_block_boundaries();
+    "partial_strobes_write_whole_word": test_partial_strobes_write_whole_word();
+    "sync_held_through_reset": test_sync_held_through_reset();
+    "block_during_buffer_clear": test_block_during_buffer_clear();
     default: found = 1'b0;
   endcase
 endtask
