@@ -164,7 +164,7 @@ TOP_TESTS_top_p4 := smoke throughput_three_passes sustained
 TOP_TESTS_top_p16 := smoke errors latency sustained short_row_then_failed_last_row
 TOP_TESTS_top_axi64 := smoke throughput errors
 TOP_TESTS_top_axi256 := smoke throughput errors
-TOP_TESTS_top_streams1 := smoke latency
+TOP_TESTS_top_streams1 := smoke latency register_access_refused
 TOP_TESTS_top_small := smoke errors latency sustained
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
