@@ -252,6 +252,356 @@ and that COMMIT_STATUS, ACTIVE_CTRL and ACTIVE_POLICY equal the model's.
      - ``top_repeated_mark_with_inserted_byte``
      - model framing (fails by the rules)
 
+Rules of the interface specification
+------------------------------------
+
+Every rule of the interface specification that a test must check is listed below by the section that
+states it, with the tests that check it. A test named ``top_NAME`` runs in the top-level testbench, and
+the other names are the make targets of the unit testbenches. Where a rule names a cycle that the ports do
+not show, the unit test that drives the unit's inputs directly checks it, and the table says so. A rule
+that no test checks is marked none, with the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Rule
+     - Section
+     - Tests
+   * - ``tready`` is high outside reset, and a beat is taken whenever ``tvalid`` is high, also after a pause in
+       mid-row
+     - Data stream
+     - every top-level test, ``top_tvalid_pause``, ``top_errors``
+   * - Blocks are framed by ``tlast`` also while the decoder is disabled, and a one-beat block is legal
+     - Framing
+     - ``top_header_pairing``, ``top_enable_mid_traffic``, ``top_commit_one_beat_block``,
+       ``top_header_candidates_at_first_beat``
+   * - A mark at least 137 bytes from the accepted mark opens row ``rA + max(1, round(d / 182))``
+     - Framing
+     - ``ingest``, ``framing_sweep``, ``top_slipped_bytes_and_marks``, ``top_short_row``
+   * - A closer mark is held, and the held mark is decided against the next mark by ``e(d') < e(d)``
+     - Framing
+     - ``framing_sweep``, ``top_one_short_row``, ``top_false_marks_early_in_row``,
+       ``top_cut_row_then_false_mark``
+   * - A mark near the grid of ``P`` re-anchors row ``rA``
+     - Framing
+     - ``framing_sweep``, ``top_false_marks_late_in_row``, ``top_false_mark_before_inserted_byte``
+   * - The first mark of a block whose first beat is unmarked is placed by its distance alone
+     - Framing
+     - ``framing_sweep_stray``, ``top_stray_bytes_before_row_0``
+   * - A mark on the ``tlast`` beat is disregarded
+     - Framing
+     - ``top_mark_on_last_beat``, ``top_tlast_mark_truncated_block``
+   * - Bytes past column 181 and past row 207 are discarded, and ``rows_received`` counts the rows opened
+     - Framing
+     - ``top_mark_past_last_row``, ``top_false_mark_in_last_row``
+   * - Missing and lost rows hold zeros where no byte reached them
+     - Framing
+     - ``top_truncated_block``, ``top_zero_lost_rows``, ``top_raw_mode_at_block_boundaries``
+   * - A block is flagged and counted over-length above ``ROWS * COLS`` beats, and only then
+     - Framing
+     - ``top_one_beat_over_length``, ``top_mark_on_last_beat``, ``top_mark_past_last_row``
+   * - A header presented in reset is taken in the first cycle after it
+     - Header stream
+     - ``top_first_cycle``, ``top_reset_busy``, ``top_reset_mid_block``
+   * - A block takes the newest header accepted after the previous first beat and up to its own, the
+       others are stale, counted and flag the record
+     - Header stream
+     - ``top_header_pairing``, ``top_enable_mid_traffic``, ``top_header_candidates_at_first_beat``
+   * - A header accepted in a first-beat cycle is a candidate of that block, and one accepted later
+       belongs to the next block
+     - Header stream, Meeting requests
+     - ``top_header_candidates_at_first_beat``, ``top_commit_back_to_back``, ``top_header_pairing``
+   * - A block without a candidate is dropped without a record
+     - Header stream
+     - ``top_missing_header``, ``top_irq``
+   * - A tag at or above ``STREAMS``, or for a ring without slots, is invalid
+     - Header stream
+     - ``top_stream_without_ring``
+   * - A block of a disabled decoder is discarded and counted and consumes its header
+     - Admission and drops
+     - ``top_header_pairing``, ``top_enable_mid_traffic``, ``top_first_cycle``
+   * - Drops for want of a buffer or a syndrome bank leave a drop record
+     - Admission and drops
+     - ``top_no_buffer``, ``top_queue_full``, ``top_commit_one_beat_block``,
+       ``top_header_candidates_at_first_beat``
+   * - A block is dropped for ``ENGINE_BUSY`` when the last kept block's decode-complete comes after
+       ``T + 1``
+     - Admission and drops
+     - ``top_engine_busy_truncated_block``, ``top_commit_one_beat_block``,
+       ``top_statistics_window_past_eight_blocks``, ``ingest``
+   * - A decode-complete at ``T`` or ``T + 1`` keeps the block
+     - Meeting requests
+     - ``ingest``. No top-level test places a decode-complete there.
+   * - A buffer whose clear ends in a first-beat cycle is free only from the next cycle
+     - Meeting requests
+     - none. The testbench counts first beats that come within 16 cycles of a release and does not
+       check their outcome.
+   * - Every codeword of every pass is decoded under the captured pass count and policy
+     - Passes
+     - ``top_latency``, ``top_row_10_erasures``, ``top_row_11_erasures``, ``top_col_2e_f_16``,
+       ``top_col_2e_f_17``
+   * - Acceptance needs the degree, the root count over valid positions and ``2 L_r - f`` within the parity
+     - Acceptance
+     - ``engine_p4``, ``engine_p8``, ``engine_p16``, ``top_shortened_root``, ``top_parity_errors``
+   * - A lost row keeps its mark until a column pass ends with at most ten failed columns
+     - Lost rows
+     - ``top_lost_row_third_pass``, ``top_zero_lost_rows``
+   * - Bitmaps and counts describe the block as delivered, also in raw mode
+     - Bitmaps and counts
+     - every record, ``top_bitmaps_of_delivered_block``, ``top_17_failed_rows``, ``top_raw_boundary``
+   * - Syndromes, flags and accepted words at every pass boundary, and the raw buffer unchanged after the
+       hand-off
+     - Syndrome invariants
+     - the invariant checker in every top-level test, ``checker-faults``
+   * - Decode-complete comes exactly ``L`` after ``T``, and LATENCY reads ``L`` of the active pass count
+     - Latency
+     - every record, ``top_latency``, ``top_p4``, ``top_p16``, ``top_small``, ``regs``
+   * - Blocks are served one at a time in arrival order, and no record is visible before its data
+     - Output
+     - every top-level test, ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``
+   * - Slot addresses, the data and record areas of both modes, and no write elsewhere in the slot
+     - Rings and slots
+     - every record, ``top_raw_mode_at_block_boundaries``
+   * - The producer index advances and wraps when the record's response returns
+     - Indices
+     - every top-level test, ``top_ring_full``, ``top_ring_index_limits``
+   * - A ring is full when ``(producer + 1) mod slots`` equals the consumer index, and a ring of one slot
+       is always full
+     - Indices
+     - ``top_ring_full``, ``top_ring_index_limits``, ``dma_dvd_128``
+   * - A consumer write of ``slots`` or more is ignored, and so is one while ``RING_SWITCH`` is set
+     - Indices
+     - ``top_ring_index_limits``, ``top_ring_change``, ``dma_dvd_128``
+   * - The ring-full check uses the consumer index as it stands when the block reaches the output, and
+       a consumer write in that cycle is not yet seen
+     - Indices, Meeting requests
+     - none at the top level. The model makes the check at the first beat, which agrees only while the
+       output is idle.
+   * - Data in ascending addresses, the record after every data response, then the producer index
+     - Write order
+     - ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``, every top-level test
+   * - The drain time is the cycle of the last data response, within 5,200 cycles at 128 bits
+     - Write order
+     - every record, ``dma_dvd_128``
+   * - Burst type, ID, size, length, 4 KB boundary, eight outstanding, W after AW, strobes, stable payloads
+       and the AW fields
+     - Bursts
+     - the memory model in every top-level test, ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``
+   * - An error response sets the record's flag for data, raises the event once and still advances the
+       producer index
+     - Error responses
+     - ``top_write_error``, ``dma_dvd_128``
+   * - Record fields, reserved bytes and the contents of a drop record
+     - Record layout, Dropped blocks
+     - every record, ``top_queue_full``, ``top_no_buffer``
+   * - A drop record is refused when twelve wait, also when one leaves in the same cycle, and is counted
+       under its reason as well
+     - Dropped blocks, Meeting requests
+     - ``top_queue_full``, ``top_ring_change_after_refused_drop``, ``dma_dvd_128``
+   * - A ring change takes effect at the first block that captured it, restarts the indices, keeps
+       OLD_PRODUCER and sets ``RING_SWITCH`` and the record flag
+     - Ring change
+     - ``top_ring_change``, ``top_two_ring_changes_slow_clear``, ``top_two_ring_changes_early_clear``,
+       ``top_commit_back_to_back``
+   * - The first ring after reset is adopted without a switch
+     - Ring change
+     - ``top_ring_change_after_refused_drop``, ``top_ring_change_idle_streams``
+   * - ``RING_PENDING`` is set by the commit, captured by the first block with a record and cleared when the
+       output takes that block, and a refused drop record captures nothing
+     - Ring change
+     - ``top_ring_change_after_refused_drop``, ``top_ring_change_back_before_capture``, ``regs``
+   * - A ring change is refused while ``RING_SWITCH`` is set or after a block captured the pending change,
+       also when the commit meets that block's first beat
+     - Ring change, Meeting requests
+     - ``top_commit_refused``, ``top_ring_change_meets_first_beat``, ``regs``
+   * - A change to a ring without slots ends a pending change
+     - Ring change
+     - ``top_ring_change_without_slots``
+   * - A switch meeting a clear of ``RING_SWITCH`` keeps the bit, and a switch meeting a consumer write
+       restarts the index at 0
+     - Ring change, Meeting requests
+     - none. The cycle of a switch is not visible at the ports.
+   * - Reset empties the queue, forgets the rings and abandons bursts in flight
+     - Output, Reset
+     - ``top_reset``, ``top_reset_busy``, ``dma_dvd_128``
+   * - PREADY is low in reset and in the first cycle after it, and every other transfer has no wait state
+     - Bus protocol
+     - ``top_first_cycle``, ``top_reset_busy``, ``regs``
+   * - A read returns the value of its setup cycle
+     - Bus protocol
+     - ``regs``, ``top_sync``, ``top_interrupt_cause_meets_its_clear``
+   * - An unmapped word reads zero with PSLVERR, and a write to it or to a read-only register is refused and
+       changes nothing
+     - Bus protocol
+     - ``regs``, ``top_register_access_refused``
+   * - PSTRB and PPROT are ignored
+     - Bus protocol
+     - ``top_partial_strobes_write_whole_word``
+   * - Stream words past the build's stream count are unmapped
+     - Bus protocol
+     - ``top_register_access_refused`` in the one-stream build (``top_streams1``)
+   * - Field widths, reset values and the W1C and W1S types, with zeros that change nothing
+     - Register map
+     - ``regs``, ``top_register_access_refused``
+   * - A commit takes effect at the end of the first cycle from its access phase that is free of an open
+       block or is a ``tlast`` cycle
+     - Configuration and commit
+     - ``top_commit_back_to_back``, ``top_commit_one_beat_block``, ``top_commit_in_last_beat``,
+       ``top_commit_in_first_beat``, ``regs``
+   * - A second request while one is pending is merged with it
+     - Configuration and commit
+     - ``top_commit_merged_with_second_request``, ``regs``
+   * - A shadow write is included if its access phase comes before the effect, and the commit never takes
+       effect in the cycle after it
+     - Configuration and commit
+     - ``top_commit_deferred_by_late_shadow_write``, ``regs``
+   * - The commit checks of passes, all six policies, ring layouts and ring switches, and their
+       COMMIT_STATUS bits
+     - Configuration and commit
+     - ``top_commit_refused``, ``top_irq``, ``regs``
+   * - A refused commit leaves both copies and sets COMMIT_ERROR, and one that takes effect sets
+       COMMIT_DONE and clears COMMIT_STATUS
+     - Configuration and commit
+     - ``top_commit_refused``, ``top_irq``
+   * - A consumer write reaches the output in the cycle after its access phase
+     - Rings (Registers)
+     - ``regs``
+   * - ``irq_o`` is high while a cause is set together with its enable
+     - Interrupts
+     - ``top_irq``, ``top_interrupt_cause_meets_its_clear``, ``regs``
+   * - A cause sets its bit in the cycle after the event, and a cause in the access phase of its clear
+       leaves the bit set
+     - Interrupts, Meeting requests
+     - ``top_interrupt_cause_meets_its_clear``, ``regs``
+   * - COMMIT_DONE, COMMIT_ERROR, PRODUCER and DROP are raised by their events
+     - Interrupts
+     - ``top_irq``, ``top_ring_index_limits``
+   * - RING_SWITCH and THRESHOLD are raised by their events
+     - Interrupts
+     - ``top_ring_change_after_refused_drop``, ``top_statistics_window_past_eight_blocks``, ``regs``
+   * - WRITE_ERROR is raised by an error response
+     - Interrupts
+     - ``regs``. ``top_write_error`` checks the counter and the record flag only.
+   * - Each counter counts its event pulses, also in consecutive cycles
+     - Event counters
+     - counters compared with the model in the top-level tests, ``regs``
+   * - Counters stop at all ones
+     - Event counters
+     - ``regs``
+   * - A counter read meeting an increment returns the value before it
+     - Meeting requests
+     - none. The cycle of a counter event is not visible at the ports.
+   * - The timebase reads zero in the first cycle after reset and counts every cycle
+     - Timebase
+     - every record, ``regs``
+   * - A sync edge loads TIME_LOAD in the cycle after E2, and only a rising edge loads
+     - Timebase
+     - ``top_sync``, ``regs``
+   * - A sync input held high through reset loads once after reset
+     - Timebase
+     - ``top_sync_held_through_reset``
+   * - A TIME_LO read latches the high word, and one that meets a load returns the count of its setup cycle
+     - Timebase, Meeting requests
+     - ``top_sync``, ``regs``
+   * - Totals and eight-block window sums per stream, drop records left out, and STAT_FILL
+     - Statistics
+     - ``top_statistics_window_past_eight_blocks``, ``top_errors``, ``regs``
+   * - A record issued in cycle ``t`` is added at the end of ``t + 1``
+     - Statistics
+     - ``regs``
+   * - A window sum that rises above its threshold sets STAT_CROSSED and THRESHOLD once, and a sum that
+       stays above raises nothing more
+     - Statistics
+     - ``top_statistics_window_past_eight_blocks``, ``regs``
+   * - Totals stop at all ones
+     - Statistics
+     - ``regs``
+   * - A clear of STAT_CROSSED meeting a crossing leaves the bit set
+     - Statistics, Meeting requests
+     - none. ``regs`` clears the bits between records only.
+   * - The logic leaves reset on the second edge after ``rst_ni`` rises, and no transfer is taken in reset
+     - Reset
+     - ``top_reset``, ``top_reset_busy``, ``top_first_cycle``
+   * - After reset the decoder is disabled, and a data beat in the first cycle is taken
+     - Reset
+     - ``top_first_cycle``, ``top_reset_busy``
+   * - A block that starts while the buffers are cleared after reset is dropped for ``NO_BUFFER`` or
+       discarded
+     - Reset
+     - ``top_block_during_buffer_clear``, ``top_first_cycle``
+
+Cycles of the registers, limits of the rings and windows past eight blocks
+--------------------------------------------------------------------------
+
+These tests check rules of the table above that had no top-level test or only a loose one. The commit
+tests plan the cycle of every beat and watch the bus as described in the previous section, and the
+interrupt test plans the cycle of one block's ``tlast`` the same way. Each test is short and runs in the
+default build, and ``top_register_access_refused`` also runs in the one-stream build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Tests
+     - Shown by
+   * - COMMIT_DONE raised by a commit that takes effect at a ``tlast`` cycle ``T``. INT_STATUS read with its
+       setup phase in ``T`` shows the bit clear and in ``T + 1`` set. A clear with its access phase in
+       ``T - 1`` or ``T`` leaves the bit set, and one in ``T + 1`` clears it. ``irq_o`` follows the bit.
+     - ``top_interrupt_cause_meets_its_clear``
+     - setup and access cycles checked against the plan
+   * - A pending commit with CTRL written two cycles before a ``tlast`` takes effect there. With CTRL
+       written in the cycle before the ``tlast``, it takes effect at the next block's ``tlast``.
+     - ``top_commit_deferred_by_late_shadow_write``
+     - effect cycle, records compared with the model
+   * - Two COMMIT writes with a CTRL write between them, in one block, give one commit with the later
+       CTRL value, and no second commit follows.
+     - ``top_commit_merged_with_second_request``
+     - effect cycle, COMMIT_DONE after the next ``tlast``
+   * - COMMIT written in the first-beat cycle of a full block takes effect at that block's ``tlast``.
+     - ``top_commit_in_first_beat``
+     - effect cycle, records compared with the model
+   * - A ring change committed in the first-beat cycle of a block that captures an earlier pending change
+       is refused at that block's ``tlast``, for a full block and for a one-beat block.
+     - ``top_ring_change_meets_first_beat``
+     - COMMIT_STATUS compared with the model, ``c_commit_refused``
+   * - Ten decoded blocks and one drop record of one stream. The window sums cross their thresholds, stay
+       above them, fall when the heavy block leaves the window and cross again.
+     - ``top_statistics_window_past_eight_blocks``
+     - statistics and STAT_CROSSED compared with the model after every block
+   * - A ring of one slot discards every block. Consumer writes of 4, 9 and 65,535 to a four-slot ring are
+       ignored, and a write of 2 frees it.
+     - ``top_ring_index_limits``
+     - ``c_discard_ring_full``, CONSUMER and PRODUCER compared with the model
+   * - Headers accepted in the first-beat cycles of a full and two one-beat blocks sent back to back, with
+       a stale header for the first two. The one-beat blocks leave drop records for ``ENGINE_BUSY`` and
+       ``NO_BANK``.
+     - ``top_header_candidates_at_first_beat``
+     - ``c_stale_header``, ``c_record_multi_header``, records compared with the model
+   * - Reads and writes of unmapped words, writes to read-only registers, zero writes to INT_STATUS and
+       COMMIT, and a write of ones to the read-only PENDING bit. In the one-stream build the words of
+       stream 1 are unmapped as well.
+     - ``top_register_access_refused``, also in ``top_streams1``
+     - PSLVERR and read data of every access
+   * - Raw mode switched on by a COMMIT in a ``tlast`` cycle and off in mid-block, with an inserted byte
+       and a cut row in the raw blocks.
+     - ``top_raw_mode_at_block_boundaries``
+     - effect cycles, raw data areas compared with the model
+   * - The whole configuration written and committed with every strobe off and PPROT 111, then with
+       strobes 1010.
+     - ``top_partial_strobes_write_whole_word``
+     - every shadow register read back, ACTIVE_CTRL and a record compared with the model
+   * - ``sync_i`` raised before a reset and held high for 2,000 cycles after it. The timebase is loaded
+       with the reset TIME_LOAD of zero once, within four cycles of the reset, and not again while
+       ``sync_i`` stays high or when it falls. The specification gives no exact cycle for this load.
+     - ``top_sync_held_through_reset``
+     - TIME_LO against the setup cycle of each read
+   * - A block sent to an enabled decoder about 100 cycles after reset, while the buffers are cleared, is
+       dropped for ``NO_BUFFER``. A block sent after the clear is decoded.
+     - ``top_block_during_buffer_clear``
+     - ``c_drop_no_buffer``, records and counters compared with the model
+
 Cover points
 ------------
 
