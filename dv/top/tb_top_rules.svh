@@ -719,6 +719,55 @@ task automatic test_block_during_buffer_clear();
   check_counters();
 endtask
 
+// A block is kept when the previous decode-complete comes at its tlast or one cycle later, and dropped for
+// ENGINE_BUSY when it comes two cycles later
+task automatic test_engine_busy_at_tlast_boundary();
+  int offsets[3] = '{-2, -1, 0};
+  $display("[test] short blocks ending two cycles, one cycle and no cycle before the previous decode-complete");
+  default_config(2, 1);
+  foreach (offsets[index]) begin
+    int first;
+    int second;
+    int busy_before;
+    int gap;
+    bit kept;
+    longint arrival;
+    longint tlast;
+    longint complete;
+    longint second_tlast;
+    first = tb_block_new();
+    tb_block_truncate(first, 2_000);
+    second = tb_block_new();
+    tb_block_truncate(second, 100);
+    busy_before = int'(tb_reg_expected(REG_COUNT_ENGINE_BUSY, 0, 0));
+
+    // Plan both blocks, the second one after a gap that puts its tlast at the chosen cycle
+    idle(64);
+    demod.send_header(header_for(0, first));
+    idle(4);
+    @(negedge clk);
+    arrival = now + 1;
+    tlast = arrival + longint'(tb_block_beats(first)) - 1;
+    complete = tlast + longint'(latency_of(1));
+    second_tlast = complete + longint'(offsets[index]);
+    gap = int'(second_tlast - tlast) - tb_block_beats(second);
+    demod.queue_block(first);
+    demod.queue_block(second, 0, gap);
+    wait_until(arrival + 10);
+    demod.hold_header(header_for(1, second));
+
+    wait_until(second_tlast + 5);
+    tb_check(demod.last_tlast == second_tlast, "the second block ended in its planned cycle");
+    kept = int'(tb_reg_expected(REG_COUNT_ENGINE_BUSY, 0, 0)) == busy_before;
+    $display("[case] decode-complete in cycle %0d, second tlast in cycle %0d: the model %s the block", complete,
+             second_tlast, kept ? "keeps" : "drops");
+    tb_check(kept == (offsets[index] >= -1), "the model keeps the block exactly when decode-complete comes by T + 1");
+    wait_records(longint'(latency_of(1)) + 20_000);
+  end
+  check_counters();
+  check_producers(2);
+endtask
+
 task automatic run_rules_test(input string test, output bit found);
   found = 1'b1;
   case (test)
@@ -735,6 +784,7 @@ task automatic run_rules_test(input string test, output bit found);
     "partial_strobes_write_whole_word": test_partial_strobes_write_whole_word();
     "sync_held_through_reset": test_sync_held_through_reset();
     "block_during_buffer_clear": test_block_during_buffer_clear();
+    "engine_busy_at_tlast_boundary": test_engine_busy_at_tlast_boundary();
     default: found = 1'b0;
   endcase
 endtask
