@@ -332,7 +332,7 @@ that no test checks is marked none, with the reason.
        ``top_statistics_window_past_eight_blocks``, ``ingest``
    * - A decode-complete at ``T`` or ``T + 1`` keeps the block
      - Meeting requests
-     - ``ingest``. No top-level test places a decode-complete there.
+     - ``top_engine_busy_at_tlast_boundary``, ``ingest``
    * - A buffer whose clear ends in a first-beat cycle is free only from the next cycle
      - Meeting requests
      - none. The testbench counts first beats that come within 16 cycles of a release and does not
@@ -597,6 +597,10 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
        ``sync_i`` stays high or when it falls. The specification gives no exact cycle for this load.
      - ``top_sync_held_through_reset``
      - TIME_LO against the setup cycle of each read
+   * - A short block ends two cycles, one cycle and no cycle before the decode-complete of the block ahead
+       of it. It is dropped for ``ENGINE_BUSY`` in the first case and kept in the other two.
+     - ``top_engine_busy_at_tlast_boundary``
+     - ``c_drop_engine_busy``, records and counters compared with the model
    * - A block sent to an enabled decoder about 100 cycles after reset, while the buffers are cleared, is
        dropped for ``NO_BUFFER``. A block sent after the clear is decoded.
      - ``top_block_during_buffer_clear``
