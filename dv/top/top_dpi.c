@@ -913,6 +913,11 @@ void tb_mem_write(long long address, const svBitVecVal *data, const svBitVecVal 
   }
 }
 
+/* One byte of the memory model, for checks that the testbench makes without the model */
+int tb_mem_read(long long address) {
+  return memory_read((uint64_t)address);
+}
+
 static slot_track_t *track_of(uint64_t slot_address) {
   for (int index = 0; index < TRACK_SLOTS; index++) {
     if (track[index].address == slot_address && (track[index].data_responses || track[index].record_bytes)) {
