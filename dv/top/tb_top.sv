@@ -1321,6 +1321,7 @@ module tb #(
   `include "tb_top_long.svh"
   `include "tb_top_boundary.svh"
   `include "tb_top_rules.svh"
+  `include "tb_top_random.svh"
 
   // Watchdog
   initial begin
@@ -1419,7 +1420,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 5;
+  localparam int GROUPS = 6;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1461,6 +1462,14 @@ module tb #(
     bit found;
     @(group_start);
     run_rules_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_random_test(group_test, found);
     group_found |= found;
     groups_done++;
   end
