@@ -606,6 +606,65 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
      - ``top_block_during_buffer_clear``
      - ``c_drop_no_buffer``, records and counters compared with the model
 
+Random framing faults and block lengths
+---------------------------------------
+
+These tests send random blocks in quick succession and check every delivered block twice. The record and
+data are compared with the model as in every top-level test. The testbench also keeps the data bytes of
+each block as the transmitter sent them, works out the rows that each fault loses from the table of common
+faults in section Framing of the interface specification, and fails if the model's framing disagrees. After
+the last record it finds each record in its ring by the header and checks the record and the data rows
+against its own knowledge of the stimulus, without the model.
+
+A fault is placed in row ``r`` and costs the rows below. A missing mark is the start mark of row ``r + 1``,
+so row ``r`` runs on into the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in row ``r``
+     - Rows lost
+   * - Inserted byte before byte 1 to 181, dropped byte 1 to 181
+     - ``r``
+   * - False mark 1 to 136 bytes into the row, row cut to 137 to 181 bytes
+     - ``r``
+   * - False mark 137 to 181 bytes into the row, row cut to 1 to 136 bytes, missing mark
+     - ``r`` and ``r + 1``
+
+A block cut after one byte of row ``R`` ends on the mark of row ``R``, which is disregarded on the ``tlast``
+beat. Row ``R - 1`` then receives 183 bytes and is lost, and ``R`` rows are received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Tests
+     - Stimulus
+     - Checked without the model
+   * - ``top_random_single_framing_faults`` (seed 1), ``top_random_single_framing_faults_seed2`` (seed 2)
+     - Twelve blocks over four streams, 3 to 64 idle cycles apart. Each block has errors and flagged
+       errors in up to 40 random rows, each row within ``2e + f <= 10``, and zero to three faults of random
+       kind and offset in rows 3 to 204, at least three rows apart. Every third block runs one pass and the
+       others two to six, each pass count committed while the block before is open. AW and W are stalled
+       half the time, and responses return within 256 cycles.
+     - Rows received, the lost-rows and over-length flags and the rows with first-pass errors. The failed
+       rows lie among the faulted rows and the row after each, and at one pass they are exactly the lost
+       rows. Every data row outside the lost rows is delivered as sent, and every data row where the model
+       corrects the block. COUNT_OVER_LENGTH equals the number of blocks with more than ``ROWS * COLS``
+       beats.
+   * - ``top_random_truncated_and_long_blocks``
+     - Two trains of eight blocks, at one and at three passes, each first beat in the cycle after the
+       previous ``tlast``. Each block is sent full, cut at a row boundary or in mid-row from row 10 on, or
+       runs 1 to 546 bytes past row 207 with the first extra byte marked or unmarked. At three passes a
+       short block can be dropped for ``ENGINE_BUSY``, as the model predicts.
+     - The same record fields for every decoded block and COUNT_OVER_LENGTH. At one pass the failed rows
+       are exactly the lost and missing rows, and every data row outside them is delivered as sent.
+
+You run the three with ``make run-top_random_single_framing_faults`` and the other two targets of
+``TOP_RUNS_RANDOM``. Each prints one ``[case]`` line per block with its faults and the rows they lose,
+and one more for every mismatch, giving the block, its faults, the field and the expected and observed
+values.
+
 Cover points
 ------------
 
