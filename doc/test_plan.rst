@@ -624,12 +624,20 @@ so row ``r`` runs on into the next.
 
    * - Fault in row ``r``
      - Rows lost
-   * - Inserted byte before byte 1 to 181, dropped byte 1 to 181
+   * - Byte inserted before byte 1 to 181
      - ``r``
-   * - False mark 1 to 136 bytes into the row, row cut to 137 to 181 bytes
+   * - Byte 1 to 181 dropped
      - ``r``
-   * - False mark 137 to 181 bytes into the row, row cut to 1 to 136 bytes, missing mark
+   * - Missing mark
      - ``r`` and ``r + 1``
+   * - False mark 1 to 136 bytes into the row
+     - ``r``
+   * - False mark 137 to 181 bytes into the row
+     - ``r`` and ``r + 1``
+   * - Row cut to 1 to 136 bytes
+     - ``r`` and ``r + 1``
+   * - Row cut to 137 to 181 bytes
+     - ``r``
 
 A block cut after one byte of row ``R`` ends on the mark of row ``R``, which is disregarded on the ``tlast``
 beat. Row ``R - 1`` then receives 183 bytes and is lost, and ``R`` rows are received.
@@ -643,10 +651,11 @@ beat. Row ``R - 1`` then receives 183 bytes and is lost, and ``R`` rows are rece
      - Checked without the model
    * - ``top_random_single_framing_faults`` (seed 1), ``top_random_single_framing_faults_seed2`` (seed 2)
      - Twelve blocks over four streams, 3 to 64 idle cycles apart. Each block has errors and flagged
-       errors in up to 40 random rows, each row within ``2e + f <= 10``, and zero to three faults of random
-       kind and offset in rows 3 to 204, at least three rows apart. Every third block runs one pass and the
-       others two to six, each pass count committed while the block before is open. AW and W are stalled
-       half the time, and responses return within 256 cycles.
+       errors in up to 40 random rows, each row within ``2e + f <= 10``, and zero to three faults in rows 3
+       to 204, at least three rows apart. The faults take turns over the seven cases of the table above,
+       each at a random offset within its case. Every third block runs one pass and has one fault or more,
+       and the others run two to six passes, each pass count committed while the block before is open. AW
+       and W are stalled half the time, and responses return within 256 cycles.
      - Rows received, the lost-rows and over-length flags and the rows with first-pass errors. The failed
        rows lie among the faulted rows and the row after each, and at one pass they are exactly the lost
        rows. Every data row outside the lost rows is delivered as sent, and every data row where the model

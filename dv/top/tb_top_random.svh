@@ -48,13 +48,29 @@ string random_stimulus[$];
 bit [7:0] random_sent_data[$];
 int random_mismatches = 0;
 
+// List rows, with each run of three or more as a range
 function automatic string row_list(input row_set_t rows);
   string text;
+  int first;
   text = "";
   for (int row = 0; row < int'(BUILD.rows); row++) begin
-    if (rows[row]) text = {text, text == "" ? "" : " ", $sformatf("%0d", row)};
+    if (!rows[row] || (row > 0 && rows[row-1])) continue;
+    first = row;
+    while (row + 1 < int'(BUILD.rows) && rows[row+1]) row++;
+    if (text != "") text = {text, " "};
+    if (row - first >= 2) text = {text, $sformatf("%0d to %0d", first, row)};
+    else if (row > first) text = {text, $sformatf("%0d %0d", first, row)};
+    else text = {text, $sformatf("%0d", row)};
   end
-  return text == "" ? "none" : text;
+  if (text == "") text = "none";
+  return text;
+endfunction
+
+function automatic string passes_text(input int passes);
+  string text;
+  text = $sformatf("%0d passes", passes);
+  if (passes == 1) text = "1 pass";
+  return text;
 endfunction
 
 function automatic row_set_t rows_from(input int first);
@@ -284,8 +300,8 @@ task automatic check_sent_block(input int index, input bit drop_allowed, input b
                 ~block.allowed, '0);
     expect_rows(name, "data rows outside the lost rows that differ", wrong & ~block.lost, '0);
   end
-  $display("[test] %s: %0d passes, rows failed %s, %s", name, passes, row_list(failed),
-           corrects ? "corrected" : "not corrected");
+  if (corrects) $display("[test] %s: %s, corrected", name, passes_text(passes));
+  else $display("[test] %s: %s, rows failed %s", name, passes_text(passes), row_list(failed));
 endtask
 
 task automatic check_over_length_count();
@@ -303,6 +319,7 @@ task automatic test_random_single_framing_faults();
   int gaps[$];
   int started;
   int faults;
+  int next_case;
   $display("[test] random single framing faults: %0d blocks over %0d streams, gaps of 3 to 64 cycles", RANDOM_BLOCKS,
            TRAFFIC_STREAMS);
   $display("[test] AW and W stalled half the time, responses within 256 cycles");
@@ -313,6 +330,7 @@ task automatic test_random_single_framing_faults();
 
   // Build every block before the first is sent
   faults = 0;
+  next_case = $urandom_range(6);
   for (int index = 0; index < RANDOM_BLOCKS; index++) begin
     sent_block_t block;
     row_set_t fault_rows;
@@ -322,8 +340,13 @@ task automatic test_random_single_framing_faults();
     keep_sent_data(block.id);
     block.error_rows = add_row_errors(block.id, $urandom_range(RANDOM_ERROR_ROWS));
 
-    // Apply the faults from the last row back, so the stream indices of earlier rows stay valid
-    fault_rows = pick_fault_rows($urandom_range(3));
+    // One pass leaves the lost rows in the bitmap, so those blocks get one fault or more
+    passes.push_back(index % 3 == 0 ? 1 : $urandom_range(MAX_PASSES, 2));
+    gaps.push_back($urandom_range(62, 1));
+    fault_rows = pick_fault_rows(passes[index] == 1 ? $urandom_range(3, 1) : $urandom_range(3));
+
+    // Apply the faults from the last row back, so the stream indices of earlier rows stay valid. The
+    // faults take turns over the cases of the table, each at a random offset within its case.
     block.lost = '0;
     block.allowed = '0;
     text = "";
@@ -331,8 +354,20 @@ task automatic test_random_single_framing_faults();
       fault_kind_e kind;
       int offset;
       if (!fault_rows[row]) continue;
-      kind = fault_kind_e'($urandom_range(4));
-      offset = kind == FAULT_MISSING_MARK ? int'(BUILD.cols) : $urandom_range(int'(BUILD.cols) - 1, 1);
+      case (next_case)
+        0: kind = FAULT_INSERTED_BYTE;
+        1: kind = FAULT_DROPPED_BYTE;
+        2: kind = FAULT_MISSING_MARK;
+        3, 4: kind = FAULT_FALSE_MARK;
+        default: kind = FAULT_CUT_ROW;
+      endcase
+      case (next_case)
+        2: offset = int'(BUILD.cols);
+        3, 5: offset = $urandom_range(MARK_ACCEPT_DISTANCE - 1, 1);
+        4, 6: offset = $urandom_range(int'(BUILD.cols) - 1, MARK_ACCEPT_DISTANCE);
+        default: offset = $urandom_range(int'(BUILD.cols) - 1, 1);
+      endcase
+      next_case = (next_case + 1) % 7;
       apply_fault(block.id, kind, row, offset);
       block.lost |= fault_cost(kind, row, offset);
       block.allowed[row] = 1'b1;
@@ -344,13 +379,9 @@ task automatic test_random_single_framing_faults();
     block.rows_received = int'(BUILD.rows);
     random_blocks.push_back(block);
     random_stimulus.push_back(text == "" ? "no fault" : text);
-
-    // One pass leaves the lost rows in the bitmap, more passes correct them
-    passes.push_back(index % 3 == 0 ? 1 : $urandom_range(MAX_PASSES, 2));
-    gaps.push_back($urandom_range(62, 1));
-    $display("[case] block %0d: stream %0d, %0d passes, %0d beats, %0d rows with errors, %s, rows lost %s", index,
-             block.stream, passes[index], block.beats, $countones(block.error_rows), random_stimulus[index],
-             row_list(block.lost));
+    $display("[case] block %0d: stream %0d, %s, %0d beats, %0d rows with errors, %s, rows lost %s", index,
+             block.stream, passes_text(passes[index]), block.beats, $countones(block.error_rows),
+             random_stimulus[index], row_list(block.lost));
     check_model_framing(index);
     tb_check((tb_block_corrects(block.id, passes[index]) != 0) == (passes[index] > 1 || block.lost == '0),
              "the model corrects every block but those with lost rows at one pass");
@@ -371,7 +402,7 @@ task automatic test_random_single_framing_faults();
                  "pass count written while the block before is open");
         tb_cfg_passes(passes[index]);
         commit_config(1'b0, 20_000);
-        $display("[test] %0d passes from block %0d on, in effect at %0d", passes[index], index, commit_effect);
+        $display("[test] %s from block %0d on, in effect at %0d", passes_text(passes[index]), index, commit_effect);
       end
     end
   join
@@ -448,8 +479,9 @@ task automatic test_random_truncated_and_long_blocks();
           tb_block_extend(block.id, extra);
           if (kind == LENGTH_EXTENDED_UNMARKED) tb_block_mark(block.id, rows * cols, 0);
           if (kind == LENGTH_EXTENDED_UNMARKED || extra == 1) block.lost[rows-1] = 1'b1;
-          text = $sformatf("%0d bytes after row %0d, the first %s", extra, rows - 1,
-                           kind == LENGTH_EXTENDED ? "marked" : "unmarked");
+          text = $sformatf("%0d bytes after row %0d, the first marked", extra, rows - 1);
+          if (kind == LENGTH_EXTENDED_UNMARKED) text = $sformatf("%0d bytes after row %0d, the first unmarked", extra,
+                                                                 rows - 1);
         end
         default: text = "full length";
       endcase
@@ -457,8 +489,8 @@ task automatic test_random_truncated_and_long_blocks();
       block.beats = tb_block_beats(block.id);
       random_blocks.push_back(block);
       random_stimulus.push_back(text);
-      $display("[case] block %0d: stream %0d, %0d passes, %0d beats, %0d rows with errors, %s, rows lost %s",
-               first + index, block.stream, passes, block.beats, $countones(block.error_rows), text,
+      $display("[case] block %0d: stream %0d, %s, %0d beats, %0d rows with errors, %s, rows lost %s",
+               first + index, block.stream, passes_text(passes), block.beats, $countones(block.error_rows), text,
                row_list(block.lost));
       check_model_framing(first + index);
       train_add(block.id, block.stream);
