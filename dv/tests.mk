@@ -141,11 +141,16 @@ TOP_SEED_long_b2b6_seed2 := 2
 TOP_TEST_long_b2b6_seed2 := long_b2b6
 TOP_RUNS += $(TOP_RUNS_LONG)
 
-# Random framing faults and block lengths, the single faults at two fixed seeds
-TOP_RUNS_RANDOM := random_single_framing_faults random_single_framing_faults_seed2 random_truncated_and_long_blocks
+# Random framing faults and block lengths, each at two fixed seeds. Seed 3 of the block lengths drops an
+# over-length block for want of a syndrome bank.
+TOP_RUNS_RANDOM := random_single_framing_faults random_single_framing_faults_seed2 random_truncated_and_long_blocks \
+	random_truncated_and_long_blocks_seed3
 TOP_SEED_random_single_framing_faults := 1
 TOP_SEED_random_single_framing_faults_seed2 := 2
 TOP_TEST_random_single_framing_faults_seed2 := random_single_framing_faults
+TOP_SEED_random_truncated_and_long_blocks := 1
+TOP_SEED_random_truncated_and_long_blocks_seed3 := 3
+TOP_TEST_random_truncated_and_long_blocks_seed3 := random_truncated_and_long_blocks
 TOP_RUNS += $(TOP_RUNS_RANDOM)
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
