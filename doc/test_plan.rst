@@ -661,7 +661,8 @@ beat. Row ``R - 1`` then receives 183 bytes and is lost, and ``R`` rows are rece
        rows. Every data row outside the lost rows is delivered as sent, and every data row where the model
        corrects the block. COUNT_OVER_LENGTH equals the number of blocks with more than ``ROWS * COLS``
        beats.
-   * - ``top_random_truncated_and_long_blocks``
+   * - ``top_random_truncated_and_long_blocks`` (seed 1), ``top_random_truncated_and_long_blocks_seed3``
+       (seed 3)
      - Two trains of eight blocks, at one and at three passes, each first beat in the cycle after the
        previous ``tlast``. Each block is sent full, cut at a row boundary or in mid-row from row 10 on, or
        runs 1 to 546 bytes past row 207 with the first extra byte marked or unmarked. At three passes a
@@ -669,10 +670,15 @@ beat. Row ``R - 1`` then receives 183 bytes and is lost, and ``R`` rows are rece
      - The same record fields for every decoded block and COUNT_OVER_LENGTH. At one pass the failed rows
        are exactly the lost and missing rows, and every data row outside them is delivered as sent.
 
-You run the three with ``make run-top_random_single_framing_faults`` and the other two targets of
+You run the four with ``make run-top_random_single_framing_faults`` and the other targets of
 ``TOP_RUNS_RANDOM``. Each prints one ``[case]`` line per block with its faults and the rows they lose,
 and one more for every mismatch, giving the block, its faults, the field and the expected and observed
 values.
+
+The run at seed 3 is listed as a known failure. In its second train a block that runs 165 bytes past row
+207 follows a short block dropped for ``ENGINE_BUSY`` and is dropped for ``NO_BANK`` at its first beat.
+The design leaves that block out of COUNT_OVER_LENGTH, although the interface specification counts every
+block of more than ``ROWS * COLS`` beats.
 
 Cover points
 ------------
