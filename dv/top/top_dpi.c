@@ -186,6 +186,7 @@ void tb_model_reset(void) {
   dnd_system_init(&system_model, geometry, latency, handoff);
   pending_consumer_stream = -1;
   timed_due = 0;
+  write_errors_seen = 0;
 }
 
 /* Blocks */
