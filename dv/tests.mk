@@ -131,6 +131,10 @@ TOP_RUNS_RULES := interrupt_cause_meets_its_clear commit_deferred_by_late_shadow
 	block_during_buffer_clear engine_busy_at_tlast_boundary
 TOP_RUNS += $(TOP_RUNS_RULES)
 
+# Resets at random instants under traffic
+TOP_RUNS_RESET := random_resets_under_traffic
+TOP_RUNS += $(TOP_RUNS_RESET)
+
 # Long runs, each at two fixed seeds
 TOP_RUNS_LONG := long_b2b4 long_b2b4_seed2 long_b2b6 long_b2b6_seed2
 TOP_SEED_long_b2b4 := 1

@@ -1322,6 +1322,7 @@ module tb #(
   `include "tb_top_boundary.svh"
   `include "tb_top_rules.svh"
   `include "tb_top_random.svh"
+  `include "tb_top_reset.svh"
 
   // Watchdog
   initial begin
@@ -1420,7 +1421,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 6;
+  localparam int GROUPS = 7;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1470,6 +1471,14 @@ module tb #(
     bit found;
     @(group_start);
     run_random_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_reset_test(group_test, found);
     group_found |= found;
     groups_done++;
   end
