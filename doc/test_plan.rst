@@ -539,18 +539,6 @@ tests plan the cycle of every beat and watch the bus as described in the previou
 interrupt test plans the cycle of one block's ``tlast`` the same way. Each test is short and runs in the
 default build, and ``top_register_access_refused`` also runs in the one-stream build.
 
-Resets under traffic
---------------------
-
-This test asserts reset at random instants while blocks with errors stream in over four streams. Each
-reset is followed by a register read and write set up in the first cycle after reset, a header that is
-presented through the reset and taken in the first cycle, and traffic that resumes at a block boundary
-once the buffers have been cleared. The model is reset with the design, so every later record, data byte,
-counter, producer index, statistic and time is compared with the model as in any other test. In every
-cycle, in reset and out of it, the testbench also checks both ``tready`` outputs, PREADY, ``aw_valid``,
-``w_valid`` and ``b_ready`` against sections Reset, Bus protocol and Bursts of the interface
-specification.
-
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
@@ -692,6 +680,25 @@ The run at seed 3 is listed as a known failure. In its second train a block that
 The design leaves that block out of COUNT_OVER_LENGTH, although the interface specification counts every
 block of more than ``ROWS * COLS`` beats.
 
+Resets under traffic
+--------------------
+
+This test asserts reset at random instants while blocks with errors stream in over four streams. Each
+reset is followed by a register read and write set up in the first cycle after reset, a header that is
+presented through the reset and taken in the first cycle, and traffic that resumes at a block boundary
+once the buffers have been cleared. The model is reset with the design, so every later record, data byte,
+counter, producer index, statistic and time is compared with the model as in any other test. In every
+cycle, in reset and out of it, the testbench also checks both ``tready`` outputs, PREADY, ``aw_valid``,
+``w_valid`` and ``b_ready`` against sections Reset, Bus protocol and Bursts of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Tests
+     - Shown by
    * - Eight resets in one run of about 30 blocks, at one to four passes. The instants are in mid-block,
        while a header is presented, between a header and its first beat, during the decode, during a
        drain with bursts and responses outstanding and in the ``tlast`` cycle, each at least once. Three
