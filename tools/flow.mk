@@ -1,7 +1,7 @@
 # Team EDA tool commands, included by the Makefile
 
 # Simulator: compile and run a testbench in one step, from a random start state
-SIM_RUN = poppy sim --threads 1
+SIM_RUN = poppy sim --threads 1 --repeat
 SIM_START = --seed $(SEED) -initreg random:$(SEED) +seed=$(SEED)
 
 # Top-level tests in the simulator, as test-sim_top_NAME
@@ -80,4 +80,4 @@ EQUIV_ROUTED = cd $(EQUIV_DIR) && eqcheck --config job.yaml
 
 # Netlist simulation from unknown state with the PDK's cell models, timing checks off
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
-GATES_SIM = poppy sim --threads 1 -nospecify $(ASAP7_CELL_MODELS)
+GATES_SIM = poppy sim --threads 1 --repeat -nospecify $(ASAP7_CELL_MODELS)
