@@ -17,7 +17,7 @@ cutpoint w:u_dut.u_scheduler.fire
 cutpoint w:u_dut.u_corrector.done_valid_o w:u_dut.u_corrector.done_o w:u_dut.u_corrector.idle_o
 cutpoint w:u_dut.u_engine.u_kes.evaluator_q w:u_dut.u_engine.u_kes.evaluator_shadow_q w:u_dut.u_engine.u_kes.locator_poly_q w:u_dut.u_engine.u_kes.locator_shadow_q
 cutpoint w:u_dut.u_engine.u_kes.evaluator_d w:u_dut.u_engine.u_kes.evaluator_shadow_d w:u_dut.u_engine.u_kes.locator_poly_d w:u_dut.u_engine.u_kes.locator_shadow_d
-cutpoint w:u_dut.u_engine.u_kes.gamma_q w:u_dut.u_engine.u_kes.length_q w:u_dut.u_engine.u_kes.length_d w:u_dut.u_engine.u_kes.locator_q w:u_dut.u_engine.u_kes.positions_q
+cutpoint w:u_dut.u_engine.u_kes.gamma_q w:u_dut.u_engine.u_kes.length_q w:u_dut.u_engine.u_kes.length_d w:u_dut.u_engine.u_kes.locator_q w:u_dut.u_engine.u_kes.exponents_q
 cutpoint w:u_dut.u_engine.u_chien_forney.even_d w:u_dut.u_engine.u_chien_forney.odd_d w:u_dut.u_engine.u_chien_forney.omega_value_d
 cutpoint w:u_dut.u_engine.u_chien_forney.root_q w:u_dut.u_engine.u_chien_forney.fix_value_q w:u_dut.u_engine.u_chien_forney.fix_pos_q
 
