@@ -7,6 +7,8 @@ module dnd_dma_writer #(
     parameter type record_t = dnd_pkg::record_t
 ) (
     input  logic                               clk_i,
+    // b_ready is the reset itself, so no response is taken while the counters behind it are in
+    // reset, and one can be taken in the first cycle after it.
     input  logic                               rst_ni,
     // One data area and then one record per block
     input  logic                               data_start_i,
@@ -68,7 +70,7 @@ module dnd_dma_writer #(
   burst_t                                         aw_burst_q;
   logic    [   PENDING_W-1:0]                     pending_q;
   logic                                           error_q;
-  logic                                           b_ready_q;
+  logic                                           b_ready;
   logic    [        PAGE_W:0]                     page_room;
   logic    [            15:0]                     page_beats;
   logic    [       LEN_W-1:0]                     plan_beats;
@@ -109,7 +111,8 @@ module dnd_dma_writer #(
 
   assign aw_load = plan_valid_q && !aw_valid_q && pending_q < PENDING_W'(AXI_MAX_OUTSTANDING);
   assign aw_fire = aw_valid_q && axi_rsp_i.aw_ready;
-  assign b_fire = axi_rsp_i.b_valid && b_ready_q;
+  assign b_ready = rst_ni;
+  assign b_fire = axi_rsp_i.b_valid && b_ready;
   assign bad_response = b_fire && axi_rsp_i.b.resp != AXI_RESP_OKAY;
   assign issued = beats_q == '0 && !plan_valid_q && !aw_valid_q;
   assign last_response = busy_q && issued && b_fire && pending_q == PENDING_W'(1);
@@ -128,10 +131,7 @@ module dnd_dma_writer #(
       aw_valid_q   <= 1'b0;
       pending_q    <= '0;
       error_q      <= 1'b0;
-      b_ready_q    <= 1'b0;
     end else begin
-      b_ready_q <= 1'b1;
-
       if (addr_carry_q) begin
         addr_high_q  <= addr_high_q + 1'b1;
         addr_carry_q <= 1'b0;
@@ -250,7 +250,7 @@ module dnd_dma_writer #(
     axi_req_o.w.strb   = w_out.strb;
     axi_req_o.w.last   = w_out.last;
     axi_req_o.w_valid  = w_valid;
-    axi_req_o.b_ready  = b_ready_q;
+    axi_req_o.b_ready  = b_ready;
   end
 
 `ifndef SYNTHESIS
@@ -300,6 +300,10 @@ module dnd_dma_writer #(
       axi_req_o.aw_valid |-> axi_req_o.aw.addr[BEAT_SHIFT-1:0] == '0);
   a_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(pending_q) <= AXI_MAX_OUTSTANDING);
+  a_no_response_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.b_ready);
+  a_response_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.b_ready);
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> pending_q != '0);
   a_response_id :
