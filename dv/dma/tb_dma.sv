@@ -189,6 +189,35 @@ module tb_dma #(
     else fail(message);
   endfunction
 
+  // Response port around reset
+  // Stray responses are offered in reset, but never in the last cycle before the release, because one
+  // still valid in the first cycle would be taken.
+  bit stray_responses;
+  bit reset_last;
+  int first_cycles;
+  int stray_offered;
+
+  initial begin
+    stray_responses = 1'b0;
+    reset_last = 1'b1;
+    first_cycles = 0;
+    stray_offered = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (axi_rsp.b_valid) stray_offered++;
+      if (axi_req.b_ready !== 1'b0) fail("b_ready high in reset");
+    end else if (reset_last) begin
+      first_cycles++;
+      check(axi_req.b_ready === 1'b1, "b_ready low in the first cycle after reset");
+      if (axi_rsp.b_valid) fail("stray response still offered in the first cycle after reset");
+    end else if (axi_req.b_ready !== 1'b1) begin
+      fail("b_ready low out of reset");
+    end
+    reset_last = !rst_n;
+  end
+
   // Test knobs, set per phase
   int                                    aw_stall_pct;
   int                                    w_stall_pct;
@@ -499,6 +528,10 @@ module tb_dma #(
   always @(posedge clk) begin
     if (!rst_n) begin
       axi_rsp <= '0;
+      if (stray_responses) begin
+        axi_rsp.b_valid <= 1'($urandom());
+        axi_rsp.b.resp  <= 2'($urandom());
+      end
       completion_valid <= 1'b0;
       fill_drop <= 1'b0;
       consumer_write <= '0;
@@ -1037,8 +1070,11 @@ module tb_dma #(
   // Reset, then restart with a block in the first cycle after it
   task automatic reset_and_restart(int block_count, string name);
     rst_n = 1'b0;
+    stray_responses = 1'b1;
     reset_model();
-    repeat (3) next_cycle();
+    repeat (2) next_cycle();
+    stray_responses = 1'b0;
+    next_cycle();
     request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
     release_reset = 1'b1;
     traffic(block_count, 20, 20, 10);
@@ -1069,6 +1105,7 @@ module tb_dma #(
     seen_errors = 0;
     records_seen = 0;
     rst_n = 1'b0;
+    stray_responses = 1'b1;
     for (int index = 0; index < MAX_STREAMS; index++) begin
       configured[index] = '0;
       follow[index] = 1'b1;
@@ -1083,7 +1120,9 @@ module tb_dma #(
           + AXI_ADDR_W'(index + 1) * 64'd256;
       configure(index, 3 + index, base);
     end
-    repeat (5) next_cycle();
+    repeat (3) next_cycle();
+    stray_responses = 1'b0;
+    repeat (2) next_cycle();
     rst_n = 1'b1;
 
     $display("[%0d] phase basic", cycle);
@@ -1172,6 +1211,13 @@ module tb_dma #(
     check(cycle - arrival_cycle <= 1, $sformatf(
           "reset %0d cycles after block %0d arrived", cycle - arrival_cycle, arrivals - 1));
     reset_and_restart(block_count, "reset after an arrival");
+
+    // Check that every release was seen and that stray responses were offered
+    $display(
+        "[%0d] b_ready checked in %0d first cycles after reset, %0d stray responses refused in reset",
+        cycle, first_cycles, stray_offered);
+    check(first_cycles == 3, $sformatf("%0d releases from reset seen, expected 3", first_cycles));
+    check(stray_offered > 0, "no stray response offered in reset");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dma: FAILED");
