@@ -653,9 +653,11 @@ passes them through a four-entry FIFO with read credits. ``dnd_dma_packer`` pack
 AXI width. ``dnd_dma_writer`` cuts the area into bursts that stop at 16 beats, at a 4 KB boundary and at the
 end of the area, presents AW from flops, and hands each accepted address to the W side through an
 eight-entry FIFO, so W does not lead AW and at most eight bursts are outstanding. W leaves through a
-register slice (``dnd_dma_skid``). When the last data response returns, the record is built from the queue
-entry, the completion and the drain time and written as one burst. Its response advances the producer
-index and releases the buffer to the pool's clear. The protocol rules are given in the interface
+register slice (``dnd_dma_skid``). ``b_ready`` is the synchronized reset itself, as ``tready`` is, so it
+is high from the first cycle out of reset and no response is taken while the writer's counters are in
+reset. When the last data response returns, the record is built from the queue entry, the completion and
+the drain time and written as one burst. Its response advances the producer index and releases the
+buffer to the pool's clear. The protocol rules are given in the interface
 specification, section Output.
 
 Registers, timebase and statistics
