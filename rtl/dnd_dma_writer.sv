@@ -302,8 +302,10 @@ module dnd_dma_writer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(pending_q) <= AXI_MAX_OUTSTANDING);
   a_no_response_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.b_ready);
+  // Sample the reset with b_ready rather than through disable iff, which takes the reset's current
+  // value and so would check the edge at which the synchronizer releases it against the old b_ready.
   a_response_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.b_ready);
+  assert property (@(posedge clk_i) rst_ni |-> axi_req_o.b_ready);
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> pending_q != '0);
   a_response_id :
