@@ -704,8 +704,7 @@ specification.
        drain with bursts and responses outstanding and in the ``tlast`` cycle, each at least once. Three
        resets last one cycle and one lasts 3,000. Every reset in mid-block or during the decode cuts a
        register write in its access phase. After two of the resets a short block starts in the first
-       cycle, which takes the presented header and is discarded because the decoder is disabled. The
-       test is listed as a known failure, because ``b_ready`` is low in the first cycle after reset.
+       cycle, which takes the presented header and is discarded because the decoder is disabled.
      - ``top_random_resets_under_traffic``
      - a ``[case]`` line per reset with the state it cut, port outputs checked in every cycle, register
        reset values, records compared with the model
