@@ -136,6 +136,7 @@ module dnd_ingest #(
   row_end_t last_end;
   logic over_length;
   logic over_length_bank;
+  logic over_length_event;
   logic event_valid;
   row_event_t row_event;
   logic fix_valid;
@@ -311,24 +312,25 @@ module dnd_ingest #(
   dnd_ingest_framer #(
       .BUILD(BUILD)
   ) u_framer (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .beat_valid_i      (beat),
-      .beat_data_i       (data_req_i.tdata),
-      .beat_erasure_i    (data_req_i.tuser[dnd_pkg::TUSER_ERASURE]),
-      .beat_mark_i       (data_req_i.tuser[dnd_pkg::TUSER_ROW_START]),
-      .beat_last_i       (data_req_i.tlast),
-      .beat_first_i      (first),
-      .beat_store_i      (beat_store),
-      .beat_bank_i       (beat_bank),
-      .placed_valid_o    (placed_valid),
-      .placed_o          (placed),
-      .before_valid_o    (before_valid),
-      .before_o          (mark_end),
-      .after_valid_o     (after_valid),
-      .after_o           (last_end),
-      .over_length_o     (over_length),
-      .over_length_bank_o(over_length_bank)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .beat_valid_i       (beat),
+      .beat_data_i        (data_req_i.tdata),
+      .beat_erasure_i     (data_req_i.tuser[dnd_pkg::TUSER_ERASURE]),
+      .beat_mark_i        (data_req_i.tuser[dnd_pkg::TUSER_ROW_START]),
+      .beat_last_i        (data_req_i.tlast),
+      .beat_first_i       (first),
+      .beat_store_i       (beat_store),
+      .beat_bank_i        (beat_bank),
+      .placed_valid_o     (placed_valid),
+      .placed_o           (placed),
+      .before_valid_o     (before_valid),
+      .before_o           (mark_end),
+      .after_valid_o      (after_valid),
+      .after_o            (last_end),
+      .over_length_o      (over_length),
+      .over_length_bank_o (over_length_bank),
+      .over_length_event_o(over_length_event)
   );
 
   // Row syndromes and flags
@@ -544,7 +546,7 @@ module dnd_ingest #(
       events_o.dropped_no_bank     <= record_drop && free_valid_i;
       events_o.dropped_engine_busy <= block_end && beat_store && !keep;
       events_o.stale_header        <= header_stale;
-      events_o.over_length         <= over_length;
+      events_o.over_length         <= over_length_event;
     end
   end
 

@@ -24,7 +24,8 @@ module dnd_ingest_framer #(
     output logic                              after_valid_o,
     output row_end_t                          after_o,
     output logic                              over_length_o,
-    output logic                              over_length_bank_o
+    output logic                              over_length_bank_o,
+    output logic                              over_length_event_o
 );
 
   localparam int unsigned ROWS = BUILD.rows;
@@ -324,8 +325,9 @@ module dnd_ingest_framer #(
       open_d = 1'b0;
     end
 
-    // Flag the first beat past ROWS * COLS
-    if (valid_q && store_q) begin
+    // Flag the first beat past ROWS * COLS also in a block that is not stored, because every framed
+    // block is counted
+    if (valid_q) begin
       if (first_q) begin
         beats_left_d = BEATS_W'(BLOCK_BEATS - 1);
         over_next_d  = 1'b0;
@@ -392,20 +394,22 @@ module dnd_ingest_framer #(
   // Outputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      placed_valid_o     <= 1'b0;
-      placed_o           <= '0;
-      before_valid_o     <= 1'b0;
-      before_o           <= '0;
-      after_valid_o      <= 1'b0;
-      after_o            <= '0;
-      over_length_o      <= 1'b0;
-      over_length_bank_o <= 1'b0;
+      placed_valid_o      <= 1'b0;
+      placed_o            <= '0;
+      before_valid_o      <= 1'b0;
+      before_o            <= '0;
+      after_valid_o       <= 1'b0;
+      after_o             <= '0;
+      over_length_o       <= 1'b0;
+      over_length_bank_o  <= 1'b0;
+      over_length_event_o <= 1'b0;
     end else begin
-      placed_valid_o <= place;
-      before_valid_o <= mark_end;
-      after_valid_o  <= last_end;
-      over_length_o  <= over_length;
-      if (over_length) begin
+      placed_valid_o      <= place;
+      before_valid_o      <= mark_end;
+      after_valid_o       <= last_end;
+      over_length_o       <= over_length && store_q;
+      over_length_event_o <= over_length;
+      if (over_length && store_q) begin
         over_length_bank_o <= bank;
       end
       if (place) begin
@@ -474,9 +478,11 @@ module dnd_ingest_framer #(
       !mark_end && !reanchor && row_d == row_q && intact_d == intact_q && held_d == held_q);
   a_one_row_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(mark_end && last_end));
+  a_stored_flag_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) over_length_o |-> over_length_event_o);
 
 `ifndef SYNTHESIS
-  // Count the beats of a stored block apart from the design's own counter
+  // Count the beats of a block apart from the design's own counter
   int unsigned block_beats_q;
   int unsigned block_beats;
 
@@ -485,14 +491,14 @@ module dnd_ingest_framer #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_beats_q <= 0;
-    end else if (valid_q && store_q) begin
+    end else if (valid_q) begin
       block_beats_q <= block_beats;
     end
   end
 
   a_over_length_once_past_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q && store_q |-> over_length == (block_beats == BLOCK_BEATS + 1));
+      valid_q |-> over_length == (block_beats == BLOCK_BEATS + 1));
 `endif
 
 endmodule
