@@ -38,6 +38,7 @@ module dnd_formal_framer_miter_dut (
     dnd_ingest_pkg::row_end_t     after_row;
     logic                         over_length;
     logic                         over_length_bank;
+    logic                         over_length_event;
   } framer_out_t;
 
   localparam int unsigned ROWS = dnd_pkg::BUILD_SMALL.rows;
@@ -48,47 +49,49 @@ module dnd_formal_framer_miter_dut (
   dnd_ingest_framer #(
       .BUILD(dnd_pkg::BUILD_SMALL)
   ) u_reference (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .beat_valid_i      (beat_valid_i),
-      .beat_data_i       (beat_data_i),
-      .beat_erasure_i    (beat_erasure_i),
-      .beat_mark_i       (beat_mark_i),
-      .beat_last_i       (beat_last_i),
-      .beat_first_i      (beat_first_i),
-      .beat_store_i      (beat_store_i),
-      .beat_bank_i       (beat_bank_i),
-      .placed_valid_o    (reference_out.placed_valid),
-      .placed_o          (reference_out.placed),
-      .before_valid_o    (reference_out.before_valid),
-      .before_o          (reference_out.before_row),
-      .after_valid_o     (reference_out.after_valid),
-      .after_o           (reference_out.after_row),
-      .over_length_o     (reference_out.over_length),
-      .over_length_bank_o(reference_out.over_length_bank)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .beat_valid_i       (beat_valid_i),
+      .beat_data_i        (beat_data_i),
+      .beat_erasure_i     (beat_erasure_i),
+      .beat_mark_i        (beat_mark_i),
+      .beat_last_i        (beat_last_i),
+      .beat_first_i       (beat_first_i),
+      .beat_store_i       (beat_store_i),
+      .beat_bank_i        (beat_bank_i),
+      .placed_valid_o     (reference_out.placed_valid),
+      .placed_o           (reference_out.placed),
+      .before_valid_o     (reference_out.before_valid),
+      .before_o           (reference_out.before_row),
+      .after_valid_o      (reference_out.after_valid),
+      .after_o            (reference_out.after_row),
+      .over_length_o      (reference_out.over_length),
+      .over_length_bank_o (reference_out.over_length_bank),
+      .over_length_event_o(reference_out.over_length_event)
   );
 
   dnd_ingest_framer_mutant #(
       .BUILD(dnd_pkg::BUILD_SMALL)
   ) u_mutant (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .beat_valid_i      (beat_valid_i),
-      .beat_data_i       (beat_data_i),
-      .beat_erasure_i    (beat_erasure_i),
-      .beat_mark_i       (beat_mark_i),
-      .beat_last_i       (beat_last_i),
-      .beat_first_i      (beat_first_i),
-      .beat_store_i      (beat_store_i),
-      .beat_bank_i       (beat_bank_i),
-      .placed_valid_o    (mutant_out.placed_valid),
-      .placed_o          (mutant_out.placed),
-      .before_valid_o    (mutant_out.before_valid),
-      .before_o          (mutant_out.before_row),
-      .after_valid_o     (mutant_out.after_valid),
-      .after_o           (mutant_out.after_row),
-      .over_length_o     (mutant_out.over_length),
-      .over_length_bank_o(mutant_out.over_length_bank)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .beat_valid_i       (beat_valid_i),
+      .beat_data_i        (beat_data_i),
+      .beat_erasure_i     (beat_erasure_i),
+      .beat_mark_i        (beat_mark_i),
+      .beat_last_i        (beat_last_i),
+      .beat_first_i       (beat_first_i),
+      .beat_store_i       (beat_store_i),
+      .beat_bank_i        (beat_bank_i),
+      .placed_valid_o     (mutant_out.placed_valid),
+      .placed_o           (mutant_out.placed),
+      .before_valid_o     (mutant_out.before_valid),
+      .before_o           (mutant_out.before_row),
+      .after_valid_o      (mutant_out.after_valid),
+      .after_o            (mutant_out.after_row),
+      .over_length_o      (mutant_out.over_length),
+      .over_length_bank_o (mutant_out.over_length_bank),
+      .over_length_event_o(mutant_out.over_length_event)
   );
 
   // Compare each output group at the ports
@@ -99,7 +102,8 @@ module dnd_formal_framer_miter_dut (
   assign after_match_o = reference_out.after_valid == mutant_out.after_valid
                       && reference_out.after_row == mutant_out.after_row;
   assign over_length_match_o = reference_out.over_length == mutant_out.over_length
-                            && reference_out.over_length_bank == mutant_out.over_length_bank;
+                            && reference_out.over_length_bank == mutant_out.over_length_bank
+                            && reference_out.over_length_event == mutant_out.over_length_event;
 
   // Tap the registered beat of both copies
   assign beat_match_o = u_reference.data_q == u_mutant.data_q
