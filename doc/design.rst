@@ -370,11 +370,16 @@ received for the block, where a row ended at ``tlast`` reports its own index plu
 most one row per cycle.
 
 Over-length does not depend on the rows. A counter is loaded with ``ROWS * COLS - 1`` at the first beat
-of a stored block and counts down on each later beat. The beat after the one that takes it to zero is the
+of every block and counts down on each later beat. The beat after the one that takes it to zero is the
 first past ``ROWS * COLS``, and a flag registered one beat ahead (``over_next_q``) raises
-``over_length_o`` for that beat with the block's bank on ``over_length_bank_o``. The counter then stays at
-zero, so a block is flagged once. The compare works on the registered count and not on the decremented
-one, to keep the path short.
+``over_length_event_o`` for that beat. The counter then stays at zero, so a block is flagged once. The
+compare works on the registered count and not on the decremented one, to keep the path short.
+
+The two outputs serve different readers. ``over_length_event_o`` drives COUNT_OVER_LENGTH and is raised
+for every block, also one that was dropped at its first beat or discarded while the decoder was disabled,
+because the counter counts blocks by their beats alone. ``over_length_o`` is raised only for a stored
+block, with its bank on ``over_length_bank_o``, and feeds the tally, from which the record of a decoded
+block takes its flag. A drop record carries no over-length flag.
 
 Row syndromes and flags
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -824,7 +829,8 @@ Each module ends with concurrent assertions and elaboration checks of its parame
 * Ingest. Admission has a free buffer and bank, all writes of a block have landed at its hand-off, no write
   follows a hand-off, store writes go only to a bound bank, and framing keeps rows and columns in range
   with the row index rising. A mark on a ``tlast`` beat opens no row, at most one row ends per cycle, and
-  a block is flagged over-length exactly once, at its first beat past ``ROWS * COLS``.
+  a block is flagged over-length once, at its first beat past ``ROWS * COLS``, whether or not it is
+  stored. A stored block's flag is always counted.
 * Engine. Solver and Chien occupancies are exact per kind, a pass-1 job waits within its bound and its
   result returns within a fixed time, an accepted word has ``2e + f`` within the parity count, and a rejected or
   force-failed word carries no fixes.
