@@ -582,6 +582,11 @@ DPI_EXPORT int ingest_ref_row_info(int slot_index, int row, int field) {
   return field - 2 < slot->flag_count[row] ? slot->flag_pos[row][field - 2] : 0;
 }
 
+/* Over-length by the beat count alone, whether or not the block is stored */
+DPI_EXPORT int ingest_ref_over_length(int slot_index) {
+  return slot_table[slot_index % SLOTS].over_length;
+}
+
 DPI_EXPORT int ingest_ref_rows_lost(int slot_index) {
   return slot_table[slot_index % SLOTS].rows_lost;
 }

@@ -72,6 +72,16 @@ module tb_ingest;
   localparam int HANDOFF_FAIL_COUNT = 6;
   localparam int HANDOFF_FAIL_ROW = 7;
 
+  // Outcomes a block is given at its first beat
+  localparam int FIRST_ADMIT = 0;
+  localparam int FIRST_DISABLED = 1;
+  localparam int FIRST_NO_HEADER = 2;
+  localparam int FIRST_BAD_STREAM = 3;
+  localparam int FIRST_NO_BUFFER = 4;
+  localparam int FIRST_NO_BANK = 5;
+  localparam int FIRST_OUTCOMES = 6;
+  localparam logic [7:0] BAD_STREAM_TAG = 8'hff;
+
   import "DPI-C" function void ingest_ref_seed(input int seed);
   import "DPI-C" function int ingest_ref_random(input int bound);
   import "DPI-C" function int ingest_ref_block(
@@ -116,6 +126,7 @@ module tb_ingest;
     input int row,
     input int field
   );
+  import "DPI-C" function int ingest_ref_over_length(input int slot);
   import "DPI-C" function int ingest_ref_rows_lost(input int slot);
   import "DPI-C" function int ingest_ref_rows_misplaced(input int slot);
   import "DPI-C" function int ingest_ref_job_erasures(
@@ -407,6 +418,7 @@ module tb_ingest;
     bit                  done;
     bit                  ring_change;
     bit                  ring_epoch;
+    int                  first_outcome;
   } block_t;
 
   block_t blocks          [$];
@@ -422,11 +434,15 @@ module tb_ingest;
   int pool_state[BUF_COUNT];
   longint pool_free_at[BUF_COUNT];
 
-  // Offer a free buffer also while the unit is in reset, so one is on offer in the first cycle after it
+  // Offer a free buffer also while the unit is in reset, so one is on offer in the first cycle after it.
+  // Offer none while a block is to be dropped for want of a buffer.
+  bit buffers_withheld = 1'b0;
+
   always_ff @(posedge clk) begin
     free_valid <= 1'b0;
     for (int buffer = BUF_COUNT - 1; buffer >= 0; buffer--) begin
-      if (pool_state[buffer] == POOL_FREE && !(rst_n && alloc && free_buffer == BUF_ID_W'(buffer))) begin
+      if (pool_state[buffer] == POOL_FREE && !buffers_withheld
+          && !(rst_n && alloc && free_buffer == BUF_ID_W'(buffer))) begin
         free_valid  <= 1'b1;
         free_buffer <= BUF_ID_W'(buffer);
       end
@@ -635,6 +651,7 @@ module tb_ingest;
       foreach (blocks[index]) begin
         if (!blocks[index].arrived && !found) begin
           found = 1'b1;
+          if (blocks[index].first_outcome == FIRST_NO_BUFFER) reason = DROP_NO_BUFFER;
           blocks[index].arrived = 1'b1;
           blocks[index].buffer = int'(arrival.buffer);
           blocks[index].bank = reason == DROP_NONE ? int'(arrival.bank) : -1;
@@ -656,8 +673,9 @@ module tb_ingest;
               ));
           if (reason != DROP_NONE) begin
             $display(
-                "[ingest] block %0d recorded as dropped for want of a bank, ring change %0d, queue room %0d",
-                blocks[index].number, blocks[index].ring_change, drop_room_last);
+                "[ingest] block %0d recorded as dropped for want of a %s, ring change %0d, queue room %0d",
+                blocks[index].number, reason == DROP_NO_BUFFER ? "buffer" : "bank",
+                blocks[index].ring_change, drop_room_last);
           end
         end
       end
@@ -673,6 +691,22 @@ module tb_ingest;
     drop_room <= !queue_full && $urandom_range(3) != 0;
     drop_room_last <= drop_room;
     capture_last <= ring_capture;
+  end
+
+  // Count the event pulses
+  int over_length_events = 0;
+  int over_length_expected = 0;
+  int first_drop_events[FIRST_OUTCOMES] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (events.over_length) over_length_events++;
+      if (events.discarded_disabled) first_drop_events[FIRST_DISABLED]++;
+      if (events.dropped_no_header) first_drop_events[FIRST_NO_HEADER]++;
+      if (events.dropped_bad_stream) first_drop_events[FIRST_BAD_STREAM]++;
+      if (events.dropped_no_buffer) first_drop_events[FIRST_NO_BUFFER]++;
+      if (events.dropped_no_bank) first_drop_events[FIRST_NO_BANK]++;
+    end
   end
 
   // Block end flag of the commit logic
@@ -842,40 +876,49 @@ module tb_ingest;
   // Drive one block: header first, beats with pauses and short random gaps
   task automatic send_block(input int kind, input int gap, input bit use_flags, input bit raw_mode,
                             input bit header_with_first_beat, input bit random_gaps,
-                            input bit from_reset = 1'b0);
+                            input bit from_reset = 1'b0, input int first_outcome = FIRST_ADMIT);
     block_t block;
     int slot = block_count % 4;
     int beats;
+    bit send_header = first_outcome != FIRST_NO_HEADER;
+    bit leaves_record = first_outcome inside {FIRST_ADMIT, FIRST_NO_BUFFER, FIRST_NO_BANK};
     beats = ingest_ref_block(slot, kind, int'(use_flags), int'(raw_mode));
     block.slot = slot;
     block.kind = kind;
     block.number = block_count;
     block.header = {8'(block_count % int'(BUILD.streams)), 24'h0, 32'(block_count)};
+    if (first_outcome == FIRST_BAD_STREAM) block.header[63:56] = BAD_STREAM_TAG;
     block.ended = 1'b0;
-    block.arrived = 1'b0;
+    block.arrived = !leaves_record;
     block.bank = -1;
     block.buffer = -1;
     block.next_job_row = 0;
-    block.done = 1'b0;
+    block.done = !leaves_record;
+    block.first_outcome = first_outcome;
     block.expect_keep = 1'b0;
     block.tlast_cycle = 0;
     block.ring_change = 1'($urandom()) || change_forced;
     block.ring_epoch = 1'($urandom());
     block_count++;
+    over_length_expected += ingest_ref_over_length(slot);
     check_fault_cost(slot, kind, block.number);
     check_rule_case(slot, kind, block.number);
 
     // Mark a ring change on the block's stream, and noise on the others
     ring_pending <= MAX_STREAMS'($urandom());
-    ring_epoch <= MAX_STREAMS'($urandom());
-    ring_pending[block.header[63:56]] <= block.ring_change;
-    ring_epoch[block.header[63:56]] <= block.ring_epoch;
+    ring_epoch   <= MAX_STREAMS'($urandom());
+    if (int'(block.header[63:56]) < MAX_STREAMS) begin
+      ring_pending[block.header[63:56]] <= block.ring_change;
+      ring_epoch[block.header[63:56]]   <= block.ring_epoch;
+    end
 
     cfg.raw_mode <= raw_mode;
     cfg.policy[0] <= use_flags ? ERASE_FLAGS : ERASE_NONE;
+    cfg.enable <= first_outcome != FIRST_DISABLED;
+    buffers_withheld = first_outcome == FIRST_NO_BUFFER;
 
     for (int pause = 0; pause < gap; pause++) begin
-      if (!header_with_first_beat && pause == gap / 2) begin
+      if (!header_with_first_beat && send_header && pause == gap / 2) begin
         header_req.tvalid <= 1'b1;
         header_req.tdata  <= block.header;
       end else begin
@@ -884,7 +927,8 @@ module tb_ingest;
       @(posedge clk);
     end
     blocks.push_back(block);
-    $display("[ingest] block %0d: kind %0d, %0d beats, gap %0d", block.number, kind, beats, gap);
+    $display("[ingest] block %0d: kind %0d, %0d beats, gap %0d, first-beat outcome %0d",
+             block.number, kind, beats, gap, first_outcome);
 
     // Hold the header and the first beat through a reset, so both are taken in the first cycle after it
     if (from_reset) begin
@@ -915,9 +959,10 @@ module tb_ingest;
       data_req.tuser[TUSER_ERASURE] <= value[8];
       data_req.tuser[TUSER_ROW_START] <= value[9];
       data_req.tlast <= value[10];
-      header_req.tvalid <= index == 0 && header_with_first_beat;
+      header_req.tvalid <= index == 0 && header_with_first_beat && send_header;
       header_req.tdata <= block.header;
       @(posedge clk);
+      buffers_withheld = 1'b0;
       if (value[10]) begin
         int last = blocks.size() - 1;
         int other_waiting = 0;
@@ -934,6 +979,36 @@ module tb_ingest;
     end
     data_req.tvalid   <= 1'b0;
     header_req.tvalid <= 1'b0;
+    cfg.enable        <= 1'b1;
+  endtask
+
+  // Send a block that the unit refuses at its first beat, then check that it is counted for that
+  // reason, and as over-length exactly when the reference finds it longer than ROWS * COLS beats
+  task automatic send_refused_block(input int kind, input int first_outcome, input int gap);
+    int over_length_before = over_length_events;
+    int refused_before = first_drop_events[first_outcome];
+    int expected;
+    int counted;
+    int number;
+    send_block(kind, gap, 1, 0, gap < 2, 0, 0, first_outcome);
+    number   = blocks[blocks.size()-1].number;
+    expected = ingest_ref_over_length(blocks[blocks.size()-1].slot);
+    repeat (4) @(posedge clk);
+    counted = over_length_events - over_length_before;
+    check(first_drop_events[first_outcome] - refused_before == 1, $sformatf(
+          "block %0d counted %0d times for first-beat outcome %0d, expected once",
+          number,
+          first_drop_events[first_outcome] - refused_before,
+          first_outcome
+          ));
+    check(counted == expected, $sformatf(
+          "block %0d counted %0d times as over-length, the reference gives %0d",
+          number,
+          counted,
+          expected
+          ));
+    $display("[ingest] block %0d refused at its first beat (outcome %0d), over-length count %0d",
+             number, first_outcome, counted);
   endtask
 
   // Reset the unit once every block is decoded and its buffer is back, then start a block with the reset
@@ -1087,6 +1162,24 @@ module tb_ingest;
     send_block(KIND_ERRORS, 64, 1, 0, 0, 1);
     drain();
 
+    // Blocks refused at their first beat are counted as over-length by their beats alone
+    send_refused_block(KIND_OVER_LENGTH, FIRST_DISABLED, 64);
+    send_refused_block(KIND_ONE_BEAT_OVER, FIRST_DISABLED, 64);
+    send_refused_block(KIND_FULL_TLAST_MARK, FIRST_DISABLED, 64);
+    send_refused_block(KIND_OVER_LENGTH, FIRST_NO_HEADER, 64);
+    send_refused_block(KIND_ONE_BEAT_OVER, FIRST_BAD_STREAM, 64);
+    send_refused_block(KIND_OVER_LENGTH, FIRST_NO_BUFFER, 64);
+    send_refused_block(KIND_FULL_TLAST_MARK, FIRST_NO_BUFFER, 64);
+    drain();
+
+    // A short block dropped at its tlast holds the second bank, so the over-length block straight
+    // behind finds none
+    repeat (decode_cycles + 200) @(posedge clk);
+    send_block(KIND_SHORT, 64, 1, 0, 0, 0);
+    send_block(KIND_SHORT, 1, 1, 0, 1, 0);
+    send_refused_block(KIND_OVER_LENGTH, FIRST_NO_BANK, 1);
+    drain();
+
     // First beat in the first cycle after reset, unmarked with the row 0 mark 90 bytes later
     send_block_from_reset(KIND_STRAY_90);
     drain();
@@ -1097,6 +1190,11 @@ module tb_ingest;
     drain();
 
     repeat (50) @(posedge clk);
+    check(over_length_events == over_length_expected, $sformatf(
+          "%0d blocks counted as over-length in the run, the reference gives %0d",
+          over_length_events,
+          over_length_expected
+          ));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ingest test failed");
     $finish;
