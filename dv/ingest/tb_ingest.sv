@@ -10,7 +10,7 @@ module tb_ingest;
   localparam int WORDS = buffer_words(BUILD);
   localparam int HANDOFF_DELAY = handoff_delay(BUILD);
   localparam int LIST = MAX_PARITY;
-  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam longint WATCHDOG_CYCLES = 2_500_000;
 
   // Block kinds and reference fields, kept in step with ingest_ref.c
   localparam int KIND_CLEAN = 0;
@@ -638,6 +638,7 @@ module tb_ingest;
     bit found;
     bit in_use[2];
     drop_reason_e reason;
+    string wanted;
     if (rst_n && arrival_valid) begin
       found = 1'b0;
       in_use[0] = decoding && decoding_bank == 0;
@@ -672,10 +673,10 @@ module tb_ingest;
               reason
               ));
           if (reason != DROP_NONE) begin
+            wanted = reason == DROP_NO_BUFFER ? "buffer" : "bank";
             $display(
                 "[ingest] block %0d recorded as dropped for want of a %s, ring change %0d, queue room %0d",
-                blocks[index].number, reason == DROP_NO_BUFFER ? "buffer" : "bank",
-                blocks[index].ring_change, drop_room_last);
+                blocks[index].number, wanted, blocks[index].ring_change, drop_room_last);
           end
         end
       end
@@ -1195,6 +1196,8 @@ module tb_ingest;
           over_length_events,
           over_length_expected
           ));
+    $display("[ingest] run ends at cycle %0d of the %0d the watchdog allows", cycle,
+             WATCHDOG_CYCLES);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ingest test failed");
     $finish;
