@@ -300,7 +300,8 @@ that no test checks is marked none, with the reason.
      - ``top_truncated_block``, ``top_zero_lost_rows``, ``top_raw_mode_at_block_boundaries``
    * - A block is flagged and counted over-length above ``ROWS * COLS`` beats, and only then
      - Framing
-     - ``top_one_beat_over_length``, ``top_mark_on_last_beat``, ``top_mark_past_last_row``
+     - ``top_one_beat_over_length``, ``top_mark_on_last_beat``, ``top_mark_past_last_row``,
+       ``top_random_truncated_and_long_blocks_seed3``, ``ingest``
    * - A header presented in reset is taken in the first cycle after it
      - Header stream
      - ``top_first_cycle``, ``top_reset_busy``, ``top_reset_mid_block``
@@ -675,10 +676,9 @@ You run the four with ``make run-top_random_single_framing_faults`` and the othe
 and one more for every mismatch, giving the block, its faults, the field and the expected and observed
 values.
 
-The run at seed 3 is listed as a known failure. In its second train a block that runs 165 bytes past row
-207 follows a short block dropped for ``ENGINE_BUSY`` and is dropped for ``NO_BANK`` at its first beat.
-The design leaves that block out of COUNT_OVER_LENGTH, although the interface specification counts every
-block of more than ``ROWS * COLS`` beats.
+In the second train of the run at seed 3, a block that runs 165 bytes past row 207 follows a short block
+dropped for ``ENGINE_BUSY`` and is dropped for ``NO_BANK`` at its first beat. The run therefore checks that
+COUNT_OVER_LENGTH also counts a block that is never stored.
 
 Resets under traffic
 --------------------
