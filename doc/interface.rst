@@ -1487,7 +1487,7 @@ The sync input sync_i is asynchronous and passes a two-flop synchronizer. Let E0
 rising clock edge at which sync_i is sampled high. The timebase reads the value of TIME_LOAD_HI and
 TIME_LOAD_LO in the cycle that follows edge E2, two edges after E0, and counts up by one from
 there. The load value is taken in the cycle before E2. Only a rising edge loads, so sync_i must go
-low and high again for the next load. A sync_i held high through reset loads once after reset.
+low and high again for the next load. A sync_i held high through reset loads once after reset. Its E0 is the edge that ends the first cycle after reset, because the synchronizer is held in reset until then, so the timebase reads the load value from the fourth cycle after reset.
 Because sync_i is asynchronous, an edge that comes too close to E0 can be sampled one edge later.
 
 A read of TIME_LO returns bits 31 to 0 of the count and copies bits 63 to 32 into a latch. A read

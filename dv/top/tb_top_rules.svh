@@ -661,7 +661,7 @@ task automatic test_sync_held_through_reset();
   offset = apb.last_setup - longint'(low);
   $display("[case] TIME_LO %0d set up in cycle %0d, so the timebase was loaded with zero in cycle %0d", low,
            apb.last_setup, offset);
-  tb_check(offset >= 1 && offset <= 4, "one load within four cycles of the reset");
+  tb_check(offset == 3, "one load, read from the fourth cycle after reset");
 
   idle(2_000);
   reg_read(REG_TIME_LO, 0, 0, low);
