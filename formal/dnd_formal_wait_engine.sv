@@ -1,0 +1,170 @@
+// Engine wait budget proof harness
+
+module dnd_formal_wait_engine (
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          pass_i,
+    input logic          row_pass_i,
+    input logic          first_job_valid_i,
+    input dnd_pkg::job_t first_job_i,
+    input dnd_pkg::job_t job_i
+);
+
+  import dnd_pkg::*;
+
+  localparam int unsigned ROW_WINDOW = 2 * BUILD_SMALL.row_parity;
+  localparam int unsigned COL_WINDOW = 2 * BUILD_SMALL.col_parity;
+  localparam int unsigned KES_WAIT = BUILD_SMALL.col_parity > BUILD_SMALL.row_parity ?
+      BUILD_SMALL.col_parity : BUILD_SMALL.row_parity;
+  localparam int unsigned CHIEN_WAIT = (BUILD_SMALL.rows + BUILD_SMALL.chien_lanes - 1)
+      / BUILD_SMALL.chien_lanes;
+
+  logic                 first_job_ready;
+  logic                 job_valid;
+  logic                 job_ready;
+  logic                 result_valid;
+  logic                 result_row;
+  cw_kind_e             result_kind;
+  logic                 result_ready;
+  logic                 read_pending;
+  logic     [INDEX_W:0] issued;
+  logic                 accept;
+  logic     [      4:0] window_left;
+  logic     [INDEX_W:0] codewords;
+  logic     [INDEX_W:0] accepted;
+  logic                 waiting;
+  logic     [      9:0] waited;
+  logic     [      9:0] budget;
+  logic                 offer_legal;
+  logic                 pass_legal;
+  logic     [      3:0] engine_later;
+  logic                 first_room;
+  logic                 first_place_valid;
+  logic                 first_place_pop;
+  logic                 solver_first;
+  logic     [      3:0] solver_iteration;
+  logic                 solver_result_first;
+  logic                 engine_counts;
+  logic                 engine_kinds;
+
+  dnd_formal_wait_engine_dut u_dut (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .first_job_valid_i    (first_job_valid_i),
+      .first_job_i          (first_job_i),
+      .job_valid_i          (job_valid),
+      .job_i                (job_i),
+      .result_ready_i       (result_ready),
+      .row_pass_i           (row_pass_i),
+      .first_job_ready_o    (first_job_ready),
+      .job_ready_o          (job_ready),
+      .result_valid_o       (result_valid),
+      .result_kind_o        (result_row),
+      .engine_later_o       (engine_later),
+      .first_room_o         (first_room),
+      .first_place_valid_o  (first_place_valid),
+      .first_place_pop_o    (first_place_pop),
+      .solver_first_o       (solver_first),
+      .solver_iteration_o   (solver_iteration),
+      .solver_result_first_o(solver_result_first),
+      .engine_counts_o      (engine_counts),
+      .engine_kinds_o       (engine_kinds)
+  );
+
+  assign result_kind = cw_kind_e'(result_row);
+
+  dnd_formal_wait_model #(
+      .BUILD(BUILD_SMALL)
+  ) u_model (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .pass_i           (pass_i),
+      .row_pass_i       (row_pass_i),
+      .first_job_valid_i(first_job_valid_i),
+      .first_job_ready_i(first_job_ready),
+      .first_job_i      (first_job_i),
+      .job_ready_i      (job_ready),
+      .job_i            (job_i),
+      .result_valid_i   (result_valid),
+      .result_kind_i    (result_kind),
+      .job_valid_o      (job_valid),
+      .read_pending_o   (read_pending),
+      .issued_o         (issued),
+      .result_ready_o   (result_ready),
+      .accept_o         (accept),
+      .window_left_o    (window_left),
+      .codewords_o      (codewords),
+      .accepted_o       (accepted),
+      .waiting_o        (waiting),
+      .waited_o         (waited),
+      .budget_o         (budget),
+      .offer_legal_o    (offer_legal),
+      .pass_legal_o     (pass_legal)
+  );
+
+  // Start in reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  // Offer rows and open passes as the ingest and the scheduler do
+  always_comb begin
+    if (rst_ni) begin
+      assume (offer_legal);
+      assume (pass_legal);
+    end
+  end
+
+  // Count the cycles a pass-1 word has waited at each stage
+  logic [3:0] solver_wait_q;
+  logic [3:0] chien_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solver_wait_q <= '0;
+      chien_wait_q  <= '0;
+    end else begin
+      solver_wait_q <= first_job_valid_i && first_room && !first_job_ready ?
+          solver_wait_q + 1'b1 : '0;
+      chien_wait_q <= first_place_valid && !first_place_pop ? chien_wait_q + 1'b1 : '0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Keep the corrector's waits within the budget of the pass
+      a_engine_wait_within_budget : assert (waited <= budget);
+
+      // Hold every taken word in exactly one engine place until the corrector takes it
+      a_engine_consistent : assert (engine_counts && engine_kinds);
+      a_engine_conserved :
+      assert (issued - (INDEX_W + 1)'(read_pending) - (INDEX_W + 1)'(job_valid)
+          == accepted + (INDEX_W + 1)'(engine_later) && issued <= codewords);
+
+      // Clear the pass counters and the job between passes
+      a_engine_between_passes :
+      assert (u_model.pass_q || issued == '0 && accepted == '0 && waited == '0 && !read_pending
+          && !job_valid);
+
+      // Age the pass-1 word no more than its stage allows since its offer
+      a_engine_first_age :
+      assert (solver_wait_q < 4'(KES_WAIT) && chien_wait_q < 4'(CHIEN_WAIT)
+          && (!u_model.offered_q || u_model.since_offer_q <= 8'(KES_WAIT - 1))
+          && (!solver_first || u_model.since_offer_q <= 8'(KES_WAIT) + 8'(solver_iteration))
+          && (!solver_result_first || u_model.since_offer_q <= 8'(KES_WAIT + 4))
+          && (!first_place_valid || u_model.since_offer_q <= 8'(KES_WAIT + 5) + 8'(chien_wait_q)));
+
+      // Open the window only on an accept of the pass
+      a_engine_window :
+      assert (accepted != '0 ? int'(window_left) < (row_pass_i ? ROW_WINDOW : COL_WINDOW)
+          : !u_model.pass_q || window_left == '0);
+    end
+  end
+
+endmodule
