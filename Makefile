@@ -134,11 +134,11 @@ checker-faults:
 
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
-PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline
+PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline wait_budget
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # Proofs that do not close yet. They run with the others and are listed in dv/known_failures.txt, so
 # they are reported but do not fail the target.
-OPEN_PROOFS := pass_time_wait
+OPEN_PROOFS := pass_time_wait wait_engine
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
