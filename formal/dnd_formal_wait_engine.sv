@@ -16,8 +16,11 @@ module dnd_formal_wait_engine (
   localparam int unsigned COL_WINDOW = 2 * BUILD_SMALL.col_parity;
   localparam int unsigned KES_WAIT = BUILD_SMALL.col_parity > BUILD_SMALL.row_parity ?
       BUILD_SMALL.col_parity : BUILD_SMALL.row_parity;
-  localparam int unsigned CHIEN_WAIT = (BUILD_SMALL.rows + BUILD_SMALL.chien_lanes - 1)
+  localparam int unsigned ROW_GROUPS = (BUILD_SMALL.cols + BUILD_SMALL.chien_lanes - 1)
       / BUILD_SMALL.chien_lanes;
+  localparam int unsigned COL_GROUPS = (BUILD_SMALL.rows + BUILD_SMALL.chien_lanes - 1)
+      / BUILD_SMALL.chien_lanes;
+  localparam int unsigned CHIEN_WAIT = COL_GROUPS > ROW_GROUPS ? COL_GROUPS : ROW_GROUPS;
 
   logic                 first_job_ready;
   logic                 job_valid;
