@@ -298,6 +298,12 @@ A block that keeps to the block period never meets the last four rows. A full-le
 one block period after the previous one, which is far more than the decode latency of the default build
 at four passes. Only a block that follows a truncated block can be dropped for ``ENGINE_BUSY``.
 
+A kept block holds its syndrome bank until its decode-complete, and the bank is free again from the next
+cycle. A block dropped for ``ENGINE_BUSY`` holds its bank until ``D0`` cycles after its ``tlast`` (section
+Latency), while its last syndrome updates are squashed, and the bank is free again from the next cycle.
+A block that starts while both banks are held is dropped for ``NO_BANK``. A block sent straight after one
+dropped for ``ENGINE_BUSY`` is therefore dropped as well, unless the block being decoded completes first.
+
 Decoding
 --------
 
