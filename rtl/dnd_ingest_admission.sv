@@ -82,13 +82,16 @@ module dnd_ingest_admission #(
   assign stream_ok_o = stream_ok;
 
   // Record every admitted block and every drop for want of a buffer or bank
+  // The context fields are loaded at every first beat, whether the block gets a record or not, to keep
+  // the header pairing and the admission decision off their enable. Only arrival_valid_o and the drop
+  // reason wait for the decision. The queue reads the context only with arrival_valid_o.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arrival_valid_o <= 1'b0;
       arrival_o       <= '0;
     end else begin
       arrival_valid_o <= admit || record_drop;
-      if (admit || record_drop) begin
+      if (first) begin
         arrival_o.header <= header;
         arrival_o.stream <= stream;
         arrival_o.arrival_time <= now_i;
@@ -101,6 +104,8 @@ module dnd_ingest_admission #(
         arrival_o.ring_change <= ring_pending_i[stream];
         arrival_o.ring_epoch <= ring_epoch_i[stream];
         arrival_o.multi_header <= header_multi;
+      end
+      if (admit || record_drop) begin
         arrival_o.drop_reason  <= admit ? dnd_pkg::DROP_NONE
                                 : !free_valid_i ? dnd_pkg::DROP_NO_BUFFER : dnd_pkg::DROP_NO_BANK;
       end
