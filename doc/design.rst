@@ -305,11 +305,14 @@ and the ring-change report. The per-bank registers, the hand-off timers and the 
 Admission is decided in the cycle of the first beat from the active configuration, the header, the
 stream's slot count, the pool's free buffer and the two bank busy flags. An admitted block allocates the
 lowest free buffer and the lowest free bank, binds the bank one cycle later and sends its arrival context
-to the DMA. A block refused for want of a buffer or a bank sends a drop context instead. Every later
-stage takes the pass count, policy, raw mode and ring from the block's own copy (per-bank registers and
-the arrival context), never from the active configuration, so a commit at the block's ``tlast`` cannot
-reach it. The statistics thresholds are the one setting read live: the compare uses the active copy
-when the record lands, as the interface specification, section Statistics, requires.
+to the DMA. A block refused for want of a buffer or a bank sends a drop context instead. The context
+register is loaded at every first beat, and only ``arrival_valid_o`` and the drop reason wait for the
+decision, which keeps the header pairing off the enable of the context flops. The DMA queue reads the
+context only while ``arrival_valid_o`` is asserted. Every later stage takes the pass count, policy, raw
+mode and ring from the block's own copy (per-bank registers and the arrival context), never from the
+active configuration, so a commit at the block's ``tlast`` cannot reach it. The statistics thresholds are
+the one setting read live: the compare uses the active copy when the record lands, as the interface
+specification, section Statistics, requires.
 
 In the same cycle the ingest raises ``ring_capture_o`` for the block's stream if the stream has a
 pending ring change and the block gets a record. A drop context gets a record only if the DMA queue has
