@@ -106,11 +106,11 @@ TOP_RUNS := smoke errors throughput latency header_pairing enable_mid_traffic sy
 	ring_change slipped_bytes_and_marks write_error ring_full no_buffer queue_full irq missing_header tvalid_pause \
 	zero_lost_rows short_row commit_refused raw_boundary reset reset_busy first_cycle sync
 
-# Review cases
-TOP_RUNS_REVIEW := false_marks_early_in_row false_marks_late_in_row one_short_row two_ring_changes_slow_clear \
+# Framing faults and ring changes
+TOP_RUNS_FRAMING_RINGS := false_marks_early_in_row false_marks_late_in_row one_short_row two_ring_changes_slow_clear \
 	two_ring_changes_early_clear ring_change_idle_streams ring_change_without_slots ring_change_back_before_capture \
 	short_row_then_failed_last_row tlast_mark_truncated_block stray_bytes_before_row_0 cut_row_then_false_mark
-TOP_RUNS += $(TOP_RUNS_REVIEW)
+TOP_RUNS += $(TOP_RUNS_FRAMING_RINGS)
 
 # Commits at block boundaries, ring changes after a refused drop record and the end of a block
 TOP_RUNS_BOUNDARY := commit_back_to_back commit_one_beat_block commit_in_last_beat ring_change_after_refused_drop \

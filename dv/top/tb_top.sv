@@ -1316,7 +1316,7 @@ module tb #(
   endfunction
 
   // Test groups kept in their own files
-  `include "tb_top_review.svh"
+  `include "tb_top_framing_rings.svh"
   `include "tb_top_corner.svh"
   `include "tb_top_long.svh"
   `include "tb_top_boundary.svh"
@@ -1430,7 +1430,7 @@ module tb #(
   initial begin
     bit found;
     @(group_start);
-    run_review_test(group_test, found);
+    run_framing_ring_test(group_test, found);
     group_found |= found;
     groups_done++;
   end

@@ -1,4 +1,4 @@
-// Review cases, included in the top-level testbench
+// Framing and ring change cases, included in the top-level testbench
 
 /* verilator coverage_off */
 
@@ -19,7 +19,7 @@ task automatic send_slipped(input int id, input string name, input int min_lost 
   send(id, 0, 64);
 endtask
 
-task automatic test_b1_false_marks();
+task automatic test_false_marks_early_in_row();
   int marks[5] = '{1, 2, 45, 46, 100};
   int id;
   $display("[test] false marks early in a row, slipped bytes, a cut row and a missing mark, four passes");
@@ -68,7 +68,7 @@ task automatic test_b1_false_marks();
   check_producers(1);
 endtask
 
-task automatic test_b1_early_marks();
+task automatic test_false_marks_late_in_row();
   int marks[5] = '{137, 150, 170, 180, 181};
   int rows[2] = '{1, 207};
   int id;
@@ -94,7 +94,7 @@ task automatic test_b1_early_marks();
   check_producers(1);
 endtask
 
-task automatic test_b1_short_rows();
+task automatic test_one_short_row();
   int lengths[3] = '{91, 120, 136};
   $display("[test] one short row followed by full rows, four passes");
   default_config(1, 4);
@@ -235,7 +235,7 @@ task automatic ring_change_second_commit(input longint ring_z, input bit clear_f
   wait_records(longint'(latency_of(2)) + 20_000);
 endtask
 
-task automatic test_b2_slow_clear();
+task automatic test_two_ring_changes_slow_clear();
   longint ring_y;
   longint ring_z;
   int rises;
@@ -245,7 +245,7 @@ task automatic test_b2_slow_clear();
   ring_change_finish(ring_z, rises);
 endtask
 
-task automatic test_b2_clear_between();
+task automatic test_two_ring_changes_early_clear();
   longint ring_y;
   longint ring_z;
   int rises;
@@ -261,7 +261,7 @@ function automatic longint idle_ring(input int stream, input int step);
 endfunction
 
 // Stream 1 idle after traffic, stream 2 never used
-task automatic test_b2_idle_stream();
+task automatic test_ring_change_idle_streams();
   int rises[3];
   $display("[test] ring changed twice on idle streams, then traffic on them");
   default_config(int'(BUILD.streams), 2);
@@ -297,7 +297,7 @@ task automatic test_b2_idle_stream();
   check_counters();
 endtask
 
-task automatic test_b2_no_slots();
+task automatic test_ring_change_without_slots();
   int rises;
   $display("[test] ring changed to one without slots and back, with traffic");
   default_config(1, 2);
@@ -338,7 +338,7 @@ task automatic test_b2_no_slots();
   check_counters();
 endtask
 
-task automatic test_b2_same_ring();
+task automatic test_ring_change_back_before_capture();
   int rises;
   int sent;
   $display("[test] ring changed and changed back before any block captured it");
@@ -390,7 +390,7 @@ task automatic test_b2_same_ring();
 endtask
 
 // Row 100 cut to 130 bytes, row 207 failing pass 1, then a clean block
-task automatic test_b3_short_row_tail();
+task automatic test_short_row_then_failed_last_row();
   int id;
   $display("[test] row 100 cut to 130 bytes, full rows to row 207, row 207 fails pass 1");
   default_config(1, 4);
@@ -407,7 +407,7 @@ task automatic test_b3_short_row_tail();
   check_producers(1);
 endtask
 
-task automatic test_c1_stray_bytes();
+task automatic test_stray_bytes_before_row_0();
   int strays[6] = '{1, 50, 90, 91, 136, 150};
   int id;
   $display("[test] stray bytes before the row 0 mark, first beat unmarked, four passes");
@@ -432,7 +432,7 @@ task automatic test_c1_stray_bytes();
   check_producers(1);
 endtask
 
-task automatic test_c3_cut_then_false_mark();
+task automatic test_cut_row_then_false_mark();
   int id;
   $display("[test] row 4 cut to 150 bytes, false mark 60 bytes into row 5, four passes");
   default_config(1, 4);
@@ -448,7 +448,7 @@ task automatic test_c3_cut_then_false_mark();
 endtask
 
 // Mark of row 207 on the tlast beat, the next block's first beat one cycle later
-task automatic test_b4_tlast_mark();
+task automatic test_tlast_mark_truncated_block();
   int first;
   int second;
   int seen;
@@ -492,21 +492,21 @@ task automatic test_b4_tlast_mark();
   check_producers(1);
 endtask
 
-task automatic run_review_test(input string test, output bit found);
+task automatic run_framing_ring_test(input string test, output bit found);
   found = 1'b1;
   case (test)
-    "false_marks_early_in_row": test_b1_false_marks();
-    "false_marks_late_in_row": test_b1_early_marks();
-    "one_short_row": test_b1_short_rows();
-    "two_ring_changes_slow_clear": test_b2_slow_clear();
-    "two_ring_changes_early_clear": test_b2_clear_between();
-    "ring_change_idle_streams": test_b2_idle_stream();
-    "ring_change_without_slots": test_b2_no_slots();
-    "ring_change_back_before_capture": test_b2_same_ring();
-    "short_row_then_failed_last_row": test_b3_short_row_tail();
-    "tlast_mark_truncated_block": test_b4_tlast_mark();
-    "stray_bytes_before_row_0": test_c1_stray_bytes();
-    "cut_row_then_false_mark": test_c3_cut_then_false_mark();
+    "false_marks_early_in_row": test_false_marks_early_in_row();
+    "false_marks_late_in_row": test_false_marks_late_in_row();
+    "one_short_row": test_one_short_row();
+    "two_ring_changes_slow_clear": test_two_ring_changes_slow_clear();
+    "two_ring_changes_early_clear": test_two_ring_changes_early_clear();
+    "ring_change_idle_streams": test_ring_change_idle_streams();
+    "ring_change_without_slots": test_ring_change_without_slots();
+    "ring_change_back_before_capture": test_ring_change_back_before_capture();
+    "short_row_then_failed_last_row": test_short_row_then_failed_last_row();
+    "tlast_mark_truncated_block": test_tlast_mark_truncated_block();
+    "stray_bytes_before_row_0": test_stray_bytes_before_row_0();
+    "cut_row_then_false_mark": test_cut_row_then_false_mark();
     default: found = 1'b0;
   endcase
 endtask
