@@ -371,12 +371,32 @@ The record describes the block as delivered:
 * A row is failed if its syndromes are not all zero after the last pass or it still carries a lost mark.
 * ``rows_first_pass_errors`` counts the rows that were lost or missing or whose pass-1 syndromes were not
   all zero.
-* ``rows_uncorrectable`` and ``cols_uncorrectable`` are the populations of the two bitmaps.
+* ``rows_uncorrectable`` and ``cols_uncorrectable`` count the rows and columns failed after the last pass,
+  so in corrected mode they are the populations of the two bitmaps.
 * ``symbols_corrected`` counts the nonzero fixes of accepted codewords in all passes.
 * ``erasures_used`` sums the erasure count ``f`` over every codeword decoded in every pass, accepted or
   not. A lost row that fails a row pass without decoding adds nothing.
 
-In raw mode every count and bitmap is the same as in corrected mode. Only the bytes written differ.
+In raw mode every count is the same as in corrected mode. The bitmaps of a raw block also mark every row
+and column that was failed at the hand-off (section Latency): every lost or missing row, every row that
+pass 1 did not accept, and every column whose syndromes were not all zero at the hand-off. A raw block
+holds the bytes as received, and a later pass can clear a lost row or a row misplaced by framing, so
+without these marks the record would report bytes as good that were never received there.
+
+Delivered bytes
+~~~~~~~~~~~~~~~
+
+The decoder never corrupts data without reporting it. Every byte that the output writes for a block
+either equals the byte sent at its position or lies in a row or a column that the block's record marks
+failed. A dropped or discarded block writes no data. Positions are those of the block as sent, before any
+framing fault. For a raw block the written byte is compared with the byte received at its position, which
+is the byte sent there with the demodulator's error, if any. A position whose byte never arrived, because
+it was dropped or lay in a lost row, has no byte received, so whatever is written there must lie in a
+failed row or column.
+
+This rule also holds when framing places rows wrongly (section Framing). A row stored one row late is a
+valid row codeword, so its row is not failed, but its bytes do not fit the columns, and every column
+holding such a byte fails unless the column passes correct it.
 
 Syndrome invariants
 ~~~~~~~~~~~~~~~~~~~
