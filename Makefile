@@ -78,7 +78,8 @@ elab:
 # and a failed build fails every test that needs it. The longest tests start next.
 test:
 	$(PYTHON) scripts/run_tests.py --jobs 4 --first build-top --first-needed-by "$(addprefix top_,$(TOP_RUNS))" \
-	  --times dv/test_times.txt --run $(RUN_NAME) --coverage-data $(COVERAGE_DATA) $(TESTS)
+	  --times dv/test_times.txt --run $(RUN_NAME) --coverage-data $(COVERAGE_DATA) \
+	  --record-times $(BUILD_DIR)/test_times.txt $(TESTS)
 
 include dv/tests.mk
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run make test targets side by side and print a summary line."""
 import argparse
+import os
 import pathlib
 import shutil
 import subprocess
@@ -43,6 +44,7 @@ def main():
     parser.add_argument("--first-needed-by", default="", help="tests that fail when that build fails")
     parser.add_argument("--coverage-data", help="folder of the runs' coverage data, emptied first")
     parser.add_argument("--run", default="", help="name of this run in the list of planned work")
+    parser.add_argument("--record-times", help="file to write the CPU seconds of each test of this run to")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -80,15 +82,24 @@ def main():
     state = threading.Condition()
     first_state = {"done": not args.first, "ok": True}
 
-    def run_make(target, log):
+    cpu_seconds = {}
+
+    # Reap make with wait4, whose usage figures include every process that make waited for
+    def run_make(name, target, log):
         with log.open("w") as out:
-            try:
-                result = subprocess.run(["make", "--no-print-directory", target], stdout=out,
-                                        stderr=subprocess.STDOUT, timeout=args.timeout)
-                return result.returncode == 0
-            except subprocess.TimeoutExpired:
+            process = subprocess.Popen(["make", "--no-print-directory", target], stdout=out,
+                                       stderr=subprocess.STDOUT)
+            timer = threading.Timer(args.timeout, process.kill)
+            timer.start()
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+            timed_out = not timer.is_alive()
+            timer.cancel()
+            cpu_seconds[name] = usage.ru_utime + usage.ru_stime
+            if timed_out:
                 out.write(f"\ntimed out after {args.timeout} s\n")
                 return False
+            return process.returncode == 0
 
     def report(name, ok, seconds, log):
         if ok and name in known:
@@ -111,7 +122,7 @@ def main():
         start = time.time()
         print(f"[test] building {args.first}", flush=True)
         log = logs / f"{args.first}.log"
-        ok = run_make(args.first, log)
+        ok = run_make(args.first, args.first, log)
         with state:
             if ok:
                 print(f"[test] {args.first} built ({time.time() - start:.0f} s)", flush=True)
@@ -131,7 +142,7 @@ def main():
             start = time.time()
             print(f"[test] {name} started", flush=True)
             log = logs / f"{name}.log"
-            ok = run_make(f"test-{name}", log)
+            ok = run_make(name, f"test-{name}", log)
             with state:
                 report(name, ok, time.time() - start, log)
             (done / name).touch()
@@ -169,6 +180,12 @@ def main():
         print(f"known issue: {name}: {known[name]}")
     for name in fixed:
         print(f"note: {name} passes but is listed in {args.known}")
+    if args.record_times:
+        lines = ["# CPU seconds of make test-NAME on one core, by which the runners start the longest work first.",
+                 "# Written by scripts/run_tests.py --record-times in a run of make test."]
+        lines += [f"{name} {seconds:.0f}" for name, seconds in
+                  sorted(cpu_seconds.items(), key=lambda item: (-item[1], item[0]))]
+        pathlib.Path(args.record_times).write_text("\n".join(lines) + "\n")
     if args.coverage_data:
         (pathlib.Path(args.coverage_data) / "complete").write_text(" ".join(args.tests) + "\n")
     print(f"{len(passed)} passed, {len(failed) + len(known_failed)} failed")
