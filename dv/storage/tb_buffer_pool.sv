@@ -397,6 +397,174 @@ module tb_buffer_pool;
     check(state[0] == BUF_FREE && state[1] == BUF_FILLING, "alloc beside a finishing clear");
   endtask
 
+  // Watch the clear of buffer 0
+  // The last cycle of a clear is taken from the macro writes, because the ports show the buffer
+  // only once it is free.
+  int unsigned clear_writes = 0;
+  int unsigned last_clear_write = 0;
+  int unsigned freed_cycle = 0;
+  buf_state_e  watched_state = BUF_DRAINING;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.g_buffer[0].g_macro[0].u_ram.req_i && dut.g_buffer[0].g_macro[0].u_ram.write_i
+          && state[0] == BUF_DRAINING) begin
+        clear_writes++;
+        last_clear_write = cycle;
+      end
+      if (state[0] == BUF_FREE && watched_state != BUF_FREE) freed_cycle = cycle;
+      watched_state = state[0];
+    end
+  end
+
+  // Drop and release one filling buffer
+  task automatic drop_and_release(int buffer);
+    step();
+    idle_inputs();
+    fill_drop   = 1'b1;
+    fill_buffer = buffer_id_t'(buffer);
+    finish_cycle();
+    step();
+    idle_inputs();
+    drain_done   = 1'b1;
+    drain_buffer = buffer_id_t'(buffer);
+    finish_cycle();
+  endtask
+
+  // Release every buffer and run until all are free
+  task automatic wait_all_free(int unsigned limit);
+    int unsigned count;
+    bit all_free;
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      if (model_state[index] == BUF_FILLING) drop_and_release(index);
+      else if (model_state[index] == BUF_DECODING) release_buffer(index);
+    end
+    count = 0;
+    do begin
+      all_free = 1'b1;
+      for (int index = 0; index < BUF_COUNT; index++) begin
+        if (model_state[index] != BUF_FREE) all_free = 1'b0;
+      end
+      if (!all_free) begin
+        step();
+        idle_inputs();
+        finish_cycle();
+        count++;
+      end
+    end while (!all_free && count < limit);
+    check(all_free, "every buffer free");
+  endtask
+
+  function automatic string buffer_name(int buffer);
+    return buffer < 0 ? "no buffer" : $sformatf("buffer %0d", buffer);
+  endfunction
+
+  // A first beat one cycle before, in or one cycle after the last cycle of buffer 0's clear. The
+  // first beat is modelled as the admission does it, which takes the offered buffer in that cycle if
+  // there is one. Buffers 1 to 3 are held filling, except buffer 3 when a spare is wanted.
+  task automatic clear_end_meets_first_beat(int offset, bit spare);
+    string       name;
+    int unsigned drain_cycle;
+    int unsigned beat_cycle;
+    int unsigned writes_before;
+    int unsigned clear_end;
+    int          taken;
+    int          expected;
+
+    name = offset < 0 ? "first_beat_before_clear_end"
+        : offset == 0 ? "first_beat_at_clear_end" : "first_beat_after_clear_end";
+    if (spare) name = {name, "_with_spare"};
+    $display("[tb_buffer_pool] %s: start", name);
+
+    // Take every buffer
+    wait_all_free(4 * CLEAR_CYCLES);
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      step();
+      idle_inputs();
+      alloc = 1'b1;
+      finish_cycle();
+    end
+
+    // Free the spare
+    if (spare) begin
+      drop_and_release(BUF_COUNT - 1);
+      while (model_state[BUF_COUNT-1] != BUF_FREE) begin
+        step();
+        idle_inputs();
+        finish_cycle();
+      end
+    end
+
+    // Start the clear of buffer 0
+    step();
+    idle_inputs();
+    fill_drop   = 1'b1;
+    fill_buffer = '0;
+    finish_cycle();
+    step();
+    idle_inputs();
+    drain_done    = 1'b1;
+    drain_buffer  = '0;
+    drain_cycle   = cycle;
+    writes_before = clear_writes;
+    finish_cycle();
+
+    // Run to the cycle of the first beat
+    while (model_clear[0] != (offset < 0 ? 2 : 1)) begin
+      step();
+      idle_inputs();
+      finish_cycle();
+    end
+    if (offset > 0) begin
+      step();
+      idle_inputs();
+      finish_cycle();
+    end
+
+    // Take the offered buffer at the first beat
+    step();
+    idle_inputs();
+    beat_cycle = cycle;
+    taken      = free_valid ? int'(free_buffer) : -1;
+    alloc      = free_valid;
+    finish_cycle();
+    repeat (3) begin
+      step();
+      idle_inputs();
+      finish_cycle();
+    end
+
+    // Show the alignment that was reached
+    clear_end = last_clear_write;
+    $display(
+        "[tb_buffer_pool] %s: drain done at cycle %0d, %0d clear writes, last in cycle %0d, first beat in cycle %0d (offset %0d), buffer 0 free from cycle %0d",
+        name, drain_cycle, clear_writes - writes_before, clear_end, beat_cycle,
+        int'(beat_cycle) - int'(clear_end), freed_cycle);
+    check(clear_writes - writes_before == CLEAR_CYCLES, $sformatf(
+          "%s: %0d clear writes, expected %0d", name, clear_writes - writes_before, CLEAR_CYCLES));
+    check(int'(beat_cycle) - int'(clear_end) == offset, $sformatf(
+          "%s: first beat %0d cycles after the clear ended, wanted %0d",
+          name,
+          int'(beat_cycle) - int'(clear_end),
+          offset
+          ));
+
+    // Check the buffer the block got
+    expected = offset > 0 ? 0 : spare ? BUF_COUNT - 1 : -1;
+    $display("[tb_buffer_pool] %s: block got %s, expected %s", name, buffer_name(taken),
+             buffer_name(expected));
+    check(taken == expected, $sformatf(
+          "%s: block got %s, expected %s", name, buffer_name(taken), buffer_name(expected)));
+    check(freed_cycle == clear_end + 1, $sformatf(
+          "%s: buffer 0 free from cycle %0d, expected %0d", name, freed_cycle, clear_end + 1));
+    check(state[0] == (offset > 0 ? BUF_FILLING : BUF_FREE), $sformatf(
+          "%s: buffer 0 is %s after the first beat", name, state[0].name()));
+
+    // Hand back every buffer
+    wait_all_free(4 * CLEAR_CYCLES);
+    $display("[tb_buffer_pool] %s: done, %0d failed so far", name, failed);
+  endtask
+
   // One deliberate protocol error for the expected-failure runs
   task automatic illegal_action();
     int buffer;
@@ -505,6 +673,14 @@ module tb_buffer_pool;
 
     $display("[tb_buffer_pool] alloc beside a finishing clear");
     alloc_at_clear_end();
+
+    // First beats around the end of a clear, with and without another free buffer
+    $display("[tb_buffer_pool] clear end meeting a first beat");
+    for (int spare = 0; spare < 2; spare++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        clear_end_meets_first_beat(offset, spare != 0);
+      end
+    end
 
     // Random ownership and traffic on all ports
     $display("[tb_buffer_pool] random traffic, %0d cycles", RANDOM_CYCLES);
