@@ -282,6 +282,9 @@ module tb_dma #(
 
   // Software writes and event counts
   software_t                             software              [           $];
+  int                                    meet_delay;
+  int                                    meet_stream;
+  logic          [                 15:0] meet_value;
   int                                    expected_discards;
   int                                    expected_refusals;
   int                                    expected_errors;
@@ -762,6 +765,12 @@ module tb_dma #(
         blocks[arrived_count].arrived = 1'b1;
         arrived_count++;
         model_step();
+
+        // Queue the armed consumer write at its offset from the arrival
+        if (meet_delay >= 0) begin
+          software.push_back('{cycle + meet_delay, meet_stream, meet_value, 1'b0});
+          meet_delay = -1;
+        end
       end
 
       // End blocks by completion or drop, one of each per cycle at most
@@ -830,6 +839,7 @@ module tb_dma #(
     bit           raw;
     bit           held;
     bit           refused;
+    bit           carried;
   } request_t;
 
   request_t requests      [$];
@@ -841,8 +851,9 @@ module tb_dma #(
   endtask
 
   function automatic void request(int gap, int stream, bit has_buffer, drop_reason_e reason,
-                                  block_end_e ending, bit raw, bit held, bit refused);
-    requests.push_back('{gap, stream, has_buffer, reason, ending, raw, held, refused});
+                                  block_end_e ending, bit raw, bit held, bit refused,
+                                  bit carried = 1'b0);
+    requests.push_back('{gap, stream, has_buffer, reason, ending, raw, held, refused, carried});
   endfunction
 
   // Describe a block
@@ -857,7 +868,7 @@ module tb_dma #(
     block.ctx.policy = {MAX_PASSES{ERASE_FAILED}};
     block.ctx.bank = 1'($urandom());
     block.ctx.ring = configured[planned.stream];
-    block.ctx.ring_change = random_range(0, 3) == 0 || planned.refused;
+    block.ctx.ring_change = random_range(0, 3) == 0 || planned.refused || planned.carried;
     block.ctx.ring_epoch = 1'($urandom());
     block.ctx.multi_header = random_range(0, 3) == 0;
     block.ctx.drop_reason = planned.has_buffer ? DROP_NONE : planned.reason;
@@ -1047,6 +1058,121 @@ module tb_dma #(
     end
   end
 
+  // Cycles of one stream's arrival, consumer write and reached pulse, with its index and switch bit
+  int          watch_stream;
+  int          watch_arrival;
+  int          watch_write;
+  int          watch_reached;
+  logic [15:0] watch_consumer[int];
+  bit          watch_switch  [int];
+
+  function automatic void watch(int stream);
+    watch_stream  = stream;
+    watch_arrival = -1;
+    watch_write   = -1;
+    watch_reached = -1;
+    watch_consumer.delete();
+    watch_switch.delete();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && watch_stream >= 0) begin
+      if (arrival_valid && int'(arrival.stream) == watch_stream && watch_arrival < 0)
+        watch_arrival = cycle;
+      if (consumer_write[watch_stream] && watch_write < 0) watch_write = cycle;
+      if (ring_reached[watch_stream] && watch_reached < 0) watch_reached = cycle;
+      watch_consumer[cycle] = consumer[watch_stream];
+      watch_switch[cycle]   = ring_switch[watch_stream];
+    end
+  end
+
+  // A consumer write one cycle before, in or one cycle after the cycle in which a drop record that
+  // carries a ring change switches the stream's ring. The switch is taken as the cycle of the reached
+  // pulse, which the ring state raises when it applies the switch. The delay from the arrival to the
+  // pulse is measured beforehand on a change that keeps the ring.
+  task automatic consumer_write_meets_switch(int stream, int offset, int delay);
+    string        name;
+    int           switch_cycle;
+    logic  [15:0] previous;
+    logic  [15:0] value;
+    int           slots;
+
+    name = offset < 0 ? "consumer_write_before_ring_switch"
+        : offset == 0 ? "consumer_write_at_ring_switch" : "consumer_write_after_ring_switch";
+    $display("[%0d] %s: start", cycle, name);
+    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH clear before the case", name));
+
+    // Pick a value that the old ring accepts and that differs from the index and from 0
+    previous = consumer[stream];
+    value    = previous == 16'd1 ? 16'd2 : 16'd1;
+
+    // Move the stream to a ring of another size
+    slots = int'(configured[stream].slots) == 3 ? 4 : 3;
+    configure(stream, slots, 64'h0000_0060_0000_0000 + AXI_ADDR_W'(slots) * 64'h0100_0000);
+
+    // Arm the write and send the block
+    watch(stream);
+    meet_stream = stream;
+    meet_value  = value;
+    meet_delay  = delay + offset - 1;
+    request(0, stream, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, 1'b0, 1'b1);
+    settle(name);
+    watch_stream = -1;
+
+    // Show the alignment that was reached
+    switch_cycle = watch_reached;
+    $display(
+        "[%0d] %s: arrival in cycle %0d, consumer write of %0d in cycle %0d, switch in cycle %0d (offset %0d)",
+        cycle, name, watch_arrival, value, watch_write, switch_cycle, watch_write - switch_cycle);
+    check(watch_arrival >= 0 && watch_write >= 0 && switch_cycle >= 0, $sformatf(
+          "%s: arrival %0d, write %0d or switch %0d not seen",
+          name,
+          watch_arrival,
+          watch_write,
+          switch_cycle
+          ));
+    check(watch_write - switch_cycle == offset, $sformatf(
+          "%s: consumer write %0d cycles after the switch, wanted %0d",
+          name,
+          watch_write - switch_cycle,
+          offset
+          ));
+    if (switch_cycle < 0) return;
+
+    // Check the index around the switch
+    $display(
+        "[%0d] %s: consumer index %0d, %0d, %0d and RING_SWITCH %0d, %0d, %0d in cycles %0d to %0d",
+        cycle, name, watch_consumer[switch_cycle], watch_consumer[switch_cycle+1],
+        watch_consumer[switch_cycle+2], watch_switch[switch_cycle], watch_switch[switch_cycle+1],
+        watch_switch[switch_cycle+2], switch_cycle, switch_cycle + 2);
+    check(watch_consumer[switch_cycle] == (offset < 0 ? value : previous), $sformatf(
+          "%s: consumer index %0d in the switch cycle, expected %0d",
+          name,
+          watch_consumer[switch_cycle],
+          offset < 0 ? value : previous
+          ));
+    check(!watch_switch[switch_cycle] && watch_switch[switch_cycle+1], $sformatf(
+          "%s: RING_SWITCH %0d in the switch cycle and %0d after it",
+          name,
+          watch_switch[switch_cycle],
+          watch_switch[switch_cycle+1]
+          ));
+    check(watch_consumer[switch_cycle+1] == 16'd0 && watch_consumer[switch_cycle+2] == 16'd0,
+          $sformatf(
+          "%s: consumer index %0d and %0d after the switch, expected 0",
+          name,
+          watch_consumer[switch_cycle+1],
+          watch_consumer[switch_cycle+2]
+          ));
+    check(consumer[stream] == 16'd0, $sformatf(
+          "%s: consumer index %0d at the end, expected 0", name, consumer[stream]));
+
+    // Clear RING_SWITCH for the next case
+    software_write(stream, 16'd0, 1'b1);
+    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH still set after its clear", name));
+    $display("[%0d] %s: done, %0d passed, %0d failed", cycle, name, passed, failed);
+  endtask
+
   task automatic software_write(int stream, logic [15:0] value, bit clear);
     software.push_back('{cycle, stream, value, clear});
     while (software.size() > 0) next_cycle();
@@ -1086,6 +1212,7 @@ module tb_dma #(
     int block_count;
     int arrivals;
     int arrival_cycle;
+    int switch_delay;
     int stream;
     int seed;
     logic [AXI_ADDR_W-1:0] base;
@@ -1097,6 +1224,8 @@ module tb_dma #(
     passed = 0;
     failed = 0;
     cycle = 0;
+    meet_delay = -1;
+    watch_stream = -1;
     now = 64'h0123_4567_0000_0000;
     service_max = 0;
     seen_discards = 0;
@@ -1175,6 +1304,26 @@ module tb_dma #(
     follow[stream] = 1'b1;
     traffic(block_count, 10, 10, 20);
     settle("after switch");
+
+    // Consumer writes around a ring switch, timed from a change that keeps the ring
+    $display("[%0d] phase consumer write meeting a ring switch", cycle);
+    knobs(0, 0, 8, 0, 20);
+    stream = 0;
+    follow[stream] = 1'b0;
+    watch(stream);
+    request(0, stream, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, 1'b0, 1'b1);
+    settle("ring change without a switch");
+    watch_stream = -1;
+    switch_delay = watch_reached - watch_arrival;
+    $display("[%0d] reached pulse %0d cycles after the arrival", cycle, switch_delay);
+    check(watch_arrival >= 0 && watch_reached >= 0 && switch_delay >= 2, $sformatf(
+          "arrival %0d and reached pulse %0d give no usable delay", watch_arrival, watch_reached));
+    for (int offset = -1; offset <= 1; offset++) begin
+      consumer_write_meets_switch(stream, offset, switch_delay);
+    end
+    follow[stream] = 1'b1;
+    traffic(block_count, 10, 10, 20);
+    settle("after consumer writes at a switch");
 
     // Hold every buffer's completion so that the drops pile up behind them
     $display("[%0d] phase queue full", cycle);
