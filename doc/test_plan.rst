@@ -336,8 +336,8 @@ that no test checks is marked none, with the reason.
      - ``top_engine_busy_at_tlast_boundary``, ``ingest``
    * - A buffer whose clear ends in a first-beat cycle is free only from the next cycle
      - Meeting requests
-     - none. The testbench counts first beats that come within 16 cycles of a release and does not
-       check their outcome.
+     - ``storage_pool`` (cases ``first_beat_before_clear_end``, ``first_beat_at_clear_end`` and
+       ``first_beat_after_clear_end``, each also with a spare buffer)
    * - Every codeword of every pass is decoded under the captured pass count and policy
      - Passes
      - ``top_latency``, ``top_row_10_erasures``, ``top_row_11_erasures``, ``top_col_2e_f_16``,
@@ -422,7 +422,10 @@ that no test checks is marked none, with the reason.
    * - A switch meeting a clear of ``RING_SWITCH`` keeps the bit, and a switch meeting a consumer write
        restarts the index at 0
      - Ring change, Meeting requests
-     - none. The cycle of a switch is not visible at the ports.
+     - ``dma_dvd_128``, ``dma_dvd_256`` and ``dma_small_64`` for the consumer write (cases
+       ``consumer_write_before_ring_switch``, ``consumer_write_at_ring_switch`` and
+       ``consumer_write_after_ring_switch``), and none for the clear, because the cycle of a switch is
+       not visible at the ports.
    * - Reset empties the queue, forgets the rings and abandons bursts in flight
      - Output, Reset
      - ``top_reset``, ``top_reset_busy``, ``dma_dvd_128``
