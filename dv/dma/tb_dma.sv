@@ -82,6 +82,7 @@ module tb_dma #(
     int          stream;
     logic [15:0] value;
     bit          clear;
+    bit          keep_switch;
   } software_t;
 
   // Clock, time and reset
@@ -285,6 +286,8 @@ module tb_dma #(
   int                                    meet_delay;
   int                                    meet_stream;
   logic          [                 15:0] meet_value;
+  bit                                    meet_clear;
+  bit                                    meet_keep_switch;
   int                                    expected_discards;
   int                                    expected_refusals;
   int                                    expected_errors;
@@ -431,7 +434,7 @@ module tb_dma #(
     end
     model_producer[stream] = current_next_producer;
     if (follow[stream]) begin
-      software.push_back('{cycle + 1, stream, current_next_producer, 1'b0});
+      software.push_back('{cycle + 1, stream, current_next_producer, 1'b0, 1'b0});
     end
     blocks[current].finished = 1'b1;
     records_written++;
@@ -766,9 +769,10 @@ module tb_dma #(
         arrived_count++;
         model_step();
 
-        // Queue the armed consumer write at its offset from the arrival
+        // Queue the armed software write at its offset from the arrival
         if (meet_delay >= 0) begin
-          software.push_back('{cycle + meet_delay, meet_stream, meet_value, 1'b0});
+          software.push_back('{cycle + meet_delay, meet_stream, meet_value, meet_clear,
+                               meet_keep_switch});
           meet_delay = -1;
         end
       end
@@ -802,7 +806,8 @@ module tb_dma #(
         end
       end
 
-      // Software writes to the ring registers
+      // Software writes to the ring registers. The reference sets RING_SWITCH at the arrival and
+      // not in the switch cycle, so a clear that meets a switch brings the bit it must leave.
       consumer_write <= '0;
       switch_clear   <= '0;
       consumer_data  <= 16'($urandom());
@@ -811,7 +816,7 @@ module tb_dma #(
         write = software.pop_front();
         if (write.clear) begin
           switch_clear[write.stream] <= 1'b1;
-          model_switch[write.stream] = 1'b0;
+          model_switch[write.stream] = write.keep_switch;
         end else begin
           consumer_write[write.stream] <= 1'b1;
           consumer_data <= write.value;
@@ -1058,10 +1063,12 @@ module tb_dma #(
     end
   end
 
-  // Cycles of one stream's arrival, consumer write and reached pulse, with its index and switch bit
+  // Cycles of one stream's arrival, consumer write, switch clear and reached pulse, with its index
+  // and switch bit
   int          watch_stream;
   int          watch_arrival;
   int          watch_write;
+  int          watch_clear;
   int          watch_reached;
   logic [15:0] watch_consumer[int];
   bit          watch_switch  [int];
@@ -1070,6 +1077,7 @@ module tb_dma #(
     watch_stream  = stream;
     watch_arrival = -1;
     watch_write   = -1;
+    watch_clear   = -1;
     watch_reached = -1;
     watch_consumer.delete();
     watch_switch.delete();
@@ -1080,6 +1088,7 @@ module tb_dma #(
       if (arrival_valid && int'(arrival.stream) == watch_stream && watch_arrival < 0)
         watch_arrival = cycle;
       if (consumer_write[watch_stream] && watch_write < 0) watch_write = cycle;
+      if (switch_clear[watch_stream] && watch_clear < 0) watch_clear = cycle;
       if (ring_reached[watch_stream] && watch_reached < 0) watch_reached = cycle;
       watch_consumer[cycle] = consumer[watch_stream];
       watch_switch[cycle]   = ring_switch[watch_stream];
@@ -1173,8 +1182,85 @@ module tb_dma #(
     $display("[%0d] %s: done, %0d passed, %0d failed", cycle, name, passed, failed);
   endtask
 
+  // A clear of RING_SWITCH one cycle before, in or one cycle after the switch cycle, timed as for
+  // the consumer writes. The clear is the pulse on switch_clear_i that the register block sends
+  // after the access phase. A clear in or before the switch cycle leaves the bit set, and one after
+  // it clears the bit.
+  task automatic switch_clear_meets_switch(int stream, int offset, int delay);
+    string name;
+    int    switch_cycle;
+    int    slots;
+    bit    kept;
+
+    name = offset < 0 ? "switch_clear_before_ring_switch"
+        : offset == 0 ? "switch_clear_at_ring_switch" : "switch_clear_after_ring_switch";
+    kept = offset <= 0;
+    $display("[%0d] %s: start", cycle, name);
+    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH clear before the case", name));
+
+    // Move the stream to a ring of another size
+    slots = int'(configured[stream].slots) == 3 ? 4 : 3;
+    configure(stream, slots, 64'h0000_0060_0000_0000 + AXI_ADDR_W'(slots) * 64'h0100_0000);
+
+    // Arm the clear and send the block
+    watch(stream);
+    meet_stream      = stream;
+    meet_value       = '0;
+    meet_clear       = 1'b1;
+    meet_keep_switch = kept;
+    meet_delay       = delay + offset - 1;
+    request(0, stream, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, 1'b0, 1'b1);
+    settle(name);
+    watch_stream     = -1;
+    meet_clear       = 1'b0;
+    meet_keep_switch = 1'b0;
+
+    // Show the alignment that was reached
+    switch_cycle = watch_reached;
+    $display("[%0d] %s: arrival in cycle %0d, clear in cycle %0d, switch in cycle %0d (offset %0d)",
+             cycle, name, watch_arrival, watch_clear, switch_cycle, watch_clear - switch_cycle);
+    check(watch_arrival >= 0 && watch_clear >= 0 && switch_cycle >= 0, $sformatf(
+          "%s: arrival %0d, clear %0d or switch %0d not seen",
+          name,
+          watch_arrival,
+          watch_clear,
+          switch_cycle
+          ));
+    check(watch_clear - switch_cycle == offset, $sformatf(
+          "%s: clear %0d cycles after the switch, wanted %0d",
+          name,
+          watch_clear - switch_cycle,
+          offset
+          ));
+    if (switch_cycle < 0) return;
+
+    // Check the bit around the switch and at the end
+    $display("[%0d] %s: RING_SWITCH %0d, %0d, %0d in cycles %0d to %0d, %0d at the end", cycle,
+             name, watch_switch[switch_cycle], watch_switch[switch_cycle+1],
+             watch_switch[switch_cycle+2], switch_cycle, switch_cycle + 2, ring_switch[stream]);
+    check(!watch_switch[switch_cycle] && watch_switch[switch_cycle+1], $sformatf(
+          "%s: RING_SWITCH %0d in the switch cycle and %0d after it",
+          name,
+          watch_switch[switch_cycle],
+          watch_switch[switch_cycle+1]
+          ));
+    check(watch_switch[switch_cycle+2] == kept, $sformatf(
+          "%s: RING_SWITCH %0d two cycles after the switch, expected %0d",
+          name,
+          watch_switch[switch_cycle+2],
+          kept
+          ));
+    check(ring_switch[stream] == kept, $sformatf(
+          "%s: RING_SWITCH %0d at the end, expected %0d", name, ring_switch[stream], kept));
+
+    // Clear RING_SWITCH for the next case
+    if (ring_switch[stream]) software_write(stream, 16'd0, 1'b1);
+    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH still set after its clear", name));
+    $display("[%0d] %s: done, %0d passed, %0d failed", cycle, name, passed, failed);
+  endtask
+
   task automatic software_write(int stream, logic [15:0] value, bit clear);
-    software.push_back('{cycle, stream, value, clear});
+    software.push_back('{cycle, stream, value, clear, 1'b0});
     while (software.size() > 0) next_cycle();
     repeat (2) next_cycle();
   endtask
@@ -1225,6 +1311,8 @@ module tb_dma #(
     failed = 0;
     cycle = 0;
     meet_delay = -1;
+    meet_clear = 1'b0;
+    meet_keep_switch = 1'b0;
     watch_stream = -1;
     now = 64'h0123_4567_0000_0000;
     service_max = 0;
@@ -1321,6 +1409,17 @@ module tb_dma #(
     for (int offset = -1; offset <= 1; offset++) begin
       consumer_write_meets_switch(stream, offset, switch_delay);
     end
+
+    // Clears of RING_SWITCH around a ring switch, with the same timing
+    $display("[%0d] phase RING_SWITCH clear meeting a ring switch", cycle);
+    for (int offset = -1; offset <= 1; offset++) begin
+      switch_clear_meets_switch(stream, offset, switch_delay);
+    end
+
+    // Bring the consumer index up to the producer before the traffic. The reference makes the
+    // ring-full check when the previous record lands, ahead of the following consumer write, so a
+    // consumer left behind on a small ring would count a discard that the DMA does not make.
+    software_write(stream, model_producer[stream], 1'b0);
     follow[stream] = 1'b1;
     traffic(block_count, 10, 10, 20);
     settle("after consumer writes at a switch");
