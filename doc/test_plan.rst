@@ -422,10 +422,12 @@ that no test checks is marked none, with the reason.
    * - A switch meeting a clear of ``RING_SWITCH`` keeps the bit, and a switch meeting a consumer write
        restarts the index at 0
      - Ring change, Meeting requests
-     - ``dma_dvd_128``, ``dma_dvd_256`` and ``dma_small_64`` for the consumer write (cases
-       ``consumer_write_before_ring_switch``, ``consumer_write_at_ring_switch`` and
-       ``consumer_write_after_ring_switch``), and none for the clear, because the cycle of a switch is
-       not visible at the ports.
+     - ``dma_dvd_128``, ``dma_dvd_256`` and ``dma_small_64``, with the cases
+       ``switch_clear_before_ring_switch``, ``switch_clear_at_ring_switch`` and
+       ``switch_clear_after_ring_switch`` for the clear and ``consumer_write_before_ring_switch``,
+       ``consumer_write_at_ring_switch`` and ``consumer_write_after_ring_switch`` for the consumer
+       write. The switch cycle is the cycle of the stream's ``ring_reached_o`` pulse, which the top
+       level cannot see.
    * - Reset empties the queue, forgets the rings and abandons bursts in flight
      - Output, Reset
      - ``top_reset``, ``top_reset_busy``, ``dma_dvd_128``
