@@ -86,6 +86,11 @@ module tb_regs #(
   logic           [MAX_STREAMS-1:0][          15:0] old_producer = '0;
   logic                                             record_valid = 1'b0;
   record_t                                          record = '0;
+  logic                                             dma_ring_on = 1'b0;
+  logic           [   STREAM_W-1:0]                 dma_ring_stream = '0;
+  logic           [MAX_STREAMS-1:0]                 dma_ring_select = '0;
+  logic                                             dma_ring_switch = 1'b0;
+  ring_cfg_t                                        dma_ring_fields = '0;
 
   // Design outputs
   apb_req_t                                         apb_req;
@@ -106,6 +111,21 @@ module tb_regs #(
   logic           [MAX_STREAMS-1:0][STAT_COUNT-1:0] stats_crossed;
   logic           [MAX_STREAMS-1:0][STAT_COUNT-1:0] stats_crossed_clear;
   logic                                             threshold_irq;
+  logic           [MAX_STREAMS-1:0]                 switch_status;
+
+  // Output ring state
+  ring_cfg_t                                        dma_ring;
+  logic           [           15:0]                 dma_producer;
+  logic           [           15:0]                 dma_consumer_next;
+  logic           [ AXI_ADDR_W-1:0]                 dma_slot;
+  logic           [MAX_STREAMS-1:0][          15:0] dma_producers;
+  logic           [MAX_STREAMS-1:0][          15:0] dma_consumers;
+  logic           [MAX_STREAMS-1:0]                 dma_switch_status;
+  logic           [MAX_STREAMS-1:0]                 dma_reached;
+  logic           [MAX_STREAMS-1:0][          15:0] dma_old_producers;
+
+  // The switch cases take RING_SWITCH from the output's ring state, the other tests drive it directly
+  assign switch_status = dma_ring_on ? dma_switch_status : ring_switch;
 
   always_comb begin
     apb_req         = '0;
@@ -164,7 +184,7 @@ module tb_regs #(
       .switch_clear_o       (switch_clear),
       .producer_i           (producer),
       .consumer_i           (consumer),
-      .ring_switch_i        (ring_switch),
+      .ring_switch_i        (switch_status),
       .ring_capture_i       (ring_capture),
       .ring_reached_i       (ring_reached),
       .ring_reached_epoch_i (ring_reached_epoch),
@@ -180,15 +200,43 @@ module tb_regs #(
       .threshold_irq_i      (threshold_irq)
   );
 
+  dnd_dma_ring #(
+      .BUILD(BUILD)
+  ) u_dma_ring (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .stream_i          (dma_ring_stream),
+      .select_i          (dma_ring_select),
+      .ring_o            (dma_ring),
+      .producer_o        (dma_producer),
+      .consumer_next_o   (dma_consumer_next),
+      .slot_o            (dma_slot),
+      .switch_i          (dma_ring_switch),
+      .switch_ring_i     (dma_ring_fields),
+      .reach_i           (1'b0),
+      .advance_i         (1'b0),
+      .advance_producer_i(16'h0),
+      .advance_slot_i    ('0),
+      .consumer_write_i  (consumer_write),
+      .consumer_data_i   (consumer_data),
+      .switch_clear_i    (switch_clear),
+      .producers_o       (dma_producers),
+      .consumers_o       (dma_consumers),
+      .ring_switch_o     (dma_switch_status),
+      .ring_reached_o    (dma_reached),
+      .old_producers_o   (dma_old_producers)
+  );
+
   // Drive after the edge, sample just before it
   clocking cb @(posedge clk);
     default input #1step output #1;
     output psel, penable, pwrite, paddr, pwdata, block_open, block_end, ingest_events, dma_events;
     output producer, consumer, ring_switch, ring_capture, ring_reached, ring_reached_epoch;
     output old_producer, record_valid, record;
+    output dma_ring_on, dma_ring_stream, dma_ring_select, dma_ring_switch, dma_ring_fields;
     input apb_rsp, irq, cfg, now, cycle, consumer_write, consumer_data, switch_clear;
     input pending_out, epoch_out;
-    input threshold_irq;
+    input threshold_irq, stats_crossed, stats_crossed_clear, dma_switch_status;
   endclocking
 
   // Results
@@ -531,6 +579,83 @@ module tb_regs #(
   always @(cb) begin
     if (rst_n && cb.threshold_irq) threshold_pulses++;
   end
+
+  // Event pulses in the order of the counter names
+  function automatic logic [COUNTERS-1:0] counted_pulses(input ingest_events_t ingest,
+                                                         input dma_events_t dma);
+    return {
+      dma.write_error,
+      dma.discarded_ring_full,
+      dma.dropped_queue_full,
+      ingest.over_length,
+      ingest.stale_header,
+      ingest.dropped_engine_busy,
+      ingest.dropped_no_bank,
+      ingest.dropped_no_buffer,
+      ingest.dropped_bad_stream,
+      ingest.dropped_no_header,
+      ingest.discarded_disabled
+    };
+  endfunction
+
+  // Cycles of the accesses and events seen at the ports
+  longint read_access_cycle = -1;
+  longint write_access_cycle = -1;
+  longint event_cycle[COUNTERS] = '{default: -1};
+  longint record_cycle = -1;
+  longint crossed_clear_cycle = -1;
+  longint switch_cycle = -1;
+  longint switch_clear_cycle = -1;
+  logic [MAX_STREAMS-1:0][STAT_COUNT-1:0] crossed_clear_seen = '0;
+  logic [MAX_STREAMS-1:0] switch_clear_seen = '0;
+
+  always @(cb) begin
+    if (rst_n) begin
+      logic [COUNTERS-1:0] pulses;
+      pulses = counted_pulses(ingest_events, dma_events);
+      if (psel && penable && cb.apb_rsp.pready) begin
+        if (pwrite) write_access_cycle = cb.cycle;
+        else read_access_cycle = cb.cycle;
+      end
+      for (int index = 0; index < COUNTERS; index++) begin
+        if (pulses[index]) event_cycle[index] = cb.cycle;
+      end
+      if (record_valid) record_cycle = cb.cycle;
+      if (cb.stats_crossed_clear != '0) begin
+        crossed_clear_cycle = cb.cycle;
+        crossed_clear_seen  = cb.stats_crossed_clear;
+      end
+      if (dma_ring_switch) switch_cycle = cb.cycle;
+      if (cb.switch_clear != '0) begin
+        switch_clear_cycle = cb.cycle;
+        switch_clear_seen  = cb.switch_clear;
+      end
+    end
+  end
+
+  // Place of a cycle against an access phase, for the log
+  function automatic string cycle_place(input longint distance);
+    if (distance == 0) return "in the access phase";
+    if (distance == -1) return "in the setup cycle";
+    if (distance < 0) return $sformatf("%0d cycles before the access phase", -distance);
+    if (distance == 1) return "1 cycle after the access phase";
+    return $sformatf("%0d cycles after the access phase", distance);
+  endfunction
+
+  function automatic string meeting_note(input longint distance);
+    string note = "";
+    if (distance == 1) note = ", the cycle of the clear";
+    return note;
+  endfunction
+
+  // Bit by cycle from the setup cycle to four cycles after the access phase, for the log
+  function automatic string bit_trace(input bit trace[longint], input longint access);
+    string text = "";
+    for (longint at = access - 1; at <= access + 4; at++) begin
+      text = {text, trace.exists(at) ? (trace[at] ? "1" : "0") : "-"};
+    end
+    return text;
+  endfunction
 
   // Watchdog
   initial begin
@@ -1927,6 +2052,288 @@ module tb_regs #(
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Requests that meet in one cycle
+
+  localparam int unsigned CROSSING_THRESHOLD = 1000;
+
+  // Drive one counted event for a cycle
+  task automatic pulse_counter(input int index);
+    logic [COUNTERS-1:0] pulse = COUNTERS'(1) << index;
+    cb.ingest_events <= '{
+        discarded_disabled: pulse[0],
+        dropped_no_header: pulse[1],
+        dropped_bad_stream: pulse[2],
+        dropped_no_buffer: pulse[3],
+        dropped_no_bank: pulse[4],
+        dropped_engine_busy: pulse[5],
+        stale_header: pulse[6],
+        over_length: pulse[7]
+    };
+    cb.dma_events <= '{
+        dropped_queue_full: pulse[8],
+        discarded_ring_full: pulse[9],
+        write_error: pulse[10]
+    };
+    @(cb);
+    cb.ingest_events <= '0;
+    cb.dma_events <= '0;
+  endtask
+
+  // Cycles to wait before the access and before the event, for an event at the given distance
+  function automatic int access_wait(input int distance);
+    return distance < -1 ? -distance - 1 : 0;
+  endfunction
+
+  function automatic int event_wait(input int distance);
+    return distance > -1 ? distance + 1 : 0;
+  endfunction
+
+  // Read every counter with its event in the cycles around the access phase
+  task automatic test_counter_read_meets_event();
+    $display("[regs] counter read meets its event");
+    foreach (counter_names[index]) begin
+      logic [11:0] address = offset(counter_names[index]);
+      for (int distance = -2; distance <= 1; distance++) begin
+        logic   [31:0] old_count;
+        logic   [31:0] new_count;
+        logic   [31:0] data;
+        logic   [31:0] expected;
+        longint        seen;
+        string         place;
+
+        // Start from a settled count
+        apb_read(address, old_count);
+        idle(2);
+        new_count = old_count == 32'hffff_ffff ? old_count : old_count + 1;
+
+        // Place the event against the access phase of the read
+        fork
+          begin
+            repeat (access_wait(distance)) @(cb);
+            apb_read(address, data);
+          end
+          begin
+            repeat (event_wait(distance)) @(cb);
+            pulse_counter(index);
+          end
+        join
+
+        // Let the port monitor take the last edge before the cycles are compared
+        @(cb);
+        seen = event_cycle[index] - read_access_cycle;
+        place = cycle_place(seen);
+
+        // The counter flop holds an event from the next cycle, and the read returns the setup cycle
+        expected = distance <= -2 ? new_count : old_count;
+        check(seen == distance, {
+              counter_names[index], ": event ", place, ", planned ", cycle_place(distance)});
+        check(data === expected, $sformatf(
+              "%s read with its event %s: 0x%08x, expected 0x%08x",
+              counter_names[index],
+              place,
+              data,
+              expected
+              ));
+        $display("[regs] %s read, event %s (cycle %0d, access phase %0d): %0d, expected %0d",
+                 counter_names[index], place, event_cycle[index], read_access_cycle, data,
+                 expected);
+
+        // Count the event once
+        expect_read(address, new_count, {counter_names[index], " after its event"});
+      end
+    end
+    clear_interrupts();
+  endtask
+
+  // Issue one record of a decoded block
+  task automatic send_record(input int stream, input counts_t counts);
+    record_t value = '0;
+    value.stream = 8'(stream);
+    value.stats  = counts;
+    model_block(stream, counts);
+    cb.record_valid <= 1'b1;
+    cb.record <= value;
+    @(cb);
+    cb.record_valid <= 1'b0;
+  endtask
+
+  // Clear a STAT_CROSSED bit with a new crossing in the cycles around the clear
+  task automatic test_crossed_clear_meets_crossing();
+    soft_cfg_t value;
+    $display("[regs] STAT_CROSSED clear meets a crossing");
+    clear_interrupts();
+    value = active_model;
+    for (int k = 0; k < STAT_COUNT; k++) value.threshold[k] = 20'(CROSSING_THRESHOLD);
+    accepted_commit(value, "thresholds of the crossing cases");
+
+    for (int round = 0; round < 3; round++) begin
+      for (int distance = -1; distance <= 2; distance++) begin
+        int                                        stream = $urandom_range(STREAMS - 1);
+        int                                        k = $urandom_range(STAT_COUNT - 1);
+        int                                        lead = distance - 2;
+        counts_t                                   rise = '0;
+        logic    [MAX_STREAMS-1:0][STAT_COUNT-1:0] clear_bit = '0;
+        bit                                        trace                                [longint];
+        longint                                    crossing;
+        logic    [           31:0]                 data;
+        bit                                        expected;
+        string                                     place;
+        rise[k] = 16'(CROSSING_THRESHOLD + 1);
+        clear_bit[stream][k] = 1'b1;
+
+        // Set the bit with an earlier crossing, then let the window sum fall back
+        repeat (WINDOW) send_record(stream, '0);
+        send_record(stream, rise);
+        repeat (WINDOW) send_record(stream, '0);
+        idle(4);
+        check(crossed_model[stream][k], "the earlier crossing set the bit in the model");
+        expect_read(offset("STAT_CROSSED", stream), 32'(crossed_model[stream]),
+                    "STAT_CROSSED before the clear");
+
+        // Issue the crossing record in cycle t, so that the sum is compared at the end of t + 2
+        fork
+          begin
+            repeat (access_wait(lead)) @(cb);
+            apb_write(offset("STAT_CROSSED", stream), 32'(clear_bit[stream]));
+          end
+          begin
+            repeat (event_wait(lead)) @(cb);
+            send_record(stream, rise);
+          end
+          repeat (12) begin
+            @(cb);
+            trace[cb.cycle] = cb.stats_crossed[stream][k];
+          end
+        join
+        crossing = record_cycle + 2;
+        place = cycle_place(crossing - write_access_cycle);
+
+        // The clear acts one cycle after the access phase and loses only to a crossing in that cycle
+        expected = distance >= 1;
+        crossed_model[stream][k] = expected;
+        idle(2);
+        apb_read(offset("STAT_CROSSED", stream), data);
+        check(crossing - write_access_cycle == distance, {
+              "crossing ", place, ", planned ", cycle_place(distance)});
+        check(crossed_clear_cycle == write_access_cycle + 1 && crossed_clear_seen == clear_bit,
+              "STAT_CROSSED clear reaches the statistics in the cycle after the access phase");
+        check(data[k] === expected, $sformatf(
+              "STAT_CROSSED %0d of stream %0d with the crossing %s: %0d, expected %0d",
+              k,
+              stream,
+              place,
+              data[k],
+              expected
+              ));
+        check(data === 32'(crossed_model[stream]), $sformatf(
+              "STAT_CROSSED of stream %0d: 0x%02x, expected 0x%02x",
+              stream,
+              data,
+              crossed_model[stream]
+              ));
+        check(threshold_pulses == expected_pulses, $sformatf(
+              "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+        $display(
+            "[regs] STAT_CROSSED %0d of stream %0d, crossing %s%s (cycle %0d, clear in %0d): %0d, expected %0d, bit from the setup cycle %s",
+            k, stream, place, meeting_note(distance), crossing, crossed_clear_cycle, data[k],
+            expected, bit_trace(trace, write_access_cycle));
+      end
+    end
+    clear_interrupts();
+  endtask
+
+  // Switch the output ring of the stream in service
+  task automatic pulse_switch(input ring_cfg_t fields);
+    cb.dma_ring_switch <= 1'b1;
+    cb.dma_ring_fields <= fields;
+    @(cb);
+    cb.dma_ring_switch <= 1'b0;
+  endtask
+
+  // Write one to RING_SWITCH with a new switch in the cycles around the clear
+  task automatic test_switch_clear_meets_switch();
+    ring_cfg_t        rings                                [2];
+    int               stream = $urandom_range(STREAMS - 1);
+    int               turn = 0;
+    logic      [31:0] data;
+    $display("[regs] RING_SWITCH clear meets a switch, stream %0d", stream);
+    clear_interrupts();
+    for (int index = 0; index < 2; index++) begin
+      rings[index].base   = 64'h0000_0040_0000_0000 + (64'(index) << 20);
+      rings[index].slots  = 16'(4 + index);
+      rings[index].stride = (min_stride_bytes() + 255) & ~32'hff;
+    end
+
+    // Take RING_SWITCH from the output ring state, and adopt a first ring without a switch
+    cb.ring_switch <= '0;
+    cb.dma_ring_on <= 1'b1;
+    cb.dma_ring_stream <= STREAM_W'(stream);
+    cb.dma_ring_select <= MAX_STREAMS'(1) << stream;
+    @(cb);
+    pulse_switch(rings[0]);
+    idle(2);
+    apb_read(offset("RING_STATUS", stream), data);
+    check(get("RING_STATUS_SWITCH", data) == 0, "RING_SWITCH after the first ring was adopted");
+    expect_read(offset("INT_STATUS"), 0, "no cause after the first ring was adopted");
+
+    for (int round = 0; round < 3; round++) begin
+      for (int distance = -1; distance <= 2; distance++) begin
+        bit     trace      [longint];
+        longint seen;
+        bit     expected;
+        bit     switch_bit;
+        string  place;
+        turn = 1 - turn;
+
+        // Switch in cycle s, with the bit clear before
+        fork
+          begin
+            repeat (access_wait(distance)) @(cb);
+            apb_write(offset("RING_STATUS", stream), put("RING_STATUS_SWITCH", 1));
+          end
+          begin
+            repeat (event_wait(distance)) @(cb);
+            pulse_switch(rings[turn]);
+          end
+          repeat (12) begin
+            @(cb);
+            trace[cb.cycle] = cb.dma_switch_status[stream];
+          end
+        join
+        seen = switch_cycle - write_access_cycle;
+        place = cycle_place(seen);
+
+        // The clear reaches the output one cycle after the access phase and loses to a switch there
+        expected = distance >= 1;
+        apb_read(offset("RING_STATUS", stream), data);
+        switch_bit = 1'(get("RING_STATUS_SWITCH", data));
+        check(seen == distance, {"switch ", place, ", planned ", cycle_place(distance)});
+        check(switch_clear_cycle == write_access_cycle + 1 && switch_clear_seen[stream],
+              "switch_clear_o in the cycle after the access phase");
+        check(switch_clear_seen == MAX_STREAMS'(1) << stream, "switch_clear_o of the stream only");
+        check(switch_bit == expected, $sformatf(
+              "RING_SWITCH with the switch %s: %0d, expected %0d", place, switch_bit, expected));
+        expect_read(offset("INT_STATUS"), put("INT_STATUS_RING_SWITCH", 1), "RING_SWITCH cause");
+        $display(
+            "[regs] RING_SWITCH of stream %0d, switch %s%s (cycle %0d, clear in %0d): %0d, expected %0d, bit from the setup cycle %s",
+            stream, place, meeting_note(seen), switch_cycle, switch_clear_cycle, switch_bit,
+            expected, bit_trace(trace, write_access_cycle));
+        clear_interrupts();
+
+        // Clear a bit that the switch left set
+        if (switch_bit) begin
+          apb_write(offset("RING_STATUS", stream), put("RING_STATUS_SWITCH", 1));
+          idle(1);
+          apb_read(offset("RING_STATUS", stream), data);
+          check(get("RING_STATUS_SWITCH", data) == 0, "RING_SWITCH after its clear");
+        end
+      end
+    end
+    cb.dma_ring_on <= 1'b0;
+    @(cb);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
 
   initial begin
     int unsigned seed;
@@ -1958,6 +2365,9 @@ module tb_regs #(
     test_stats();
     test_stats_read_timing();
     test_stats_fill_timing();
+    test_counter_read_meets_event();
+    test_crossed_clear_meets_crossing();
+    test_switch_clear_meets_switch();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "register tests failed");
