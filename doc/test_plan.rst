@@ -422,7 +422,8 @@ that no test checks is marked none, with the reason.
    * - A switch meeting a clear of ``RING_SWITCH`` keeps the bit, and a switch meeting a consumer write
        restarts the index at 0
      - Ring change, Meeting requests
-     - none. The cycle of a switch is not visible at the ports.
+     - ``regs`` (case ``RING_SWITCH clear meets a switch``) for the clear. None for the consumer write,
+       because the cycle of a switch is not visible at the ports.
    * - Reset empties the queue, forgets the rings and abandons bursts in flight
      - Output, Reset
      - ``top_reset``, ``top_reset_busy``, ``dma_dvd_128``
@@ -492,7 +493,7 @@ that no test checks is marked none, with the reason.
      - ``regs``
    * - A counter read meeting an increment returns the value before it
      - Meeting requests
-     - none. The cycle of a counter event is not visible at the ports.
+     - ``regs`` (case ``counter read meets its event``), every counter
    * - The timebase reads zero in the first cycle after reset and counts every cycle
      - Timebase
      - every record, ``regs``
@@ -520,7 +521,7 @@ that no test checks is marked none, with the reason.
      - ``regs``
    * - A clear of STAT_CROSSED meeting a crossing leaves the bit set
      - Statistics, Meeting requests
-     - none. ``regs`` clears the bits between records only.
+     - ``regs`` (case ``STAT_CROSSED clear meets a crossing``)
    * - The logic leaves reset on the second edge after ``rst_ni`` rises, and no transfer is taken in reset
      - Reset
      - ``top_reset``, ``top_reset_busy``, ``top_first_cycle``
