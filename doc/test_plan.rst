@@ -427,7 +427,8 @@ that no test checks is marked none, with the reason.
        ``switch_clear_after_ring_switch`` for the clear and ``consumer_write_before_ring_switch``,
        ``consumer_write_at_ring_switch`` and ``consumer_write_after_ring_switch`` for the consumer
        write. The switch cycle is the cycle of the stream's ``ring_reached_o`` pulse, which the top
-       level cannot see.
+       level cannot see. ``regs`` (case ``RING_SWITCH clear meets a switch``) checks the clear through
+       the register block as well.
    * - Reset empties the queue, forgets the rings and abandons bursts in flight
      - Output, Reset
      - ``top_reset``, ``top_reset_busy``, ``dma_dvd_128``
@@ -497,7 +498,7 @@ that no test checks is marked none, with the reason.
      - ``regs``
    * - A counter read meeting an increment returns the value before it
      - Meeting requests
-     - none. The cycle of a counter event is not visible at the ports.
+     - ``regs`` (case ``counter read meets its event``), every counter
    * - The timebase reads zero in the first cycle after reset and counts every cycle
      - Timebase
      - every record, ``regs``
@@ -525,7 +526,7 @@ that no test checks is marked none, with the reason.
      - ``regs``
    * - A clear of STAT_CROSSED meeting a crossing leaves the bit set
      - Statistics, Meeting requests
-     - none. ``regs`` clears the bits between records only.
+     - ``regs`` (case ``STAT_CROSSED clear meets a crossing``)
    * - The logic leaves reset on the second edge after ``rst_ni`` rises, and no transfer is taken in reset
      - Reset
      - ``top_reset``, ``top_reset_busy``, ``top_first_cycle``

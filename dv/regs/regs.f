@@ -10,4 +10,5 @@ rtl/dnd_regs_config.sv
 rtl/dnd_regs_decode.sv
 rtl/dnd_regs_read.sv
 rtl/dnd_regs.sv
+rtl/dnd_dma_ring.sv
 dv/regs/tb_regs.sv
