@@ -1584,7 +1584,8 @@ Where a case is not listed, the two requests touch different state and their ord
      - The check uses the value before the write
    * - A consumer index write and a ring switch of the stream
      - The switch wins and the consumer index restarts at 0
-   * - A write of one to ``RING_SWITCH`` and a new switch of the stream
+   * - A write of one to ``RING_SWITCH`` and a new switch of the stream in the cycle after the access
+       phase, in which the clear acts
      - The bit stays set
    * - A commit that changes a stream's ring and the first beat of a block of that stream
      - The commit waits for the block's ``tlast``. If the block gets a record and so carries the
@@ -1593,7 +1594,8 @@ Where a case is not listed, the two requests touch different state and their ord
      - The block captures nothing, so the change stays uncaptured and can still be replaced
    * - A write of one to an interrupt status bit and a new event of that cause
      - The bit stays set
-   * - A write of one to a ``STAT_CROSSED`` bit and a new crossing
+   * - A write of one to a ``STAT_CROSSED`` bit and a new crossing in the cycle after the access phase,
+       in which the clear acts
      - The bit stays set
    * - A counter read and an event that increments the counter
      - The read returns the value before the increment
