@@ -368,6 +368,30 @@ module dnd_pass_scheduler #(
     end
   end
 
+  // Keep the hand-off failures of a raw block
+  // The store flags follow decode_bank_o, which changes at the start edge, so they are sampled one
+  // cycle later. Nothing writes the bank before the first later-pass result, so they are still the
+  // hand-off flags then.
+  logic    started_q;
+  bitmap_t row_handoff_q;
+  bitmap_t col_handoff_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= state_q == SCHED_IDLE && start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (started_q) begin
+      row_handoff_q <= raw_q ? (row_nonzero_i | row_lost_i) & ROW_MASK : '0;
+      col_handoff_q <= raw_q ? col_nonzero_i & COL_MASK : '0;
+    end
+  end
+
+  // Count the final flags only
   always_ff @(posedge clk_i) begin
     for (int group = 0; group < GROUPS; group++) begin
       row_group_q[group] <= GROUP_COUNT_W'($countones(row_failed_q[group*GROUP_BITS+:GROUP_BITS]));
@@ -433,8 +457,8 @@ module dnd_pass_scheduler #(
     completion_o.buffer                       = buffer_q;
     completion_o.dropped                      = 1'b0;
     completion_o.decode_time                  = now_i;
-    completion_o.row_failed                   = row_failed_q;
-    completion_o.col_failed                   = col_failed_q;
+    completion_o.row_failed                   = row_failed_q | row_handoff_q;
+    completion_o.col_failed                   = col_failed_q | col_handoff_q;
     completion_o.stats.rows_first_pass_errors = first_errors_q;
     completion_o.stats.rows_uncorrectable     = STAT_W'(row_total_q);
     completion_o.stats.cols_uncorrectable     = STAT_W'(col_total_q);
@@ -488,6 +512,46 @@ module dnd_pass_scheduler #(
   a_no_job_while_idle :
   assert property (@(posedge clk_i) disable iff (in_reset)
     state_q == SCHED_IDLE |-> !job_valid_o && !read_pending_q);
+  // verilog_format: on
+
+  // Rows of the pass-1 failure list
+  bitmap_t listed_rows;
+
+  always_comb begin
+    listed_rows = '0;
+    for (int entry = 0; entry < MAX_PARITY; entry++) begin
+      if (counter_t'(entry) < previous_count_q) begin
+        listed_rows[previous_pos_q[entry]] = 1'b1;
+      end
+    end
+  end
+
+  // verilog_format: off
+  a_handoff_flags_hold_list :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    started_q |-> (listed_rows & ~(row_nonzero_i | row_lost_i)) == '0);
+
+  a_corrected_bitmaps_final :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    completion_valid_o && !raw_q |->
+      completion_o.row_failed == row_failed_q && completion_o.col_failed == col_failed_q);
+
+  a_raw_bitmaps_cover_final :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    completion_valid_o && raw_q |->
+      (completion_o.row_failed & row_failed_q) == row_failed_q
+      && (completion_o.col_failed & col_failed_q) == col_failed_q);
+
+  a_one_pass_bitmaps_final :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    completion_valid_o && passes_q == PASS_W'(1) |->
+      completion_o.row_failed == row_failed_q && completion_o.col_failed == col_failed_q);
+
+  a_counts_final_flags :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    completion_valid_o |->
+      int'(completion_o.stats.rows_uncorrectable) == $countones(row_failed_q)
+      && int'(completion_o.stats.cols_uncorrectable) == $countones(col_failed_q));
   // verilog_format: on
 `endif
 
