@@ -28,6 +28,8 @@ static uint8_t final_row_syndromes[DND_MAX_DIM][DND_MAX_PARITY];
 static uint8_t final_col_syndromes[DND_MAX_DIM][DND_MAX_PARITY];
 static uint8_t fail_rows[DND_MAX_DIM];
 static int fail_count;
+static uint8_t handoff_row_failed[DND_MAX_DIM];
+static uint8_t handoff_col_failed[DND_MAX_DIM];
 static uint64_t random_state;
 
 static int below(int limit) {
@@ -171,7 +173,20 @@ int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy
     column_syndromes(&first.corrected, col, first_col_syndromes[col]);
   }
 
-  dnd_decode_block(&geometry, &config, &framed, &final_state);
+  /* Failures at the hand-off, which the bitmaps of a raw block keep */
+  for (int row = 0; row < geometry.rows; row++) {
+    handoff_row_failed[row] = framed.lost[row] || first.word_state[1][row] != DND_WORD_ACCEPTED;
+  }
+  for (int col = 0; col < geometry.cols; col++) {
+    int nonzero = 0;
+    for (int lane = 0; lane < geometry.col_parity; lane++) nonzero |= first_col_syndromes[col][lane];
+    handoff_col_failed[col] = nonzero != 0;
+  }
+
+  /* Decode in corrected mode, because the counts and the final flags do not depend on the mode */
+  dnd_config_t final_config = config;
+  final_config.raw_mode = 0;
+  dnd_decode_block(&geometry, &final_config, &framed, &final_state);
   for (int row = 0; row < geometry.rows; row++) {
     dnd_word_syndromes(geometry.cols, geometry.row_parity, final_state.corrected.byte[row],
                        final_row_syndromes[row]);
@@ -249,12 +264,30 @@ int sched_ref_final_col_syndrome(int col, int lane) {
   return final_col_syndromes[col][lane];
 }
 
+/* Bitmaps of the record, which for a raw block also mark the failures at the hand-off */
 int sched_ref_row_failed(int row) {
-  return final_state.row_failed[row];
+  return final_state.row_failed[row] || (config.raw_mode && handoff_row_failed[row]);
 }
 
 int sched_ref_col_failed(int col) {
-  return final_state.col_failed[col];
+  return final_state.col_failed[col] || (config.raw_mode && handoff_col_failed[col]);
+}
+
+/* Rows and columns failed at the hand-off that no longer fail after the last pass */
+int sched_ref_cleared_rows(void) {
+  int count = 0;
+  for (int row = 0; row < geometry.rows; row++) {
+    count += handoff_row_failed[row] && !final_state.row_failed[row];
+  }
+  return count;
+}
+
+int sched_ref_cleared_cols(void) {
+  int count = 0;
+  for (int col = 0; col < geometry.cols; col++) {
+    count += handoff_col_failed[col] && !final_state.col_failed[col];
+  }
+  return count;
 }
 
 /* Which: 0 first-pass errors, 1 rows uncorrectable, 2 columns uncorrectable, 3 symbols, 4 erasures */

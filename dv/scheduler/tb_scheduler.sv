@@ -44,6 +44,8 @@ module tb_scheduler;
   import "DPI-C" function int sched_ref_row_failed(int row);
   import "DPI-C" function int sched_ref_col_failed(int col);
   import "DPI-C" function int sched_ref_final_stat(int which);
+  import "DPI-C" function int sched_ref_cleared_rows();
+  import "DPI-C" function int sched_ref_cleared_cols();
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -291,6 +293,7 @@ module tb_scheduler;
   longint ready_cycle = -1;
   int     worst_margin[MAX_PASSES+1] = '{default: 1 << 30};
   int     block_passes = 1;
+  bit     block_raw = 1'b0;
   int     completions = 0;
   int     timing_faults = 0;
 
@@ -394,12 +397,15 @@ module tb_scheduler;
     due_cycle = handoff_cycle + longint'(decode_latency(BUILD, passes)) - D0;
     ready_cycle = -1;
     block_passes = passes;
+    block_raw = raw;
     @(negedge clk);
     handoff_valid = 1'b0;
     handoff = '0;
   endtask
 
   // Wait for decode-complete and compare the block with the model
+  int raw_marked_blocks = 0;
+
   task automatic finish_block(string name);
     automatic completion_t seen;
     automatic int byte_errors = 0;
@@ -477,6 +483,15 @@ module tb_scheduler;
              name, longint'(cycle) - handoff_cycle + D0,
              ready_cycle < 0 ? 0 : int'(longint'(cycle) - ready_cycle),
              seen.stats.rows_uncorrectable, seen.stats.cols_uncorrectable);
+    if (block_raw) begin
+      automatic int marked_rows = $countones(seen.row_failed);
+      automatic int marked_cols = $countones(seen.col_failed);
+      $display("%s: raw bitmaps mark %0d rows and %0d columns", name, marked_rows, marked_cols);
+      if (marked_rows > int'(seen.stats.rows_uncorrectable)
+          || marked_cols > int'(seen.stats.cols_uncorrectable)) begin
+        raw_marked_blocks++;
+      end
+    end
   endtask
 
   // Watchdog, restarted by every completion
@@ -493,6 +508,11 @@ module tb_scheduler;
   localparam int POLICY_DEFAULT = 32'h0aa9;  // flags, then failed lists
   localparam int POLICY_ROW_FLAGS = 32'h0999;  // later row passes use their own flags
   localparam int POLICY_NONE = 32'h0000;
+
+  // Raw blocks by scenario: lost rows, a truncated block and rows too damaged for pass 1
+  localparam int RAW_BLOCKS = 12;
+  localparam int RAW_SCENARIO[RAW_BLOCKS] = '{3, 3, 3, 3, 3, 3, 6, 6, 6, 2, 2, 2};
+  localparam int RAW_PASSES[RAW_BLOCKS] = '{1, 2, 3, 4, 5, 6, 2, 3, 5, 2, 4, 6};
 
   initial begin
     automatic int policies[3] = '{POLICY_DEFAULT, POLICY_ROW_FLAGS, POLICY_NONE};
@@ -546,6 +566,27 @@ module tb_scheduler;
       end
       expected_blocks = BLOCKS;
 
+      // Raw blocks with rows lost, missing or failed at the hand-off
+      $display("raw blocks with failures at the hand-off");
+      for (int index = 0; index < RAW_BLOCKS; index++) begin
+        automatic int scenario = RAW_SCENARIO[index];
+        automatic int passes = RAW_PASSES[index];
+        automatic int policy = policies[index % 3];
+        automatic int phase = (index % 4 == 1) ? -1 : (index * 37) % COLS;
+        automatic string name = $sformatf("raw block %0d (scenario %0d, %0d passes, phase %0d)",
+                                          index, scenario, passes, phase);
+        start_block(BLOCKS + 2 + index, scenario, passes, 1'b1, policy, phase);
+        if (passes > 1) begin
+          check(sched_ref_cleared_rows() > 0,
+                $sformatf("%s: no row failed at the hand-off is cleared by a later pass", name));
+        end
+        $display("%s: %0d rows and %0d columns cleared after the hand-off", name,
+                 sched_ref_cleared_rows(), sched_ref_cleared_cols());
+        finish_block(name);
+        expected_blocks++;
+        repeat ($urandom_range(1, 40)) @(negedge clk);
+      end
+
       // Reset in the middle of a decode, then decode one more block from the first cycle after it
       $display("reset during a decode");
       start_block(BLOCKS, 2, 4, 1'b0, POLICY_DEFAULT, -1);
@@ -572,6 +613,7 @@ module tb_scheduler;
                                        store_faults));
     check(first_returned == first_offered, $sformatf("%0d pass-1 rows offered, %0d returned",
                                                      first_offered, first_returned));
+    $display("%0d raw blocks with bitmaps beyond the final flags", raw_marked_blocks);
     for (int passes = 1; passes <= MAX_PASSES; passes++) begin
       if (worst_margin[passes] < (1 << 30)) begin
         $display("worst completion margin with %0d passes: %0d cycles", passes,
