@@ -372,9 +372,9 @@ module dnd_pass_scheduler #(
   // The store flags follow decode_bank_o, which changes at the start edge, so they are sampled one
   // cycle later. Nothing writes the bank before the first later-pass result, so they are still the
   // hand-off flags then.
-  logic    started_q;
-  bitmap_t row_handoff_q;
-  bitmap_t col_handoff_q;
+  logic                  started_q;
+  logic [BUILD.rows-1:0] row_handoff_q;
+  logic [BUILD.cols-1:0] col_handoff_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -386,8 +386,8 @@ module dnd_pass_scheduler #(
 
   always_ff @(posedge clk_i) begin
     if (started_q) begin
-      row_handoff_q <= raw_q ? (row_nonzero_i | row_lost_i) & ROW_MASK : '0;
-      col_handoff_q <= raw_q ? col_nonzero_i & COL_MASK : '0;
+      row_handoff_q <= raw_q ? row_nonzero_i[BUILD.rows-1:0] | row_lost_i[BUILD.rows-1:0] : '0;
+      col_handoff_q <= raw_q ? col_nonzero_i[BUILD.cols-1:0] : '0;
     end
   end
 
@@ -457,8 +457,8 @@ module dnd_pass_scheduler #(
     completion_o.buffer                       = buffer_q;
     completion_o.dropped                      = 1'b0;
     completion_o.decode_time                  = now_i;
-    completion_o.row_failed                   = row_failed_q | row_handoff_q;
-    completion_o.col_failed                   = col_failed_q | col_handoff_q;
+    completion_o.row_failed                   = row_failed_q | bitmap_t'(row_handoff_q);
+    completion_o.col_failed                   = col_failed_q | bitmap_t'(col_handoff_q);
     completion_o.stats.rows_first_pass_errors = first_errors_q;
     completion_o.stats.rows_uncorrectable     = STAT_W'(row_total_q);
     completion_o.stats.cols_uncorrectable     = STAT_W'(col_total_q);
