@@ -602,6 +602,22 @@ through the engine like any row, is rejected, changes nothing and counts as fail
 decoding bank are cleared in the barrier cycle of a column pass that ended with at most ``ROW_PARITY``
 failed columns, so the first job of the next row pass and a final bitmap capture both see them cleared.
 
+Record bitmaps
+~~~~~~~~~~~~~~
+
+The counts ``rows_uncorrectable`` and ``cols_uncorrectable`` are always the populations of the bitmaps
+captured in the settle cycle. A raw block holds the bytes as received, so its record must also mark what
+was failed at the hand-off (interface specification, section Bitmaps and counts). For a raw block the
+scheduler keeps a second pair of bitmaps, row nonzero or lost and column nonzero, taken from the store
+flags in the cycle after the hand-off. It cannot take them in the hand-off cycle itself, because the flags
+follow ``decode_bank_o``, which changes at that edge. No later-pass result reaches the store that early.
+For a corrected block the second pair is cleared.
+
+The completion carries the OR of the two pairs, and the counts are taken from the settle capture alone.
+In a one-pass block both pairs hold the same flags. The second pair is sized to the geometry and adds
+390 flops in the default build. The OR is the only gate between the flops and the completion, and the
+scheduler alone synthesizes with +890 ps of setup slack (``make synth SYNTH_TOP=dnd_pass_scheduler``).
+
 Decode-complete timer
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -839,7 +855,9 @@ Each module ends with concurrent assertions and elaboration checks of its parame
   force-failed word carries no fixes.
 * Scheduler and corrector. Results arrive in issue order, job erasures fit the parity count, fix positions
   ascend inside the codeword, correction windows do not overlap, and all passes and count has finished when
-  decode-complete fires.
+  decode-complete fires. The rows of the pass-1 failure list are set in the flags at the hand-off. The
+  bitmaps of a corrected or one-pass block equal the settle capture, those of a raw block contain it, and
+  the counts are its populations.
 * DMA. Bursts stay inside a 4 KB page and are beat aligned, outstanding bursts stay within eight, responses
   are expected and carry ID 0, each buffer has one queue entry, and the slot address equals
   ``base + producer * stride``.
