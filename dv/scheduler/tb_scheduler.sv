@@ -403,9 +403,10 @@ module tb_scheduler;
     handoff = '0;
   endtask
 
-  // Wait for decode-complete and compare the block with the model
+  // Raw blocks whose bitmaps mark more than the counts
   int raw_marked_blocks = 0;
 
+  // Wait for decode-complete and compare the block with the model
   task automatic finish_block(string name);
     automatic completion_t seen;
     automatic int byte_errors = 0;
