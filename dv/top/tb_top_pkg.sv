@@ -58,6 +58,17 @@ package tb_top_pkg;
   import "DPI-C" function int tb_trace_row_roots(input int row, output int reg_length, output int degree,
                                                  output int roots_valid);
 
+  // Row placement against the block as sent
+  import "DPI-C" function void tb_place_keep(input int id);
+  import "DPI-C" function int tb_place_frame(input int id, input int raw_mode, input int passes);
+  import "DPI-C" function int tb_place_rows_received();
+  import "DPI-C" function int tb_place_row_lost(input int row);
+  import "DPI-C" function int tb_place_stored_source(input int id, input int row);
+  import "DPI-C" function int tb_place_model_source(input int id, input int row);
+  import "DPI-C" function int tb_place_delivered_source(input int id, input longint slot_address, input int row);
+  import "DPI-C" function int tb_place_row_failed(input int handoff_state, input int row);
+  import "DPI-C" function int tb_place_col_failed(input int handoff_state, input int col);
+
   // Configuration
   import "DPI-C" function void tb_cfg_enable(input int on);
   import "DPI-C" function void tb_cfg_raw(input int on);

@@ -489,6 +489,106 @@ int tb_trace_row_roots(int row, int *reg_length, int *degree, int *roots_valid) 
   return solver.root_count;
 }
 
+/* Row placement by framing, against the block as sent */
+
+static dnd_matrix_t *sent_rows[MAX_BLOCKS];
+static dnd_framed_t placed_framed;
+static dnd_decoded_t placed_decoded;
+static dnd_decoded_t placed_handoff;
+static dnd_config_t placed_config;
+static uint8_t placed_data[DND_MAX_DIM * DND_MAX_DIM];
+static int placed_raw;
+
+/* Keep the bytes of a block before its framing faults are applied */
+void tb_place_keep(int id) {
+  const dnd_stream_t *stream = block_at(id);
+  if (!sent_rows[id]) sent_rows[id] = (dnd_matrix_t *)malloc(sizeof(dnd_matrix_t));
+  if (!sent_rows[id]) {
+    fprintf(stderr, "top_dpi: out of memory\n");
+    exit(2);
+  }
+  for (int row = 0; row < geometry->rows; row++) {
+    for (int col = 0; col < geometry->cols; col++) {
+      sent_rows[id]->byte[row][col] = stream->beat[dnd_stream_index(geometry, row, col)].data;
+    }
+  }
+}
+
+/* Sent row that a row of bytes holds, or -1 when no sent row fills half of it */
+static int sent_source(int id, const uint8_t *bytes, int cols, int guess) {
+  int best = -1;
+  int best_count = 0;
+  for (int pass = 0; pass < 2 && best < 0; pass++) {
+    for (int row = 0; row < geometry->rows; row++) {
+      int count = 0;
+      if (pass == 0 && row != guess) continue;
+      for (int col = 0; col < cols; col++) count += bytes[col] == sent_rows[id]->byte[row][col];
+      if (2 * count >= cols && count > best_count) {
+        best = row;
+        best_count = count;
+      }
+    }
+  }
+  return best;
+}
+
+/* Frame and decode a block as it stands, with the captured mode and pass count, and return the rows
+   that its data holds */
+int tb_place_frame(int id, int raw_mode, int passes) {
+  if (!sent_rows[id]) {
+    fprintf(stderr, "top_dpi: block %d has no kept rows\n", id);
+    exit(2);
+  }
+  placed_config = system_model.active;
+  placed_config.raw_mode = raw_mode;
+  placed_config.passes = passes;
+  placed_raw = raw_mode;
+  dnd_frame(geometry, block_at(id), &placed_framed);
+  dnd_decode_block(geometry, &placed_config, &placed_framed, &placed_decoded);
+  placed_config.passes = 1;
+  dnd_decode_block(geometry, &placed_config, &placed_framed, &placed_handoff);
+  dnd_delivered(geometry, raw_mode, &placed_framed, &placed_decoded, placed_data);
+  return raw_mode ? geometry->rows : dnd_data_rows(geometry);
+}
+
+int tb_place_rows_received(void) {
+  return placed_framed.rows_received;
+}
+
+int tb_place_row_lost(int row) {
+  return placed_framed.lost[row];
+}
+
+/* Sent row that the model stores at a row, before any pass */
+int tb_place_stored_source(int id, int row) {
+  return sent_source(id, placed_framed.stored.byte[row], geometry->cols, row);
+}
+
+/* Sent row that the model delivers at a data row */
+int tb_place_model_source(int id, int row) {
+  const int cols = placed_raw ? geometry->cols : dnd_data_cols(geometry);
+  return sent_source(id, &placed_data[(size_t)row * (size_t)cols], cols, row);
+}
+
+/* Sent row that the design delivered at a data row of the slot */
+int tb_place_delivered_source(int id, long long slot_address, int row) {
+  uint8_t bytes[DND_MAX_DIM];
+  const int cols = placed_raw ? geometry->cols : dnd_data_cols(geometry);
+  for (int col = 0; col < cols; col++) {
+    bytes[col] = memory_read((uint64_t)slot_address + (uint64_t)row * (uint64_t)cols + (uint64_t)col);
+  }
+  return sent_source(id, bytes, cols, row);
+}
+
+/* Failed rows and columns after the last pass (0), and at the hand-off (1) */
+int tb_place_row_failed(int handoff_state, int row) {
+  return handoff_state ? placed_handoff.row_failed[row] : placed_decoded.row_failed[row];
+}
+
+int tb_place_col_failed(int handoff_state, int col) {
+  return handoff_state ? placed_handoff.col_failed[col] : placed_decoded.col_failed[col];
+}
+
 /* Configuration, mirrored in the model when the commit takes effect */
 
 void tb_cfg_enable(int on) {
