@@ -156,6 +156,13 @@ TOP_SEED_random_truncated_and_long_blocks := 1
 TOP_SEED_random_truncated_and_long_blocks_seed3 := 3
 TOP_TEST_random_truncated_and_long_blocks_seed3 := random_truncated_and_long_blocks
 TOP_RUNS += $(TOP_RUNS_RANDOM)
+
+# Random framing double faults, at two seeds that together run every pair of fault kinds
+TOP_RUNS_PAIRS := random_double_framing_faults random_double_framing_faults_seed2
+TOP_SEED_random_double_framing_faults := 1
+TOP_SEED_random_double_framing_faults_seed2 := 2
+TOP_TEST_random_double_framing_faults_seed2 := random_double_framing_faults
+TOP_RUNS += $(TOP_RUNS_PAIRS)
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
 

@@ -1323,6 +1323,7 @@ module tb #(
   `include "tb_top_rules.svh"
   `include "tb_top_random.svh"
   `include "tb_top_reset.svh"
+  `include "tb_top_framing_pairs.svh"
 
   // Watchdog
   initial begin
@@ -1421,7 +1422,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 7;
+  localparam int GROUPS = 8;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1479,6 +1480,14 @@ module tb #(
     bit found;
     @(group_start);
     run_reset_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_framing_pairs_test(group_test, found);
     group_found |= found;
     groups_done++;
   end
