@@ -680,6 +680,97 @@ In the second train of the run at seed 3, a block that runs 165 bytes past row 2
 dropped for ``ENGINE_BUSY`` and is dropped for ``NO_BANK`` at its first beat. The run therefore checks that
 COUNT_OVER_LENGTH also counts a block that is never stored.
 
+Random framing double faults
+----------------------------
+
+This test sends blocks that each carry two framing faults in the same row, and checks that the design
+places every row where the model places it. Each fault lies at byte ``k`` of row ``r`` as sent, where ``A``
+is the beat that carries or should carry the row's start mark.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Fault in row ``r``
+     - Byte ``k``
+   * - Inserted byte
+     - A random byte inserted before byte ``k``
+     - 1 to 181
+   * - Dropped byte
+     - Byte ``k`` dropped
+     - 1 to 181
+   * - Missing mark
+     - The start mark of row ``r`` itself removed, so row ``r - 1`` runs on into row ``r``
+     - 0
+   * - False mark
+     - A start mark on byte ``k``
+     - 2 to 136 or 137 to 180, half the time each
+   * - Cut row
+     - Row ``r`` cut to ``k`` bytes
+     - 1 to 136 or 137 to 181, half the time each
+   * - Repeated mark
+     - The start mark repeated on the byte after ``A`` or on the byte before the next row's mark
+     - 1 or 181
+
+The missing mark differs from the one in the single-fault test, so that row 0 can start without a mark
+and row 207 can lose its own mark. The test uses 19 pairs: the 15 pairs of two different kinds, and two
+inserted bytes, two dropped bytes, two false marks and two repeated marks. A row cannot lose its mark twice
+or be cut twice. The pairs are numbered in the order of the table, first kind ahead of second, from 0 (two
+inserted bytes) to 18 (two repeated marks). When one fault cuts the row, the other lies ahead of the cut,
+and two faults that are not insertions never fall on the same byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Tests
+     - Stimulus
+     - Checked
+   * - ``top_random_double_framing_faults`` (seed 1), ``top_random_double_framing_faults_seed2`` (seed 2)
+     - Twelve blocks over four streams at four passes, 3 to 64 idle cycles apart. Each block has errors and
+       flagged errors in up to 40 random rows, each row within ``2e + f <= 10``, and one pair of faults.
+       The blocks take the pairs in turn, seed 1 from pair 0 and seed 2 from pair 12, so the two seeds run
+       every pair. Blocks 1, 6 and 11 carry their pair in rows 0, 206 and 207 and the others in a random
+       row from 1 to 205. Blocks 3, 7 and 11 are raw, each mode committed while the block before is open.
+       AW and W are stalled half the time, and responses return within 256 cycles.
+     - The record and data against the model, as in every top-level test. The model keeps every row ahead
+       of row ``r - 1`` intact and in place. The rows received, the lost-rows flag, both bitmaps and the
+       sent row held by every delivered row equal the model's.
+
+The testbench keeps the bytes of each block as sent, before its faults. A stored or delivered row holds
+sent row ``i`` when at least half of its bytes equal those of row ``i``. A row that the model keeps intact
+but that holds another sent row, or no single one, is misplaced. Section Framing allows this for some
+pairs, for example a start mark repeated on either byte with an inserted byte, a missing mark with a row
+cut to fewer than 91 bytes, and a false mark 137 bytes or more into a row that is cut short a few bytes
+after it. When the design misplaces the same rows as the model, the test passes and prints the block, the
+pair and the rows misplaced. Any other difference fails the test. Its ``[case]`` lines give the marks
+around the faulted row as offsets from ``A``, the beat count, and the model's rows received, lost rows and
+bitmaps against those of the record.
+
+A raw block whose bitmaps differ from the model's only by rows and columns that were failed at the hand-off
+(section Bitmaps and counts of the interface specification) is reported on a line of its own.
+
+You can rerun one pair in a single block with the plusargs below, added to the command of the
+``run-top_random_double_framing_faults`` target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+pair_blocks=N``
+     - Sends ``N`` blocks instead of twelve
+   * - ``+pair=P``
+     - Gives every block pair ``P``
+   * - ``+pair_row=R``
+     - Places the pair in row ``R``
+   * - ``+pair_first_offset=K``, ``+pair_second_offset=K``
+     - Places the first or second fault of the pair at byte ``K``
+   * - ``+pair_errors=0``
+     - Leaves out the byte errors and erasure flags
+   * - ``+pair_raw=0``, ``+pair_raw=1``
+     - Sends every block in corrected or in raw mode
+
 Resets under traffic
 --------------------
 
