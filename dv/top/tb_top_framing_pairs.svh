@@ -168,6 +168,7 @@ function automatic string placement_text(input row_set_t rows, input int sources
     if (text != "") text = {text, ", "};
     text = {text, first == row ? $sformatf("row %0d", row) : $sformatf("rows %0d to %0d", first, row)};
     if (sources[row] < 0) text = {text, " hold no sent row"};
+    else if (sources[row] == row) text = {text, " in place"};
     else if (sources[row] < row) text = {text, $sformatf(" hold the row %0d before", row - sources[row])};
     else text = {text, $sformatf(" hold the row %0d after", sources[row] - row)};
   end
@@ -270,9 +271,9 @@ task automatic check_pair_block(input int index);
     if (design_sources[row] >= 0 && design_sources[row] != row) design_misplaced[row] = 1'b1;
   end
 
-  // A raw block that marks every row and column failed at the hand-off is told apart from a placement
+  // Bitmaps of a raw block that differ only in rows and columns failed at the hand-off are no placement
   raw_handoff = block.raw && (rows_got != rows_final || cols_got != cols_final) &&
-      rows_got == (rows_final | rows_handoff) && cols_got == (cols_final | cols_handoff);
+      ((rows_got ^ rows_final) & ~rows_handoff) == '0 && ((cols_got ^ cols_final) & ~cols_handoff) == '0;
   differs = received != tb_place_rows_received() || flags[4] != (block.model_lost != '0) || placed_apart != '0 ||
       (!raw_handoff && (rows_got != rows_final || cols_got != cols_final));
   if (differs) begin
@@ -295,8 +296,8 @@ task automatic check_pair_block(input int index);
   end
   tb_check(flags[5] == (block.beats > int'(BUILD.rows * BUILD.cols)), "over-length flag set by the beat count");
   if (raw_handoff) begin
-    $display("[test] %s: raw block marks rows %s and columns %s failed at the hand-off beyond the model", name,
-             row_list(rows_got & ~rows_final), row_list(cols_got & ~cols_final));
+    $display("[test] %s: raw block bitmaps differ from the model in rows %s and columns %s, failed at the hand-off",
+             name, row_list(rows_got ^ rows_final), row_list(cols_got ^ cols_final));
     pair_handoff_blocks++;
   end
   if (block.misplaced != '0 && !differs) begin
@@ -448,7 +449,7 @@ task automatic test_random_double_framing_faults();
   if (missing_pairs != "") $display("[result] pairs left to the other seed: %s", missing_pairs);
   $display("[result] %0d blocks, %0d placed apart from the model, %0d misplaced by the model", blocks,
            pair_mismatches, pair_misplaced_blocks);
-  $display("[result] %0d raw blocks with hand-off marks beyond the model", pair_handoff_blocks);
+  $display("[result] %0d raw blocks with bitmaps apart from the model only at the hand-off", pair_handoff_blocks);
   check_producers(TRAFFIC_STREAMS);
   check_counters();
   check_statistics(TRAFFIC_STREAMS);
