@@ -735,7 +735,8 @@ and two faults that are not insertions never fall on the same byte.
        AW and W are stalled half the time, and responses return within 256 cycles.
      - The record and data against the model, as in every top-level test. The model keeps every row ahead
        of row ``r - 1`` intact and in place. The rows received, the lost-rows flag, both bitmaps and the
-       sent row held by every delivered row equal the model's.
+       sent row held by every delivered row equal the model's, and the over-length flag follows the beat
+       count.
 
 The testbench keeps the bytes of each block as sent, before its faults. A stored or delivered row holds
 sent row ``i`` when at least half of its bytes equal those of row ``i``. A row that the model keeps intact
@@ -748,7 +749,8 @@ around the faulted row as offsets from ``A``, the beat count, and the model's ro
 bitmaps against those of the record.
 
 A raw block whose bitmaps differ from the model's only by rows and columns that were failed at the hand-off
-(section Bitmaps and counts of the interface specification) is reported on a line of its own.
+(section Bitmaps and counts of the interface specification) is reported on a line of its own, apart from
+the placements. The model comparison still fails for it.
 
 You can rerun one pair in a single block with the plusargs below, added to the command of the
 ``run-top_random_double_framing_faults`` target:
