@@ -234,6 +234,13 @@ Stray bytes without a mark ahead of the row 0 mark cost row 0 only when there ar
 91 bytes on, they cannot be told from a row 0 that was cut short and lost its mark. The row 0 mark then
 opens row 1, and every later row is stored one row late.
 
+Two faults in one row can shift the later rows as well. Examples are a repeated start mark on the byte
+after ``A`` or on byte 181 together with an inserted byte, a false mark 150 bytes into a row with the next
+mark 30 bytes late, a false mark from byte 137 on with the row cut a few bytes later, and a missing mark
+together with a row cut to fewer than 91 bytes, which stores the later rows one row early. The shifted rows
+are valid row codewords and are not reported failed, but their bytes do not fit the columns, so the
+columns that hold them fail (section Delivered bytes).
+
 Each byte is stored at byte offset ``r * 182 + c`` of the block. Positions that received no byte hold
 zero. Lost rows therefore hold whatever bytes reached them and zeros elsewhere.
 
