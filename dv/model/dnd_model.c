@@ -221,6 +221,7 @@ void dnd_stream_append(dnd_stream_t *stream, uint8_t data, uint8_t user) {
   stream->beat[stream->count].data = data;
   stream->beat[stream->count].user = user;
   stream->beat[stream->count].last = 0;
+  stream->beat[stream->count].position = -1;
   stream->count++;
 }
 
@@ -230,6 +231,7 @@ void dnd_stream_from_block(const dnd_geometry_t *geometry, const dnd_matrix_t *b
   for (int row = 0; row < geometry->rows; row++) {
     for (int col = 0; col < geometry->cols; col++) {
       dnd_stream_append(stream, block->byte[row][col], col == 0 ? DND_TUSER_ROW_START : 0);
+      stream->beat[stream->count - 1].position = dnd_stream_index(geometry, row, col);
     }
   }
   dnd_stream_close(stream);
@@ -273,6 +275,7 @@ void dnd_stream_insert(dnd_stream_t *stream, int index, uint8_t data, uint8_t us
   stream->beat[index].data = data;
   stream->beat[index].user = user;
   stream->beat[index].last = 0;
+  stream->beat[index].position = -1;
   stream->count++;
   dnd_stream_close(stream);
 }
@@ -466,8 +469,12 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
   uint8_t syndromes[DND_MAX_PARITY];
   uint8_t erasures[DND_MAX_DIM];
   dnd_word_result_t result;
+  uint8_t handoff_rows[DND_MAX_DIM];
+  uint8_t handoff_cols[DND_MAX_DIM];
 
   memset(decoded, 0, sizeof(*decoded));
+  memset(handoff_rows, 0, sizeof(handoff_rows));
+  memset(handoff_cols, 0, sizeof(handoff_cols));
   memcpy(&decoded->corrected, &framed->stored, sizeof(dnd_matrix_t));
   memcpy(lost, framed->lost, sizeof(lost));
 
@@ -529,6 +536,16 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
       memcpy(failed_rows, new_failed_rows, (size_t)new_failed);
       failed_row_count = new_failed;
       decoded->pass_failures[pass] = new_failed;
+
+      // Keep what failed at the hand-off for the bitmaps of a raw block
+      if (pass == 1 && config->raw_mode) {
+        for (int index = 0; index < new_failed; index++) handoff_rows[new_failed_rows[index]] = 1;
+        for (int col = 0; col < cols; col++) {
+          column_of(geometry, &decoded->corrected, col, word);
+          dnd_word_syndromes(rows, geometry->col_parity, word, syndromes);
+          handoff_cols[col] = !syndromes_zero(syndromes, geometry->col_parity);
+        }
+      }
     } else {
       int use_failed = policy == DND_ERASE_FAILED && failed_row_count <= geometry->col_parity;
       int new_failed = 0;
@@ -561,17 +578,19 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
     }
   }
 
-  // Bitmaps of the delivered block
+  // Bitmaps of the delivered block, and in raw mode also what failed at the hand-off
   for (int row = 0; row < rows; row++) {
     dnd_word_syndromes(cols, geometry->row_parity, decoded->corrected.byte[row], syndromes);
-    decoded->row_failed[row] = lost[row] || !syndromes_zero(syndromes, geometry->row_parity);
-    decoded->stats.rows_uncorrectable += decoded->row_failed[row];
+    const int failed = lost[row] || !syndromes_zero(syndromes, geometry->row_parity);
+    decoded->row_failed[row] = (uint8_t)(failed || handoff_rows[row]);
+    decoded->stats.rows_uncorrectable += failed;
   }
   for (int col = 0; col < cols; col++) {
     column_of(geometry, &decoded->corrected, col, word);
     dnd_word_syndromes(rows, geometry->col_parity, word, syndromes);
-    decoded->col_failed[col] = !syndromes_zero(syndromes, geometry->col_parity);
-    decoded->stats.cols_uncorrectable += decoded->col_failed[col];
+    const int failed = !syndromes_zero(syndromes, geometry->col_parity);
+    decoded->col_failed[col] = (uint8_t)(failed || handoff_cols[col]);
+    decoded->stats.cols_uncorrectable += failed;
   }
 }
 
@@ -592,6 +611,65 @@ void dnd_delivered(const dnd_geometry_t *geometry, int raw_mode, const dnd_frame
   for (int row = 0; row < dnd_data_rows(geometry); row++) {
     for (int col = 0; col < dnd_data_cols(geometry); col++) out[index++] = decoded->corrected.byte[row][col];
   }
+}
+
+/* Positions that a byte reached, as received, for the raw comparison */
+static uint8_t received_byte[DND_MAX_DIM * DND_MAX_DIM];
+static uint8_t received_any[DND_MAX_DIM * DND_MAX_DIM];
+
+int dnd_check_delivered(const dnd_geometry_t *geometry, int raw_mode, const uint8_t *sent,
+                        const dnd_stream_t *stream, const uint8_t *written, const uint8_t *row_failed,
+                        const uint8_t *col_failed, dnd_delivered_check_t *check) {
+  const int rows = raw_mode ? geometry->rows : dnd_data_rows(geometry);
+  const int cols = raw_mode ? geometry->cols : dnd_data_cols(geometry);
+  const size_t positions = (size_t)geometry->rows * (size_t)geometry->cols;
+
+  memset(check, 0, sizeof(*check));
+  check->first_row = -1;
+  check->first_col = -1;
+
+  // Collect the byte received at each position
+  if (raw_mode) {
+    memset(received_any, 0, positions);
+    for (int index = 0; index < stream->count; index++) {
+      const int position = stream->beat[index].position;
+      if (position < 0 || (size_t)position >= positions) continue;
+      received_byte[position] = stream->beat[index].data;
+      received_any[position] = 1;
+    }
+  }
+
+  // Compare every written byte, and let a difference pass only in a failed row or column
+  for (int row = 0; row < rows; row++) {
+    for (int col = 0; col < cols; col++) {
+      const int position = dnd_stream_index(geometry, row, col);
+      const int got = written[row * cols + col];
+      int expected = sent[position];
+      if (raw_mode) expected = received_any[position] ? received_byte[position] : -1;
+      if (got == expected) continue;
+      check->bytes_differ++;
+      if (row_failed[row] || col_failed[col]) continue;
+      if (!check->unreported) {
+        check->first_row = row;
+        check->first_col = col;
+        check->first_written = got;
+        check->first_expected = expected;
+      }
+      check->unreported++;
+    }
+  }
+  return check->unreported;
+}
+
+/* Summary line of the check, which the test runner looks for in the log of a known failure */
+void dnd_delivered_summary(int blocks, long bytes_differ, long unreported) {
+  if (unreported) {
+    printf("[delivered] %d blocks checked, %ld bytes differ, %ld of them in rows and columns not marked failed\n",
+           blocks, bytes_differ, unreported);
+  } else {
+    printf("[delivered] %d blocks checked, %ld bytes differ, all in failed rows or columns\n", blocks, bytes_differ);
+  }
+  fflush(stdout);
 }
 
 /* Status record, byte k holds bits 8k+7..8k of the packed struct */

@@ -99,10 +99,12 @@ void dnd_block_encode(const dnd_geometry_t *geometry, dnd_matrix_t *block);
 /* Byte stream as the demodulator sends it */
 enum { DND_TUSER_ERASURE = 1, DND_TUSER_ROW_START = 2 };
 
+/* Position is row * cols + col in the block as sent, or -1 for a byte that belongs to no position */
 typedef struct {
   uint8_t data;
   uint8_t user;
   uint8_t last;
+  int position;
 } dnd_beat_t;
 
 typedef struct {
@@ -173,6 +175,21 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
 size_t dnd_delivered_bytes(const dnd_geometry_t *geometry, int raw_mode);
 void dnd_delivered(const dnd_geometry_t *geometry, int raw_mode, const dnd_framed_t *framed,
                    const dnd_decoded_t *decoded, uint8_t *out);
+
+/* Delivered bytes against the block as sent, with the failed rows and columns of its record */
+typedef struct {
+  int bytes_differ;
+  int unreported;
+  int first_row;
+  int first_col;
+  int first_written;
+  int first_expected;
+} dnd_delivered_check_t;
+
+int dnd_check_delivered(const dnd_geometry_t *geometry, int raw_mode, const uint8_t *sent,
+                        const dnd_stream_t *stream, const uint8_t *written, const uint8_t *row_failed,
+                        const uint8_t *col_failed, dnd_delivered_check_t *check);
+void dnd_delivered_summary(int blocks, long bytes_differ, long unreported);
 
 /* Status record */
 enum {

@@ -298,6 +298,50 @@ static void test_shortened_root(void) {
   check(refused == 73, "every single shortened-region root refused");
 }
 
+/* Delivered bytes */
+
+static uint8_t sent_bytes[DND_MAX_DIM * DND_MAX_DIM];
+static uint8_t delivered_out[DND_MAX_DIM * DND_MAX_DIM];
+static int delivered_blocks;
+static long delivered_differ;
+static long delivered_unreported;
+
+static void keep_sent_block(void) {
+  for (int row = 0; row < geo->rows; row++) memcpy(&sent_bytes[row * geo->cols], block.byte[row], (size_t)geo->cols);
+}
+
+/* Bytes that bytes_from delivers, checked against the failed rows and columns of marks */
+static int unreported_bytes(const dnd_config_t *config, const dnd_stream_t *stream, const dnd_decoded_t *bytes_from,
+                            const dnd_decoded_t *marks, dnd_delivered_check_t *result) {
+  dnd_delivered(geo, config->raw_mode, &framed, bytes_from, delivered_out);
+  return dnd_check_delivered(geo, config->raw_mode, sent_bytes, stream, delivered_out, marks->row_failed,
+                             marks->col_failed, result);
+}
+
+/* Decode the framed block in corrected and raw mode and add both to the delivered-bytes tally */
+static void tally_delivered(const char *name, const dnd_config_t *config, const dnd_stream_t *stream) {
+  for (int raw = 0; raw <= 1; raw++) {
+    dnd_config_t mode = *config;
+    dnd_delivered_check_t result;
+    mode.raw_mode = raw;
+    dnd_decode_block(geo, &mode, &framed, &decoded);
+    unreported_bytes(&mode, stream, &decoded, &decoded, &result);
+    delivered_blocks++;
+    delivered_differ += result.bytes_differ;
+    delivered_unreported += result.unreported;
+    if (result.unreported) {
+      printf("[delivered] FAIL %s, %s: row %d column %d wrote 0x%02x, expected 0x%02x, %d bytes not marked\n", name,
+             raw ? "raw" : "corrected", result.first_row, result.first_col, result.first_written,
+             result.first_expected & 0xff, result.unreported);
+    }
+  }
+}
+
+static void report_delivered(void) {
+  dnd_delivered_summary(delivered_blocks, delivered_differ, delivered_unreported);
+  check(delivered_blocks > 0 && delivered_unreported == 0, "every delivered byte equals the sent byte or is marked failed");
+}
+
 /* Framing cases */
 
 static int lost_list(char *text, size_t size) {
@@ -711,6 +755,7 @@ static void test_framing_gaps(void) {
   dnd_config_default(&config);
   dnd_stream_init(&stream);
   dnd_block_random(geo, &seed, &block);
+  keep_sent_block();
 
   // Replace the mark of row 71 by one 30 bytes in, after a false mark 150 bytes into row 70
   printf("framing: false mark 150 bytes into row 70, mark of row 71 moved 30 bytes in\n");
@@ -725,6 +770,7 @@ static void test_framing_gaps(void) {
     check(framed.lost[70] && framed.lost[71] && rows_stored_equal(72, geo->rows - 1) && lost == 2,
           "mark 212 bytes after row 70 leaves row 72 in place");
   }
+  tally_delivered("false mark 150 bytes into row 70, mark of row 71 moved", &config, &stream);
 
   // Start mark repeated on the byte after row 70 opens, with an inserted byte in row 70
   printf("framing: inserted byte and start mark repeated on the byte after row 70 opens\n");
@@ -737,10 +783,12 @@ static void test_framing_gaps(void) {
     check(only_lost(rows, 2) && rows_stored_equal(72, geo->rows - 1),
           "repeated mark and inserted byte leave row 72 in place");
   }
+  tally_delivered("repeated mark and inserted byte in row 70", &config, &stream);
 
   // Sweep stray bytes that round the row 0 mark to row 1
   seed = 31;
   dnd_block_random(geo, &seed, &block);
+  keep_sent_block();
 
   printf("framing sweep: %d to %d stray bytes before the row 0 mark\n", (geo->cols + 1) / 2, geo->cols - 1);
   for (int stray = (geo->cols + 1) / 2; stray < geo->cols; stray++) {
@@ -751,6 +799,7 @@ static void test_framing_gaps(void) {
     if (!in_place) moved++;
     if (extra > 0) costly++;
     if (!decodes_clean(&config)) unclean++;
+    tally_delivered("stray bytes", &config, &stream);
     if (!in_place || extra > 0) {
       printf("  %d stray bytes: %d rows lost, rows %s%s\n", stray, lost, in_place ? "in place" : "moved",
              framed.over_length ? ", over-length" : "");
@@ -760,6 +809,7 @@ static void test_framing_gaps(void) {
   check(moved == 0, "stray bytes past half a row: no later row moves");
   check(costly == 0, "stray bytes past half a row: at most rows 0 and 1 lost");
   check(unclean == 0, "stray bytes past half a row: corrected in four passes");
+  report_delivered();
   dnd_stream_free(&stream);
 }
 
@@ -1139,6 +1189,105 @@ static void test_schedule(void) {
   dnd_stream_free(&stream);
 }
 
+/* Raw blocks whose failed rows a column pass clears */
+
+static void check_raw_marks(const char *name, const dnd_config_t *config, const dnd_stream_t *stream,
+                            const uint8_t *rows_expected) {
+  static dnd_decoded_t corrected_mode;
+  dnd_config_t raw = *config;
+  dnd_delivered_check_t result;
+  char label[160];
+  int rows_wrong = 0;
+  int cols_wrong = 0;
+  int cols_marked = 0;
+
+  raw.raw_mode = 1;
+  dnd_decode_block(geo, config, &framed, &corrected_mode);
+  dnd_decode_block(geo, &raw, &framed, &decoded);
+
+  // A column fails at the hand-off where the stored column differs from the sent one, as pass 1 fixed nothing
+  for (int row = 0; row < geo->rows; row++) rows_wrong += decoded.row_failed[row] != rows_expected[row];
+  for (int col = 0; col < geo->cols; col++) {
+    int differs = 0;
+    for (int row = 0; row < geo->rows; row++) differs |= framed.stored.byte[row][col] != block.byte[row][col];
+    cols_wrong += decoded.col_failed[col] != differs;
+    cols_marked += decoded.col_failed[col];
+  }
+  printf("  raw bitmaps: %d columns marked, corrected mode: %d rows and %d columns failed\n", cols_marked,
+         corrected_mode.stats.rows_uncorrectable, corrected_mode.stats.cols_uncorrectable);
+
+  snprintf(label, sizeof(label), "%s: corrected mode delivers the block as sent", name);
+  check(unreported_bytes(config, stream, &corrected_mode, &corrected_mode, &result) == 0 && result.bytes_differ == 0 &&
+            corrected_mode.stats.rows_uncorrectable == 0 && corrected_mode.stats.cols_uncorrectable == 0,
+        label);
+  snprintf(label, sizeof(label), "%s: raw bitmaps mark the rows failed at the hand-off", name);
+  check(rows_wrong == 0, label);
+  snprintf(label, sizeof(label), "%s: raw bitmaps mark the columns failed at the hand-off", name);
+  check(cols_wrong == 0 && cols_marked > 0, label);
+  snprintf(label, sizeof(label), "%s: raw counts equal those of corrected mode", name);
+  check(memcmp(&decoded.stats, &corrected_mode.stats, sizeof(decoded.stats)) == 0, label);
+  snprintf(label, sizeof(label), "%s: every raw byte that differs lies in a marked row or column", name);
+  check(unreported_bytes(&raw, stream, &decoded, &decoded, &result) == 0 && result.bytes_differ > 0, label);
+  printf("  raw block: %d bytes differ from those received\n", result.bytes_differ);
+
+  // The bitmaps of corrected mode would leave those bytes unreported, which the check must catch
+  snprintf(label, sizeof(label), "%s: the check fails on the bitmaps of corrected mode", name);
+  check(unreported_bytes(&raw, stream, &decoded, &corrected_mode, &result) > 0, label);
+}
+
+static void test_raw_bitmaps(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 53;
+  uint8_t rows_expected[DND_MAX_DIM];
+  char name[96];
+  const int late_row = 199;
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+  keep_sent_block();
+
+  for (int passes = 2; passes <= 4; passes += 2) {
+    config.passes = passes;
+
+    snprintf(name, sizeof(name), "raw, byte inserted in row 70, %d passes", passes);
+    printf("%s\n", name);
+    dnd_stream_from_block(geo, &block, &stream);
+    dnd_stream_insert(&stream, dnd_stream_index(geo, 70, 10), 0x5a, 0);
+    dnd_frame(geo, &stream, &framed);
+    {
+      int rows[] = {70};
+      check(only_lost(rows, 1), "only row 70 lost");
+    }
+    memset(rows_expected, 0, sizeof(rows_expected));
+    rows_expected[70] = 1;
+    check_raw_marks(name, &config, &stream, rows_expected);
+
+    // Marks at A, A + 1 and A + 183 in row 199, so rows 201 to 207 hold rows 200 to 206
+    snprintf(name, sizeof(name), "raw, rows from 200 stored one row late, %d passes", passes);
+    printf("%s\n", name);
+    dnd_stream_from_block(geo, &block, &stream);
+    dnd_stream_insert(&stream, dnd_stream_index(geo, late_row, 100), 0x5a, 0);
+    dnd_stream_mark(&stream, dnd_stream_index(geo, late_row, 1), 1);
+    dnd_frame(geo, &stream, &framed);
+    {
+      int rows[] = {late_row, late_row + 1};
+      int late = 1;
+      for (int row = late_row + 2; row < geo->rows; row++) {
+        if (memcmp(framed.stored.byte[row], block.byte[row - 1], (size_t)geo->cols) != 0) late = 0;
+      }
+      check(only_lost(rows, 2) && late, "rows 199 and 200 lost, rows 201 to 207 hold rows 200 to 206");
+    }
+    memset(rows_expected, 0, sizeof(rows_expected));
+    rows_expected[late_row] = 1;
+    rows_expected[late_row + 1] = 1;
+    check_raw_marks(name, &config, &stream, rows_expected);
+  }
+
+  dnd_stream_free(&stream);
+}
+
 /* Record layout and whole-block behaviour */
 
 static void test_system(void) {
@@ -1453,6 +1602,7 @@ int main(int argc, char **argv) {
   test_block_end();
   test_stray_bytes();
   test_schedule();
+  test_raw_bitmaps();
   test_system();
   test_refused_drop();
   test_commit_boundary();
