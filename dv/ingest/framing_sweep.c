@@ -11,9 +11,28 @@
 static slot_t sweep_slot;
 static dnd_stream_t model_stream;
 static dnd_framed_t model_framed;
+static dnd_decoded_t model_decoded;
 static int checked;
 static int failures;
 static int disagreements;
+
+/* Position of each built beat in the block as sent, -1 for a byte that belongs to none */
+static int build_position[MAX_BEATS];
+static uint8_t delivered[ROWS * COLS];
+static int delivered_check_on;
+static int delivered_blocks;
+static long delivered_differ;
+static long delivered_unreported;
+
+static void emit_at(int row, int col, int mark) {
+  build_position[build_count] = row * COLS + col;
+  emit(clean[row][col], 0, mark);
+}
+
+static void emit_extra(uint8_t data, int mark) {
+  build_position[build_count] = -1;
+  emit(data, 0, mark);
+}
 
 /* Count the fields where the block model frames the stream differently */
 static int model_differences(void) {
@@ -24,6 +43,7 @@ static int model_differences(void) {
     const beat_t *beat = &build_beat[row];
     dnd_stream_append(&model_stream, beat->data,
                       (uint8_t)((beat->erasure ? DND_TUSER_ERASURE : 0) | (beat->mark ? DND_TUSER_ROW_START : 0)));
+    model_stream.beat[row].position = build_position[row];
   }
   dnd_stream_close(&model_stream);
   dnd_frame(&dnd_geometry_default, &model_stream, &model_framed);
@@ -34,6 +54,29 @@ static int model_differences(void) {
     differences += memcmp(model_framed.stored.byte[row], sweep_slot.stored[row], COLS) != 0;
   }
   return differences;
+}
+
+/* Decode the framed stream in both modes and check its delivered bytes against the clean block */
+static void check_delivered(const char *fault, int size) {
+  dnd_config_t config;
+  dnd_delivered_check_t result;
+  int raw;
+  dnd_config_default(&config);
+  for (raw = 0; raw <= 1; raw++) {
+    config.raw_mode = raw;
+    dnd_decode_block(&dnd_geometry_default, &config, &model_framed, &model_decoded);
+    dnd_delivered(&dnd_geometry_default, raw, &model_framed, &model_decoded, delivered);
+    dnd_check_delivered(&dnd_geometry_default, raw, &clean[0][0], &model_stream, delivered, model_decoded.row_failed,
+                        model_decoded.col_failed, &result);
+    delivered_blocks++;
+    delivered_differ += result.bytes_differ;
+    delivered_unreported += result.unreported;
+    if (result.unreported) {
+      printf("[delivered] FAIL %s %d, %s: row %d column %d wrote 0x%02x, expected 0x%02x, %d bytes not marked\n",
+             fault, size, raw ? "raw" : "corrected", result.first_row, result.first_col, result.first_written,
+             result.first_expected & 0xff, result.unreported);
+    }
+  }
 }
 
 /* Frame the built stream and check its cost */
@@ -58,19 +101,22 @@ static void check_stream(const char *fault, int size) {
              differences, model_framed.rows_received, sweep_slot.rows_received);
     }
   }
+  if (delivered_check_on) check_delivered(fault, size);
 }
 
 /* Emit every row but one in full, with marks */
 static void emit_rows(int first, int last) {
-  int row;
-  for (row = first; row < last; row++) emit_row(clean[row], COLS, NULL);
+  int row, col;
+  for (row = first; row < last; row++) {
+    for (col = 0; col < COLS; col++) emit_at(row, col, col == 0);
+  }
 }
 
 static void false_mark(int fault_row, int offset) {
   int col;
   build_count = 0;
   emit_rows(0, fault_row);
-  for (col = 0; col < COLS; col++) emit(clean[fault_row][col], 0, col == 0 || col == offset);
+  for (col = 0; col < COLS; col++) emit_at(fault_row, col, col == 0 || col == offset);
   emit_rows(fault_row + 1, ROWS);
   check_stream("false mark at", offset);
 }
@@ -83,8 +129,8 @@ static void inserted_and_false_mark(int fault_row, int offset) {
   emit_rows(0, fault_row);
   start = build_count;
   for (col = 0; col < COLS; col++) {
-    if (col == 100) emit(0xa5, 0, 0);
-    emit(clean[fault_row][col], 0, col == 0);
+    if (col == 100) emit_extra(0xa5, 0);
+    emit_at(fault_row, col, col == 0);
   }
   build_beat[start + offset].mark = 1;
   emit_rows(fault_row + 1, ROWS);
@@ -92,9 +138,10 @@ static void inserted_and_false_mark(int fault_row, int offset) {
 }
 
 static void short_row(int fault_row, int length) {
+  int col;
   build_count = 0;
   emit_rows(0, fault_row);
-  emit_row(clean[fault_row], length, NULL);
+  for (col = 0; col < length; col++) emit_at(fault_row, col, col == 0);
   emit_rows(fault_row + 1, ROWS);
   check_stream("short row of", length);
 }
@@ -104,8 +151,8 @@ static void inserted_byte(int fault_row, int position) {
   build_count = 0;
   emit_rows(0, fault_row);
   for (col = 0; col <= COLS; col++) {
-    if (col == position) emit(0xa5, 0, col == 0);
-    if (col < COLS) emit(clean[fault_row][col], 0, col == 0 && position != 0);
+    if (col == position) emit_extra(0xa5, col == 0);
+    if (col < COLS) emit_at(fault_row, col, col == 0 && position != 0);
   }
   emit_rows(fault_row + 1, ROWS);
   check_stream("inserted byte at", position);
@@ -116,7 +163,7 @@ static void dropped_byte(int fault_row, int position) {
   build_count = 0;
   emit_rows(0, fault_row);
   for (col = 0; col < COLS; col++) {
-    if (col != position) emit(clean[fault_row][col], 0, col == 0 || (position == 0 && col == 1));
+    if (col != position) emit_at(fault_row, col, col == 0 || (position == 0 && col == 1));
   }
   emit_rows(fault_row + 1, ROWS);
   check_stream("dropped byte at", position);
@@ -126,7 +173,7 @@ static void missing_mark(int fault_row) {
   int col;
   build_count = 0;
   emit_rows(0, fault_row);
-  for (col = 0; col < COLS; col++) emit(clean[fault_row][col], 0, 0);
+  for (col = 0; col < COLS; col++) emit_at(fault_row, col, 0);
   emit_rows(fault_row + 1, ROWS);
   check_stream("missing mark in row", fault_row);
 }
@@ -134,7 +181,7 @@ static void missing_mark(int fault_row) {
 static void stray_start(int count) {
   int index;
   build_count = 0;
-  for (index = 0; index < count; index++) emit((uint8_t)(0x3c + index), 0, 0);
+  for (index = 0; index < count; index++) emit_extra((uint8_t)(0x3c + index), 0);
   emit_rows(0, ROWS);
   check_stream("stray bytes before row 0:", count);
 }
@@ -147,12 +194,15 @@ int main(int argc, char **argv) {
   ingest_ref_seed(argc > 1 ? atoi(argv[1]) : 1);
   make_clean_block();
 
-  /* Run the stray bytes as their own test, apart from the single faults */
+  /* Run the stray bytes as their own test, apart from the single faults. Only this run decodes every stream,
+     because a four-pass decode of each of the single faults would take a quarter of an hour. */
   if (argc > 2 && strcmp(argv[2], "stray") == 0) {
     printf("[sweep] stray bytes before row 0\n");
+    delivered_check_on = 1;
     for (size = 1; size < COLS; size++) stray_start(size);
     printf("[sweep] %d streams, %d failed, %d differ from the block model\n", checked, failures, disagreements);
-    return failures != 0 || disagreements != 0 || checked == 0;
+    dnd_delivered_summary(delivered_blocks, delivered_differ, delivered_unreported);
+    return failures != 0 || disagreements != 0 || checked == 0 || delivered_blocks == 0 || delivered_unreported != 0;
   }
 
   for (index = 0; index < (int)(sizeof(fault_rows) / sizeof(fault_rows[0])); index++) {
