@@ -21,6 +21,7 @@ static int build_position[MAX_BEATS];
 static uint8_t delivered[ROWS * COLS];
 static int delivered_check_on;
 static int delivered_blocks;
+static int delivered_failed;
 static long delivered_differ;
 static long delivered_unreported;
 
@@ -72,6 +73,7 @@ static void check_delivered(const char *fault, int size) {
     delivered_differ += result.bytes_differ;
     delivered_unreported += result.unreported;
     if (result.unreported) {
+      delivered_failed++;
       printf("[delivered] FAIL %s %d, %s: row %d column %d wrote 0x%02x, expected 0x%02x, %d bytes not marked\n",
              fault, size, raw ? "raw" : "corrected", result.first_row, result.first_col, result.first_written,
              result.first_expected & 0xff, result.unreported);
@@ -201,8 +203,8 @@ int main(int argc, char **argv) {
     delivered_check_on = 1;
     for (size = 1; size < COLS; size++) stray_start(size);
     printf("[sweep] %d streams, %d failed, %d differ from the block model\n", checked, failures, disagreements);
-    dnd_delivered_summary(delivered_blocks, delivered_differ, delivered_unreported);
-    return failures != 0 || disagreements != 0 || checked == 0 || delivered_blocks == 0 || delivered_unreported != 0;
+    dnd_delivered_summary(delivered_blocks, delivered_failed, delivered_differ, delivered_unreported);
+    return failures != 0 || disagreements != 0 || checked == 0 || delivered_blocks == 0 || delivered_failed != 0;
   }
 
   for (index = 0; index < (int)(sizeof(fault_rows) / sizeof(fault_rows[0])); index++) {

@@ -662,10 +662,11 @@ int dnd_check_delivered(const dnd_geometry_t *geometry, int raw_mode, const uint
 }
 
 /* Summary line of the check, which the test runner looks for in the log of a known failure */
-void dnd_delivered_summary(int blocks, long bytes_differ, long unreported) {
-  if (unreported) {
-    printf("[delivered] %d blocks checked, %ld bytes differ, %ld of them in rows and columns not marked failed\n",
-           blocks, bytes_differ, unreported);
+void dnd_delivered_summary(int blocks, int blocks_failed, long bytes_differ, long unreported) {
+  if (blocks_failed || unreported) {
+    printf("[delivered] %d blocks checked, %ld bytes differ, %d blocks FAILED with %ld bytes in rows and columns not "
+           "marked failed\n",
+           blocks, bytes_differ, blocks_failed, unreported);
   } else {
     printf("[delivered] %d blocks checked, %ld bytes differ, all in failed rows or columns\n", blocks, bytes_differ);
   }

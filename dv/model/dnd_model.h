@@ -189,7 +189,7 @@ typedef struct {
 int dnd_check_delivered(const dnd_geometry_t *geometry, int raw_mode, const uint8_t *sent,
                         const dnd_stream_t *stream, const uint8_t *written, const uint8_t *row_failed,
                         const uint8_t *col_failed, dnd_delivered_check_t *check);
-void dnd_delivered_summary(int blocks, long bytes_differ, long unreported);
+void dnd_delivered_summary(int blocks, int blocks_failed, long bytes_differ, long unreported);
 
 /* Status record */
 enum {

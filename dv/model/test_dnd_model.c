@@ -303,6 +303,7 @@ static void test_shortened_root(void) {
 static uint8_t sent_bytes[DND_MAX_DIM * DND_MAX_DIM];
 static uint8_t delivered_out[DND_MAX_DIM * DND_MAX_DIM];
 static int delivered_blocks;
+static int delivered_failed;
 static long delivered_differ;
 static long delivered_unreported;
 
@@ -330,6 +331,7 @@ static void tally_delivered(const char *name, const dnd_config_t *config, const 
     delivered_differ += result.bytes_differ;
     delivered_unreported += result.unreported;
     if (result.unreported) {
+      delivered_failed++;
       printf("[delivered] FAIL %s, %s: row %d column %d wrote 0x%02x, expected 0x%02x, %d bytes not marked\n", name,
              raw ? "raw" : "corrected", result.first_row, result.first_col, result.first_written,
              result.first_expected & 0xff, result.unreported);
@@ -338,8 +340,8 @@ static void tally_delivered(const char *name, const dnd_config_t *config, const 
 }
 
 static void report_delivered(void) {
-  dnd_delivered_summary(delivered_blocks, delivered_differ, delivered_unreported);
-  check(delivered_blocks > 0 && delivered_unreported == 0, "every delivered byte equals the sent byte or is marked failed");
+  dnd_delivered_summary(delivered_blocks, delivered_failed, delivered_differ, delivered_unreported);
+  check(delivered_blocks > 0 && delivered_failed == 0, "every delivered byte equals the sent byte or is marked failed");
 }
 
 /* Framing cases */
