@@ -51,6 +51,7 @@ package tb_top_pkg;
   import "DPI-C" function int tb_trace_row_lost(input int row);
   import "DPI-C" function int tb_trace_row_flags(input int row);
   import "DPI-C" function int tb_trace_rows_received();
+  import "DPI-C" function int tb_trace_rows_one_late(input int first);
   import "DPI-C" function int tb_trace_over_length();
   import "DPI-C" function int tb_trace_rows_failed();
   import "DPI-C" function int tb_trace_cols_failed();
@@ -105,6 +106,7 @@ package tb_top_pkg;
   import "DPI-C" function int tb_blocks_in();
   import "DPI-C" function int tb_write_errors();
   import "DPI-C" function int tb_near_calls();
+  import "DPI-C" function int tb_delivered_differ();
   import "DPI-C" function void tb_finish();
 
   // Register selectors, in the order the model glue lists them

@@ -70,6 +70,7 @@ static dnd_stream_t blocks[MAX_BLOCKS];
 static uint64_t block_seed[MAX_BLOCKS];
 static int block_count;
 static uint8_t *exact_data[MAX_BLOCKS];
+static uint8_t *sent_bytes[MAX_BLOCKS];
 static dnd_framed_t lost_framed;
 
 typedef struct {
@@ -98,6 +99,10 @@ static slot_track_t track[TRACK_SLOTS];
 
 static int checks_passed;
 static int checks_failed;
+static int delivered_blocks;
+static int delivered_failed;
+static long delivered_differ;
+static long delivered_unreported;
 static int records_checked;
 static int drops_seen;
 static int blocks_in;
@@ -209,6 +214,16 @@ int tb_block_new(void) {
   dnd_block_random(geometry, &seed_state, matrix);
   dnd_stream_init(&blocks[block_count]);
   dnd_stream_from_block(geometry, matrix, &blocks[block_count]);
+
+  // Keep the block as sent, before any fault or error
+  sent_bytes[block_count] = (uint8_t *)malloc((size_t)geometry->rows * (size_t)geometry->cols);
+  if (!sent_bytes[block_count]) {
+    fprintf(stderr, "top_dpi: out of memory\n");
+    exit(2);
+  }
+  for (int row = 0; row < geometry->rows; row++) {
+    memcpy(&sent_bytes[block_count][row * geometry->cols], matrix->byte[row], (size_t)geometry->cols);
+  }
   free(matrix);
   return block_count++;
 }
@@ -326,18 +341,21 @@ void tb_block_extend(int id, int count) {
   dnd_stream_close(stream);
 }
 
-/* Join two blocks as if the first tlast was lost */
+/* Join two blocks as if the first tlast was lost. The joined block is the first block as sent, and the
+   bytes of the second belong to no position of it. */
 int tb_block_join(int first, int second) {
   int id = tb_block_new();
   dnd_stream_t *joined = block_at(id);
   joined->count = 0;
   for (int index = 0; index < block_at(first)->count; index++) {
     dnd_stream_append(joined, block_at(first)->beat[index].data, block_at(first)->beat[index].user);
+    joined->beat[index].position = block_at(first)->beat[index].position;
   }
   for (int index = 0; index < block_at(second)->count; index++) {
     dnd_stream_append(joined, block_at(second)->beat[index].data, block_at(second)->beat[index].user);
   }
   dnd_stream_close(joined);
+  memcpy(sent_bytes[id], sent_bytes[first], (size_t)geometry->rows * (size_t)geometry->cols);
   return id;
 }
 
@@ -404,10 +422,12 @@ static dnd_decoded_t trace_decoded;
 static dnd_decoded_t trace_before;
 static dnd_matrix_t trace_clean;
 static dnd_config_t trace_config;
+static int trace_id;
 
 int tb_trace_block(int id) {
   uint64_t seed = block_seed[id];
   block_at(id);
+  trace_id = id;
   trace_config = system_model.active;
   dnd_frame(geometry, block_at(id), &trace_framed);
   dnd_decode_block(geometry, &trace_config, &trace_framed, &trace_decoded);
@@ -442,6 +462,23 @@ int tb_trace_row_lost(int row) {
 /* Flagged positions of a row, or -1 where there were more than the row parity */
 int tb_trace_row_flags(int row) {
   return trace_framed.flag_overflow[row] ? -1 : trace_framed.flag_count[row];
+}
+
+/* Stored rows from first on that hold the sent row before them instead of their own */
+int tb_trace_rows_one_late(int first) {
+  const int cols = geometry->cols;
+  int count = 0;
+  for (int row = first > 1 ? first : 1; row < geometry->rows; row++) {
+    const uint8_t *before = &sent_bytes[trace_id][(row - 1) * cols];
+    count += memcmp(trace_framed.stored.byte[row], before, (size_t)cols) == 0 &&
+             memcmp(trace_framed.stored.byte[row], &sent_bytes[trace_id][row * cols], (size_t)cols) != 0;
+  }
+  return count;
+}
+
+/* Bytes that differ from those sent or received, over every block the delivered-bytes check has seen */
+int tb_delivered_differ(void) {
+  return (int)delivered_differ;
 }
 
 int tb_trace_rows_received(void) {
@@ -985,6 +1022,118 @@ static int bitmap_equal(const uint8_t *a, const uint8_t *b) {
   return memcmp(a, b, DND_MAX_DIM / 8) == 0;
 }
 
+/* Delivered bytes against the block as sent, with the record as read back */
+
+static uint8_t delivered_data[DND_MAX_DIM * DND_MAX_DIM];
+
+static void bitmap_unpack(const uint8_t *bitmap, uint8_t *flags) {
+  for (int index = 0; index < DND_MAX_DIM; index++) flags[index] = (uint8_t)((bitmap[index / 8] >> (index % 8)) & 1);
+}
+
+/* Faults of a block as the testbench made them, found from the positions that its beats carry */
+static void describe_sent(int id) {
+  const dnd_stream_t *stream = block_at(id);
+  const int positions = geometry->rows * geometry->cols;
+  static uint8_t arrived[DND_MAX_DIM * DND_MAX_DIM];
+  int shown = 0;
+  int last = -1;
+
+  printf("[delivered] block %d sent %d beats:", id, stream->count);
+  memset(arrived, 0, (size_t)positions);
+  for (int index = 0; index < stream->count; index++) {
+    const dnd_beat_t *beat = &stream->beat[index];
+    const int marked = (beat->user & DND_TUSER_ROW_START) != 0;
+    if (beat->position >= 0) {
+      arrived[beat->position] = 1;
+      last = beat->position;
+    }
+    if (shown >= 12) continue;
+
+    // Name inserted bytes by the position before them, and marks that sit off a row start
+    if (beat->position < 0) {
+      printf(" byte inserted after row %d column %d%s,", last < 0 ? -1 : last / geometry->cols,
+             last < 0 ? -1 : last % geometry->cols, marked ? " with a mark" : "");
+      shown++;
+    } else if (marked != (beat->position % geometry->cols == 0)) {
+      printf(" %s row %d column %d,", marked ? "mark at" : "no mark at", beat->position / geometry->cols,
+             beat->position % geometry->cols);
+      shown++;
+    }
+  }
+
+  // Name the positions whose bytes were never sent, row by row
+  for (int row = 0; row < geometry->rows && shown < 12; row++) {
+    int first = -1;
+    int count = 0;
+    for (int col = 0; col < geometry->cols; col++) {
+      if (arrived[row * geometry->cols + col]) continue;
+      if (first < 0) first = col;
+      count++;
+    }
+    if (count) {
+      printf(" row %d: %d bytes from column %d never sent,", row, count, first);
+      shown++;
+    }
+  }
+  printf(" %s\n", shown ? "as listed" : "no framing fault");
+}
+
+static void check_delivered(int id, uint64_t slot_address, const dnd_record_t *got, const slot_track_t *slot) {
+  uint8_t row_failed[DND_MAX_DIM];
+  uint8_t col_failed[DND_MAX_DIM];
+  dnd_delivered_check_t result;
+  const int raw = got->mode & 1;
+  char expected[48];
+
+  delivered_blocks++;
+  if (id < 0 || id >= block_count) {
+    delivered_failed++;
+    fail("[delivered] record at 0x%" PRIx64 " belongs to no block the testbench sent", slot_address);
+    return;
+  }
+
+  // A dropped block writes no data
+  if (got->flags & DND_FLAG_DROPPED) {
+    if (slot->data_responses) {
+      delivered_failed++;
+      fail("[delivered] block %d: drop record after %d data bursts", id, slot->data_responses);
+    } else {
+      checks_passed++;
+      if (verbose) printf("[delivered] block %d: drop record, no data written\n", id);
+    }
+    return;
+  }
+
+  for (size_t index = 0; index < dnd_delivered_bytes(geometry, raw); index++) {
+    delivered_data[index] = memory_read(slot_address + index);
+  }
+  bitmap_unpack(got->row_failed, row_failed);
+  bitmap_unpack(got->col_failed, col_failed);
+  dnd_check_delivered(geometry, raw, sent_bytes[id], block_at(id), delivered_data, row_failed, col_failed, &result);
+  delivered_differ += result.bytes_differ;
+  delivered_unreported += result.unreported;
+  if (!result.unreported) {
+    checks_passed++;
+    if (verbose) {
+      printf("[delivered] block %d %s: %d bytes differ, all in failed rows or columns\n", id, raw ? "raw" : "corrected",
+             result.bytes_differ);
+    }
+    return;
+  }
+
+  delivered_failed++;
+  if (result.first_expected < 0) {
+    snprintf(expected, sizeof(expected), "no byte received there");
+  } else {
+    snprintf(expected, sizeof(expected), "%s 0x%02x", raw ? "received" : "sent", result.first_expected);
+  }
+  fail("[delivered] block %d %s row %d column %d: wrote 0x%02x, %s, row and column not marked failed "
+       "(%d such bytes, %d rows and %d columns marked)",
+       id, raw ? "raw" : "corrected", result.first_row, result.first_col, result.first_written, expected,
+       result.unreported, got->stats.rows_uncorrectable, got->stats.cols_uncorrectable);
+  describe_sent(id);
+}
+
 static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, uint64_t time) {
   expect_queue_t *queue = &expected[stream];
   dnd_record_t got;
@@ -1093,6 +1242,9 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
     }
   }
 
+  // Delivered bytes, kept apart from the comparison with the model
+  check_delivered(item->id, slot_address, &got, slot);
+
   // The output has passed the block and applied its ring change
   dnd_system_output(&system_model, item);
 
@@ -1157,10 +1309,13 @@ void tb_finish(void) {
       fail("block %d: record for stream %d never arrived", item->id, stream);
     }
   }
+  dnd_delivered_summary(delivered_blocks, delivered_failed, delivered_differ, delivered_unreported);
   for (int id = 0; id < block_count; id++) {
     dnd_stream_free(&blocks[id]);
     free(exact_data[id]);
     exact_data[id] = NULL;
+    free(sent_bytes[id]);
+    sent_bytes[id] = NULL;
   }
   memory_clear();
 }
