@@ -120,7 +120,7 @@ TOP_RUNS += $(TOP_RUNS_BOUNDARY)
 
 # Corner cases of the requirements
 TOP_RUNS_CORNER := row_10_erasures row_11_erasures col_2e_f_16 col_2e_f_17 lost_row_third_pass parity_errors \
-	shortened_root 17_failed_rows reset_mid_block stream_without_ring
+	shortened_root 17_failed_rows reset_mid_block stream_without_ring raw_block_with_lost_rows
 TOP_RUNS += $(TOP_RUNS_CORNER)
 
 # Rules of the interface specification that no other test checks

@@ -377,6 +377,71 @@
     check_producers(4);
   endtask
 
+  // Raw blocks with lost and misplaced rows
+
+  localparam int LATE_ROW = 199;
+
+  // Check in the model that framing loses the given rows and that the passes clear them in corrected mode
+  task automatic expect_raw_case(input int id, input int passes, input int lost_rows, input string name);
+    $display("[case] %s: %0d lost rows in the model, corrected in %0d passes: %0d", name, tb_block_lost_rows(id),
+             passes, tb_block_corrects(id, passes));
+    tb_check(tb_block_lost_rows(id) == lost_rows, $sformatf("%s loses %0d rows", name, lost_rows));
+    tb_check(tb_block_corrects(id, passes) != 0, $sformatf("%s is corrected in %0d passes", name, passes));
+  endtask
+
+  task automatic send_raw_lost_rows(input int passes);
+    int ids[6];
+    int differ;
+    $display("[test] raw mode at %0d passes, single framing faults and rows stored one row late", passes);
+    default_config(1, passes);
+    tb_cfg_raw(1);
+    commit_config();
+
+    // Make one block per single fault, each with errors that pass 1 corrects
+    for (int index = 0; index < 5; index++) begin
+      ids[index] = tb_block_new();
+      tb_block_errors(ids[index], 100, 10);
+    end
+    tb_block_insert(ids[0], tb_index(50, 10));
+    expect_raw_case(ids[0], passes, 1, "byte inserted before byte 10 of row 50");
+    tb_block_delete(ids[1], tb_index(80, 40), 1);
+    expect_raw_case(ids[1], passes, 1, "byte 40 of row 80 dropped");
+    tb_block_mark(ids[2], tb_index(110, 100), 1);
+    expect_raw_case(ids[2], passes, 1, "false mark 100 bytes into row 110");
+    tb_block_delete(ids[3], tb_index(140, 100), int'(BUILD.cols) - 100);
+    expect_raw_case(ids[3], passes, 2, "row 140 cut to 100 bytes");
+    tb_block_mark(ids[4], tb_index(170, 0), 0);
+    expect_raw_case(ids[4], passes, 2, "mark of row 170 missing");
+
+    // Repeat the start mark of row 199 on its next byte and insert a byte in the row, so the held mark
+    // opens row 200 and rows from 200 on are stored one row late. The block carries no errors because
+    // each column then holds seven wrong bytes and two erasures, which is all the column code corrects.
+    ids[5] = tb_block_new();
+    tb_block_insert(ids[5], tb_index(LATE_ROW, 100));
+    tb_block_mark(ids[5], tb_index(LATE_ROW, 1), 1);
+    expect_raw_case(ids[5], passes, 2, "marks at A, A + 1 and A + 183 in row 199");
+    void'(tb_trace_block(ids[5]));
+    $display("[case] rows %0d and %0d lost: %0d %0d, rows stored one row late: %0d", LATE_ROW, LATE_ROW + 1,
+             tb_trace_row_lost(LATE_ROW), tb_trace_row_lost(LATE_ROW + 1), tb_trace_rows_one_late(LATE_ROW + 2));
+    tb_check(tb_trace_row_lost(LATE_ROW) != 0 && tb_trace_row_lost(LATE_ROW + 1) != 0,
+             "rows 199 and 200 lost in the model");
+    tb_check(tb_trace_rows_one_late(LATE_ROW + 2) == int'(BUILD.rows) - LATE_ROW - 2,
+             "rows 201 to 207 hold the rows sent before them");
+
+    differ = tb_delivered_differ();
+    foreach (ids[index]) send(ids[index], 0, 64);
+    wait_records(longint'(latency_of(passes)) + 2 * BLOCK_PERIOD);
+    $display("[case] %0d delivered bytes differ from those received", tb_delivered_differ() - differ);
+    tb_check(tb_delivered_differ() > differ, "the raw blocks deliver bytes that differ from those received");
+  endtask
+
+  task automatic test_raw_block_with_lost_rows();
+    send_raw_lost_rows(2);
+    send_raw_lost_rows(4);
+    check_counters();
+    check_producers(1);
+  endtask
+
   task automatic run_corner_test(input string test, output bit found);
     found = 1'b1;
     case (test)
@@ -390,6 +455,7 @@
       "17_failed_rows": test_17_failed_rows();
       "reset_mid_block": test_reset_mid_block();
       "stream_without_ring": test_stream_without_ring();
+      "raw_block_with_lost_rows": test_raw_block_with_lost_rows();
       default: found = 1'b0;
     endcase
   endtask
