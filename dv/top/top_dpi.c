@@ -1033,30 +1033,47 @@ static void bitmap_unpack(const uint8_t *bitmap, uint8_t *flags) {
 /* Faults of a block as the testbench made them, found from the positions that its beats carry */
 static void describe_sent(int id) {
   const dnd_stream_t *stream = block_at(id);
-  const int positions = geometry->rows * geometry->cols;
+  const int cols = geometry->cols;
+  const int positions = geometry->rows * cols;
   static uint8_t arrived[DND_MAX_DIM * DND_MAX_DIM];
   int shown = 0;
   int last = -1;
+  int inserted = 0;
+  int inserted_marks = 0;
+  char marks[32];
 
   printf("[delivered] block %d sent %d beats:", id, stream->count);
   memset(arrived, 0, (size_t)positions);
-  for (int index = 0; index < stream->count; index++) {
-    const dnd_beat_t *beat = &stream->beat[index];
-    const int marked = (beat->user & DND_TUSER_ROW_START) != 0;
-    if (beat->position >= 0) {
-      arrived[beat->position] = 1;
-      last = beat->position;
-    }
-    if (shown >= 12) continue;
+  for (int index = 0; index <= stream->count; index++) {
+    const dnd_beat_t *beat = index < stream->count ? &stream->beat[index] : NULL;
+    const int marked = beat && (beat->user & DND_TUSER_ROW_START) != 0;
 
-    // Name inserted bytes by the position before them, and marks that sit off a row start
-    if (beat->position < 0) {
-      printf(" byte inserted after row %d column %d%s,", last < 0 ? -1 : last / geometry->cols,
-             last < 0 ? -1 : last % geometry->cols, marked ? " with a mark" : "");
+    // Name a run of inserted bytes by the position before it
+    if (beat && beat->position < 0) {
+      inserted++;
+      inserted_marks += marked;
+      continue;
+    }
+    if (inserted && shown < 12) {
+      marks[0] = 0;
+      if (inserted_marks) snprintf(marks, sizeof(marks), " (%d marked)", inserted_marks);
+      if (last < 0) {
+        printf(" %d %s%s inserted ahead of the block,", inserted, inserted == 1 ? "byte" : "bytes", marks);
+      } else {
+        printf(" %d %s%s inserted after row %d column %d,", inserted, inserted == 1 ? "byte" : "bytes", marks,
+               last / cols, last % cols);
+      }
       shown++;
-    } else if (marked != (beat->position % geometry->cols == 0)) {
-      printf(" %s row %d column %d,", marked ? "mark at" : "no mark at", beat->position / geometry->cols,
-             beat->position % geometry->cols);
+    }
+    inserted = 0;
+    inserted_marks = 0;
+    if (!beat) break;
+
+    // Name marks that sit off a row start and row starts without a mark
+    arrived[beat->position] = 1;
+    last = beat->position;
+    if (marked != (beat->position % cols == 0) && shown < 12) {
+      printf(" %s row %d column %d,", marked ? "mark at" : "no mark at", beat->position / cols, beat->position % cols);
       shown++;
     }
   }
@@ -1065,13 +1082,13 @@ static void describe_sent(int id) {
   for (int row = 0; row < geometry->rows && shown < 12; row++) {
     int first = -1;
     int count = 0;
-    for (int col = 0; col < geometry->cols; col++) {
-      if (arrived[row * geometry->cols + col]) continue;
+    for (int col = 0; col < cols; col++) {
+      if (arrived[row * cols + col]) continue;
       if (first < 0) first = col;
       count++;
     }
     if (count) {
-      printf(" row %d: %d bytes from column %d never sent,", row, count, first);
+      printf(" row %d: %d %s from column %d never sent,", row, count, count == 1 ? "byte" : "bytes", first);
       shown++;
     }
   }
