@@ -2,6 +2,7 @@
 """Run make test targets side by side and print a summary line."""
 import argparse
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -20,6 +21,16 @@ def known_failures(path):
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
     return known
+
+
+DELIVERED_PASSED = re.compile(r"\[delivered\] [1-9]\d* blocks checked, \d+ bytes differ, all in failed rows or columns")
+
+
+def delivered_passed(log):
+    """Whether every delivered-bytes summary in the log checked some blocks and found no fault."""
+    lines = [line for line in log.read_text(errors="replace").splitlines()
+             if line.startswith("[delivered] ") and " blocks checked, " in line]
+    return bool(lines) and all(DELIVERED_PASSED.fullmatch(line) for line in lines)
 
 
 def test_times(path):
@@ -98,11 +109,14 @@ def main():
         elif ok:
             passed.append(name)
             print(f"[test] {name} passed ({seconds:.0f} s)", flush=True)
-        elif name in known:
+        elif name in known and delivered_passed(log):
             known_failed.append(name)
             print(f"[test] {name} FAILED ({seconds:.0f} s), known issue: {known[name]}", flush=True)
         else:
             failed.append(name)
+            if name in known:
+                print(f"[test] {name} is a known issue, but its delivered-bytes check failed or did not run",
+                      flush=True)
             print(f"[test] {name} FAILED ({seconds:.0f} s), log {log}", flush=True)
             for line in log.read_text().splitlines()[-25:]:
                 print(f"    {line}", flush=True)
