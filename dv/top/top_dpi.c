@@ -1145,7 +1145,7 @@ static void check_delivered(int id, uint64_t slot_address, const dnd_record_t *g
     snprintf(expected, sizeof(expected), "%s 0x%02x", raw ? "received" : "sent", result.first_expected);
   }
   fail("[delivered] block %d %s row %d column %d: wrote 0x%02x, %s, row and column not marked failed "
-       "(%d such bytes, %d rows and %d columns marked)",
+       "(%d such bytes, record counts failed rows %d, failed columns %d)",
        id, raw ? "raw" : "corrected", result.first_row, result.first_col, result.first_written, expected,
        result.unreported, got->stats.rows_uncorrectable, got->stats.cols_uncorrectable);
   describe_sent(id);
