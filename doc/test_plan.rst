@@ -88,6 +88,79 @@ Corner cases of the requirements
    * - Long back-to-back runs at four and at six passes.
      - ``top_long_b2b4``, ``top_long_b2b6``
      - records compared with the model
+   * - Raw blocks at two and at four passes with one framing fault each (an inserted byte, a dropped byte,
+       a false mark, a cut row and a missing mark) whose lost rows a column pass clears. One more block
+       has the start mark of row 199 repeated on its next byte and one byte inserted in the row, so rows
+       from 200 on are stored one row late and the column passes correct them in corrected mode.
+     - ``top_raw_block_with_lost_rows``
+     - model framing and correction, rows 201 to 207 holding the rows sent before them, bytes that differ
+       in the delivered-bytes check
+
+Delivered bytes
+---------------
+
+The top-level scoreboard checks section Delivered bytes of the interface specification on every record
+that lands in memory, as a check of its own beside the comparison with the model. The testbench keeps
+every block from the moment it is made: the clean encoded block, and the stream as sent, in which each
+byte carries its position in the block, or none for an inserted byte. The framing-fault helpers (insert,
+delete, mark, truncate, join and extend) keep these positions up to date, and the bytes of the second
+block of a join belong to no position of the first.
+
+For a decoded block the check reads the data area back from the memory model and the two bitmaps from
+the record as written. A byte fails the check if it differs from the byte sent at its position and lies
+in neither a failed row nor a failed column. For a raw block the byte received at the position is used
+instead, that is the byte sent there with its error, and a position that no byte reached always counts
+as differing. A drop record must come without data bursts. The model's prediction takes no part, except
+that the model's queue names the block that a record belongs to.
+
+Verbose runs print one line per block that starts with ``[delivered]``. Every top-level run ends with a
+summary line of the form ``[delivered] N blocks checked, M bytes differ, all in failed rows or columns``,
+or with one that gives the number of blocks that FAILED, and each failing block adds a line naming its
+row and column and one listing its faults. Each block counts as one check in the final ``N passed, N
+failed``. ``framing_sweep_stray`` and ``model_framing_gaps`` apply the same check to the model's own
+decode of every case, in corrected and in raw mode at four passes, and print the same summary. The test
+runner counts a listed known failure as a real failure unless its log holds that summary with at least
+one block and no failure.
+
+The rule does not hold where framing stores every row one row late, as it does after 91 to 181 stray
+bytes ahead of the row 0 mark. A column then holds the sent column moved down by one row. Because the
+column code is cyclic, that is a column codeword whenever the byte moved out of row 207 is zero, apart
+from row 0, which is lost and erased. A column pass therefore accepts the column, every row above it
+holds a valid row codeword, and neither is marked failed. In raw mode the same column is missed at the
+hand-off when no stray byte reached its row 0.
+
+Nor does it hold for a block that ends within its first eight rows, at two passes or more. Every other
+row is missing and holds zeros, so a column pass decodes errors only and takes each column, which holds
+at most eight nonzero bytes and so lies within the reach of the column code without erasures, to the
+zero codeword. Every column passes, the lost marks are cleared,
+every row is then the zero codeword, and the record reports a clean block whose data area holds zeros.
+
+The model and the design agree on all of these blocks, so the runs below fail as real failures and are
+not listed as known ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Blocks checked
+     - Blocks failed
+     - Unmarked columns
+   * - ``framing_sweep_stray`` (seed 1)
+     - 362
+     - 141 (91 corrected, 50 raw)
+     - column 140 in every failed block
+   * - ``model_framing_gaps``
+     - 186
+     - 177 (91 corrected, 86 raw)
+     - column 37 in corrected mode, column 176 in raw mode
+   * - ``top_stray_bytes_before_row_0`` (seed 1)
+     - 6
+     - 2 (91 and 150 stray bytes, corrected)
+     - two columns with 381 bytes, and one column with 188 bytes
+   * - ``top_commit_one_beat_block`` (seed 1)
+     - 8
+     - 1 (a one-beat block at three passes, corrected)
+     - all 172, as the data area holds only zeros (32,897 bytes differ from those sent)
 
 Invariants
 ----------
@@ -351,6 +424,28 @@ that no test checks is marked none, with the reason.
    * - Bitmaps and counts describe the block as delivered, also in raw mode
      - Bitmaps and counts
      - every record, ``top_bitmaps_of_delivered_block``, ``top_17_failed_rows``, ``top_raw_boundary``
+   * - The bitmaps of a raw block also mark the rows and columns failed at the hand-off, and its counts
+       are those of corrected mode
+     - Bitmaps and counts
+     - ``model``, ``top_raw_block_with_lost_rows``, ``top_raw_boundary``, ``top_raw_mode_at_block_boundaries``
+   * - Every byte written equals the byte sent at its position or lies in a row or column that the record
+       marks failed
+     - Delivered bytes
+     - the delivered-bytes check in every top-level test, ``top_raw_block_with_lost_rows``,
+       ``framing_sweep_stray``, ``model_framing_gaps``
+   * - A raw block is compared with the bytes received, and a position that received no byte must lie in
+       a failed row or column
+     - Delivered bytes
+     - the delivered-bytes check, ``top_raw_block_with_lost_rows``, ``top_raw_mode_at_block_boundaries``,
+       ``model``
+   * - Rows stored one row late fail the columns that hold their bytes unless the column passes correct them
+     - Delivered bytes
+     - ``top_raw_block_with_lost_rows``, ``top_repeated_mark_with_inserted_byte``, ``framing_sweep_stray``,
+       ``model_framing_gaps``
+   * - A dropped block writes no data
+     - Delivered bytes
+     - the delivered-bytes check on every drop record. A block discarded for a full ring is not checked,
+       because the testbench does not count the data bursts that reach a slot.
    * - Syndromes, flags and accepted words at every pass boundary, and the raw buffer unchanged after the
        hand-off
      - Syndrome invariants
