@@ -369,12 +369,20 @@ A lost or missing row keeps a lost mark until a column pass ends with at most 10
 carries the mark, the row fails every row pass without being decoded, counts as a failed row for the
 next column pass and is reported failed. Once the mark is cleared, the row is decoded like any other row.
 
+If more than 16 (``COL_PARITY``) rows are lost or missing at the hand-off, every lost mark is kept to the
+end of the block. The column code cannot restore more rows than it has parity bytes, so a column pass that
+ends with few failures has then decoded the missing bytes wrongly. A block cut after a few rows, for
+example, is decoded to zeros by an errors-only column pass.
+
 Bitmaps and counts
 ~~~~~~~~~~~~~~~~~~
 
 The record describes the block as delivered:
 
-* A column is failed if its syndromes are not all zero after the last pass.
+* A column is failed if its syndromes are not all zero after the last pass, and every column is failed if
+  any row still carries a lost mark after the last pass. A lost row leaves bytes in every column that never
+  arrived, and framing may have misplaced the rows around it (section Framing), so no column of such a
+  block is reported good.
 * A row is failed if its syndromes are not all zero after the last pass or it still carries a lost mark.
 * ``rows_first_pass_errors`` counts the rows that were lost or missing or whose pass-1 syndromes were not
   all zero.
