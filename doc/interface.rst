@@ -410,8 +410,9 @@ it was dropped or lay in a lost row, has no byte received, so whatever is writte
 failed row or column.
 
 This rule also holds when framing places rows wrongly (section Framing). A row stored one row late is a
-valid row codeword, so its row is not failed, but its bytes do not fit the columns, and every column
-holding such a byte fails unless the column passes correct it.
+valid row codeword, so its row is not failed. A shift always leaves a row lost or missing, however, and
+while that row keeps its lost mark every column is failed. A short shift that the column passes correct
+clears the mark and leaves the bytes as sent.
 
 Syndrome invariants
 ~~~~~~~~~~~~~~~~~~~
