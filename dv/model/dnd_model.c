@@ -687,7 +687,32 @@ void dnd_system_header(dnd_system_t *system, uint64_t cycle, uint64_t value) {
 void dnd_system_consumer(dnd_system_t *system, int stream, uint32_t consumer) {
   dnd_ring_state_t *ring = &system->ring[stream];
   if (ring->ring_switch) return;
+  if (ring->ring_valid && consumer >= ring->ring.slots) return;
   ring->consumer = consumer;
+}
+
+/* Queue a consumer write, which the output takes in the cycle after its access phase */
+int dnd_system_consumer_at(dnd_system_t *system, int stream, uint32_t consumer, uint64_t access_cycle) {
+  if (system->consumer_writes == DND_MAX_CONSUMER_WRITES) return 0;
+  dnd_consumer_write_t *write = &system->consumer_write[system->consumer_writes++];
+  write->cycle = access_cycle + 1;
+  write->stream = stream;
+  write->value = consumer;
+  return 1;
+}
+
+/* Apply the queued consumer writes that the output has taken before the given cycle */
+void dnd_system_consumer_before(dnd_system_t *system, uint64_t cycle) {
+  int kept = 0;
+  for (int index = 0; index < system->consumer_writes; index++) {
+    const dnd_consumer_write_t write = system->consumer_write[index];
+    if (write.cycle < cycle) {
+      dnd_system_consumer(system, write.stream, write.value);
+    } else {
+      system->consumer_write[kept++] = write;
+    }
+  }
+  system->consumer_writes = kept;
 }
 
 /* A clear before the output has made the switch does nothing */
@@ -886,6 +911,7 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
       return;
     }
     system->drops_waiting++;
+    expected->ready = arrival;
   }
 
   // Carry a pending ring change to the output
@@ -894,28 +920,6 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
     expected->carries_change = 1;
     expected->change_id = ring->change_id;
     ring->change_captured = 1;
-  }
-
-  // Adopt or switch to the carried ring, then take a slot unless the ring is full
-  if (!ring->ring_valid || (expected->carries_change && !ring_equal(&ring->ring, &config->ring[stream_tag]))) {
-    expected->ring_change = ring->ring_valid ? DND_RING_SWITCHED : DND_RING_ADOPTED;
-    if (ring->ring_valid) {
-      ring->old_producer = ring->producer;
-      ring->ring_switch = 1;
-      record->flags |= DND_FLAG_RING_SWITCH;
-    }
-    ring->ring = config->ring[stream_tag];
-    ring->ring_valid = 1;
-    ring->producer = 0;
-    ring->consumer = 0;
-  }
-  if ((ring->producer + 1) % ring->ring.slots == ring->consumer) {
-    expected->ring_full = 1;
-    system->count_ring_full++;
-  } else {
-    expected->slot = ring->producer;
-    expected->slot_address = ring->ring.base + (uint64_t)ring->producer * ring->ring.stride;
-    ring->producer = (ring->producer + 1) % ring->ring.slots;
   }
 }
 
@@ -937,11 +941,13 @@ void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t t
     system->bank_free_at[expected->bank] = tlast + system->handoff_delay + 1;
     record->flags |= (uint16_t)(DND_FLAG_DROPPED | (DND_DROP_ENGINE_BUSY << DND_FLAG_DROP_REASON_SHIFT));
     expected->outcome = DND_OUTCOME_DROP_RECORD;
+    expected->ready = tlast;
     return;
   }
   system->have_decoding = 1;
   system->decode_complete = tlast + system->latency[config->passes];
   system->bank_free_at[expected->bank] = system->decode_complete + 1;
+  expected->ready = system->decode_complete;
 
   // Predict the record and the delivered bytes
   dnd_decode_block(geometry, config, &model_framed, &model_decoded);
@@ -959,13 +965,88 @@ void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t t
     exit(2);
   }
   dnd_delivered(geometry, config->raw_mode, &model_framed, &model_decoded, expected->data);
-  if (!expected->ring_full) stats_add(system, expected->stream, &model_decoded.stats);
 }
 
+static int ring_full(const dnd_ring_state_t *ring, uint32_t consumer) {
+  return (ring->producer + 1) % ring->ring.slots == consumer;
+}
+
+/* The block reaches the output in a cycle from earliest to latest: apply its ring change and make the
+   ring-full check, or report it undecided where a consumer write within those cycles changes the outcome */
+int dnd_system_reach(dnd_system_t *system, dnd_expected_t *expected, uint64_t earliest, uint64_t latest) {
+  const int stream = expected->stream;
+  const dnd_config_t *config = &expected->config;
+  dnd_ring_state_t *ring = &system->ring[stream];
+
+  expected->check_earliest = earliest;
+  expected->check_latest = latest;
+  expected->check_undecided = 0;
+
+  // Count the writes of the stream in the cycles around the check
+  for (int index = 0; index < system->consumer_writes; index++) {
+    const dnd_consumer_write_t *write = &system->consumer_write[index];
+    if (write->stream != stream) continue;
+    if (write->cycle + 1 == earliest) expected->writes_before++;
+    if (write->cycle >= earliest && write->cycle <= latest) expected->writes_within++;
+    if (write->cycle == latest + 1) expected->writes_after++;
+  }
+
+  // Writes taken before the first possible cycle of the check
+  dnd_system_consumer_before(system, earliest);
+
+  // Adopt or switch to the carried ring
+  if (!ring->ring_valid || (expected->carries_change && !ring_equal(&ring->ring, &config->ring[stream]))) {
+    expected->ring_change = ring->ring_valid ? DND_RING_SWITCHED : DND_RING_ADOPTED;
+    if (ring->ring_valid) {
+      ring->old_producer = ring->producer;
+      ring->ring_switch = 1;
+      expected->record.flags |= DND_FLAG_RING_SWITCH;
+    }
+    ring->ring = config->ring[stream];
+    ring->ring_valid = 1;
+    ring->producer = 0;
+    ring->consumer = 0;
+  }
+
+  // A switch restarts the consumer index and ignores later writes, so only a kept ring can be undecided
+  const int full = ring_full(ring, ring->consumer);
+  if (!ring->ring_switch) {
+    uint32_t consumer = ring->consumer;
+    for (int index = 0; index < system->consumer_writes; index++) {
+      const dnd_consumer_write_t *write = &system->consumer_write[index];
+      if (write->stream != stream || write->cycle < earliest || write->cycle >= latest) continue;
+      if (write->value >= ring->ring.slots) continue;
+      consumer = write->value;
+      if (ring_full(ring, consumer) != full) expected->check_undecided = 1;
+    }
+  }
+  if (expected->check_undecided) return DND_REACH_UNDECIDED;
+  dnd_system_settle(system, expected, full);
+  return full ? DND_REACH_DISCARD : DND_REACH_RECORD;
+}
+
+/* Discard the block, or give it the next slot of its ring */
+void dnd_system_settle(dnd_system_t *system, dnd_expected_t *expected, int discarded) {
+  dnd_ring_state_t *ring = &system->ring[expected->stream];
+  if (discarded) {
+    expected->ring_full = 1;
+    system->count_ring_full++;
+    return;
+  }
+  expected->slot = ring->producer;
+  expected->slot_address = ring->ring.base + (uint64_t)ring->producer * ring->ring.stride;
+  ring->producer = (ring->producer + 1) % ring->ring.slots;
+  if (expected->outcome == DND_OUTCOME_DECODED) stats_add(system, expected->stream, &expected->record.stats);
+}
+
+/* A block on its own, which reaches an idle output as soon as it is ready */
 void dnd_system_block(dnd_system_t *system, const dnd_stream_t *stream, uint64_t arrival,
                       uint64_t tlast, dnd_expected_t *expected) {
   dnd_system_start(system, arrival, expected);
   dnd_system_end(system, stream, tlast, expected);
+  if (expected->outcome == DND_OUTCOME_DECODED || expected->outcome == DND_OUTCOME_DROP_RECORD) {
+    dnd_system_reach(system, expected, expected->ready, expected->ready);
+  }
 }
 
 void dnd_expected_free(dnd_expected_t *expected) {

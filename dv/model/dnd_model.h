@@ -23,6 +23,7 @@ extern "C" {
 #define DND_BUFFERS 4
 #define DND_CLEAR_CYCLES 256
 #define DND_DROP_QUEUE 12
+#define DND_MAX_CONSUMER_WRITES 1024
 
 /* Geometry and build */
 typedef struct {
@@ -213,6 +214,8 @@ void dnd_record_unpack(const uint8_t *bytes, dnd_record_t *record);
 /* Pairing, admission, rings and statistics */
 enum { DND_RING_KEPT = 0, DND_RING_ADOPTED = 1, DND_RING_SWITCHED = 2 };
 
+enum { DND_REACH_RECORD = 0, DND_REACH_DISCARD = 1, DND_REACH_UNDECIDED = 2 };
+
 enum {
   DND_COMMIT_PASSES = 1u << 0,
   DND_COMMIT_POLICY = 1u << 1,
@@ -242,6 +245,13 @@ typedef struct {
   int carries_change;
   uint32_t change_id;
   dnd_config_t config;
+  uint64_t ready;
+  uint64_t check_earliest;
+  uint64_t check_latest;
+  int check_undecided;
+  int writes_before;
+  int writes_within;
+  int writes_after;
   uint64_t slot_address;
   uint32_t slot;
   dnd_record_t record;
@@ -253,6 +263,13 @@ typedef struct {
   uint64_t cycle;
   uint64_t value;
 } dnd_header_event_t;
+
+/* Consumer index write, in the cycle the output takes it */
+typedef struct {
+  uint64_t cycle;
+  int stream;
+  uint32_t value;
+} dnd_consumer_write_t;
 
 typedef struct {
   uint64_t total[DND_MODEL_STAT_COUNT];
@@ -296,6 +313,8 @@ typedef struct {
 
   dnd_ring_state_t ring[DND_MODEL_STREAMS];
   dnd_stream_stats_t stats[DND_MODEL_STREAMS];
+  dnd_consumer_write_t consumer_write[DND_MAX_CONSUMER_WRITES];
+  int consumer_writes;
 
   uint32_t count_disabled;
   uint32_t count_no_header;
@@ -318,12 +337,16 @@ uint32_t dnd_system_commit(dnd_system_t *system, const dnd_config_t *config);
 void dnd_system_output(dnd_system_t *system, const dnd_expected_t *expected);
 void dnd_system_header(dnd_system_t *system, uint64_t cycle, uint64_t value);
 void dnd_system_consumer(dnd_system_t *system, int stream, uint32_t consumer);
+int dnd_system_consumer_at(dnd_system_t *system, int stream, uint32_t consumer, uint64_t access_cycle);
+void dnd_system_consumer_before(dnd_system_t *system, uint64_t cycle);
 void dnd_system_switch_clear(dnd_system_t *system, int stream);
 void dnd_system_buffer_free(dnd_system_t *system, int buffer, uint64_t cycle);
 void dnd_system_drop_returned(dnd_system_t *system, uint64_t cycle);
 void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *expected);
 void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t tlast,
                     dnd_expected_t *expected);
+int dnd_system_reach(dnd_system_t *system, dnd_expected_t *expected, uint64_t earliest, uint64_t latest);
+void dnd_system_settle(dnd_system_t *system, dnd_expected_t *expected, int discarded);
 void dnd_system_block(dnd_system_t *system, const dnd_stream_t *stream, uint64_t arrival,
                       uint64_t tlast, dnd_expected_t *expected);
 void dnd_expected_free(dnd_expected_t *expected);

@@ -264,6 +264,20 @@ module tb #(
     end
   end
 
+  // Hand every consumer write to the model in its access phase, and let the output move on
+  always @(posedge clk) begin
+    if (rst_n && now >= 0) begin
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite) begin
+        for (int stream = 0; stream < int'(BUILD.streams); stream++) begin
+          if (int'(apb_req.paddr) == tb_reg(REG_CONSUMER, stream, 0)) begin
+            tb_consumer_access(stream, int'(apb_req.pwdata[15:0]), now);
+          end
+        end
+      end
+      tb_output_due(now);
+    end
+  end
+
   // Traffic helpers
 
   function automatic longint header_for(input int stream, input int id);
@@ -1342,6 +1356,10 @@ module tb #(
     failed = tb_failed();
     $display("[result] blocks in %0d, records checked %0d, drop records %0d", tb_blocks_in(), tb_records(),
              tb_drops());
+    $display("[result] ring-full checks: %0d decided, %0d undecided, %0d discarded", tb_ring_checks(0),
+             tb_ring_checks(1), tb_discards());
+    $display("[result] consumer writes %0d one cycle before, %0d within and %0d one cycle after the check cycles",
+             tb_ring_checks(2), tb_ring_checks(3), tb_ring_checks(4));
     if (tb_near_calls() != 0) $display("[result] %0d first beats met a buffer release within 16 cycles", tb_near_calls());
     $display("%0d passed, %0d failed", tb_passed(), failed);
     if (failed != 0) $fatal(1, "top-level test failed");

@@ -89,6 +89,13 @@ package tb_top_pkg;
   import "DPI-C" function int tb_block_sent(input int id, input longint tlast);
   import "DPI-C" function int tb_expected_pending();
   import "DPI-C" function void tb_consumer_written(input int stream, input int value);
+  import "DPI-C" function void tb_consumer_access(input int stream, input int value, input longint access_cycle);
+  import "DPI-C" function void tb_output_due(input longint now);
+  import "DPI-C" function void tb_check_window(input int cycles);
+  import "DPI-C" function int tb_block_discarded(input int id);
+  import "DPI-C" function int tb_discards();
+  import "DPI-C" function int tb_ring_checks(input int which);
+  import "DPI-C" function int tb_ring_slots(input int stream);
   import "DPI-C" function void tb_switch_cleared(input int stream);
   import "DPI-C" function int tb_consumer_due(output int stream, output int value);
   import "DPI-C" function void tb_mem_write(input longint address, input bit [255:0] data,

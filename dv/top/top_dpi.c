@@ -113,6 +113,41 @@ static int pending_consumer_stream = -1;
 static uint32_t pending_consumer_value;
 static int consumer_follow = 1;
 
+/* Output queue in arrival order, up to the block whose record the output writes */
+
+#define OUTPUT_QUEUE 64
+#define SETTLE_CYCLES 6000
+
+static dnd_expected_t *output_queue[OUTPUT_QUEUE];
+static int output_head;
+static int output_count;
+static dnd_expected_t *output_item;
+static dnd_expected_t *output_unsure;
+static uint64_t output_free_earliest;
+static uint64_t output_free_latest;
+static uint64_t current_cycle;
+static int check_window = 8;
+static uint8_t discarded_block[MAX_BLOCKS];
+
+static int checks_decided;
+static int checks_undecided;
+static int discards_seen;
+static int writes_before_check;
+static int writes_within_check;
+static int writes_after_check;
+
+typedef struct {
+  int stream;
+  uint32_t value;
+} consumer_seen_t;
+
+#define CONSUMER_SEEN 16
+static consumer_seen_t consumer_seen[CONSUMER_SEEN];
+static int consumer_seen_count;
+static int consumer_claimed = -1;
+static uint32_t consumer_claimed_value;
+static uint64_t consumer_claimed_cycle;
+
 static void fail(const char *format, ...) {
   va_list args;
   va_start(args, format);
@@ -163,13 +198,34 @@ void tb_consumer_follow(int on) {
   consumer_follow = on;
 }
 
+/* Cycles after the first one the specification allows in which the ring-full check may still fall */
+void tb_check_window(int cycles) {
+  check_window = cycles;
+}
+
 static int queued(const dnd_expected_t *item) {
-  return (item->outcome == DND_OUTCOME_DECODED || item->outcome == DND_OUTCOME_DROP_RECORD) && !item->ring_full;
+  return item->outcome == DND_OUTCOME_DECODED || item->outcome == DND_OUTCOME_DROP_RECORD;
 }
 
 /* Forget everything in flight after a reset */
 void tb_model_reset(void) {
-  if (open_block && !queued(open_block)) free(open_block);
+  while (output_count) {
+    dnd_expected_free(output_queue[output_head]);
+    free(output_queue[output_head]);
+    output_head = (output_head + 1) % OUTPUT_QUEUE;
+    output_count--;
+  }
+  if (output_unsure) {
+    dnd_expected_free(output_unsure);
+    free(output_unsure);
+  }
+  output_head = 0;
+  output_item = NULL;
+  output_unsure = NULL;
+  output_free_earliest = 0;
+  output_free_latest = 0;
+  consumer_seen_count = 0;
+  consumer_claimed = -1;
   open_block = NULL;
   block_open = 0;
   for (int stream = 0; stream < DND_MODEL_STREAMS; stream++) {
@@ -802,7 +858,7 @@ static void report(const dnd_expected_t *item, const char *when, long long cycle
   printf("[model] block %d %s %lld stream %d: %s", item->id, when, cycle, item->stream, outcome_name(item->outcome));
   if (item->ring_full) printf(", ring full");
   if (item->outcome == DND_OUTCOME_DECODED && !item->open && !item->ring_full) {
-    printf(", slot %u, rows failed %d, columns failed %d, corrected %d, erasures %d", item->slot,
+    printf(", rows failed %d, columns failed %d, corrected %d, erasures %d",
            item->record.stats.rows_uncorrectable, item->record.stats.cols_uncorrectable,
            item->record.stats.symbols_corrected, item->record.stats.erasures_used);
   }
@@ -819,22 +875,20 @@ int tb_block_start(int id, long long arrival) {
   item->id = id;
   report(item, "arrival", arrival);
 
-  // A block discarded for a full ring reaches the output without a record
-  if (item->ring_full) dnd_system_output(&system_model, item);
+  // Queue every block that gets a record for the output
   if (queued(item)) {
-    expect_queue_t *queue = &expected[item->stream];
-    if (queue->count == DND_MAX_EXPECTED) {
-      fail("expectation queue of stream %d overflows", item->stream);
+    if (output_count == OUTPUT_QUEUE) {
+      fail("output queue of the model overflows");
     } else {
-      queue->item[(queue->head + queue->count) % DND_MAX_EXPECTED] = item;
-      queue->count++;
+      output_queue[(output_head + output_count) % OUTPUT_QUEUE] = item;
+      output_count++;
     }
   }
 
   // Only a block still to be decoded is completed at its last beat
   block_open = 1;
   open_block = item->open ? item : NULL;
-  if (!item->open && !queued(item)) free(item);
+  if (!queued(item)) free(item);
   return open_block ? DND_OUTCOME_DECODED : -1;
 }
 
@@ -860,7 +914,7 @@ int tb_block_sent(int id, long long tlast) {
   dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, item);
   report(item, "T", tlast);
   if (exact_data[id]) {
-    if (item->outcome != DND_OUTCOME_DECODED || item->ring_full || item->config.raw_mode ||
+    if (item->outcome != DND_OUTCOME_DECODED || item->config.raw_mode ||
         memcmp(item->data, exact_data[id], item->data_bytes) != 0) {
       fail("block %d: the model does not deliver the block exact", id);
     } else {
@@ -868,26 +922,197 @@ int tb_block_sent(int id, long long tlast) {
       if (verbose) printf("[model] block %d delivered exact\n", id);
     }
   }
-  if (item->ring_full && item->buffer >= 0) {
-    dnd_system_buffer_free(&system_model, item->buffer, (uint64_t)tlast + system_model.latency[item->config.passes] +
-                                                           DND_CLEAR_CYCLES + 4);
-  }
-  int outcome = item->outcome;
-  if (!queued(item)) {
-    dnd_expected_free(item);
-    free(item);
-  }
-  return outcome;
+  return item->outcome;
 }
 
+/* Records still to come, counting the blocks that have not yet reached the output */
 int tb_expected_pending(void) {
-  int total = 0;
+  int total = output_count + (output_unsure ? 1 : 0);
   for (int stream = 0; stream < DND_MODEL_STREAMS; stream++) total += expected[stream].count;
   return total;
 }
 
+/* Output and ring-full check */
+
+static void output_take(dnd_expected_t *item) {
+  expect_queue_t *queue = &expected[item->stream];
+  if (queue->count == DND_MAX_EXPECTED) {
+    fail("expectation queue of stream %d overflows", item->stream);
+    return;
+  }
+  queue->item[(queue->head + queue->count) % DND_MAX_EXPECTED] = item;
+  queue->count++;
+  output_item = item;
+}
+
+/* A discarded block leaves no record, and the output takes the next block from the cycle after */
+static void output_discard(dnd_expected_t *item) {
+  discards_seen++;
+  if (item->id >= 0 && item->id < MAX_BLOCKS) discarded_block[item->id] = 1;
+  dnd_system_output(&system_model, item);
+  if (item->buffer >= 0) {
+    dnd_system_buffer_free(&system_model, item->buffer, item->check_earliest + DND_CLEAR_CYCLES + 4);
+  } else {
+    dnd_system_drop_returned(&system_model, item->check_earliest);
+  }
+  output_free_earliest = item->check_earliest + 1;
+  output_free_latest = item->check_latest + 1;
+  dnd_expected_free(item);
+  free(item);
+}
+
+static void report_reach(const dnd_expected_t *item, int result) {
+  const char *kind = item->outcome == DND_OUTCOME_DECODED ? "decoded block" : "drop record";
+  if (!verbose && result != DND_REACH_UNDECIDED) return;
+  printf("[model] block %d stream %d, %s, reaches the output in cycles %" PRIu64 " to %" PRIu64 ": ", item->id,
+         item->stream, kind, item->check_earliest, item->check_latest);
+  if (result == DND_REACH_RECORD) printf("slot %u\n", item->slot);
+  else if (result == DND_REACH_DISCARD) printf("discarded, ring full\n");
+  else printf("undecided, a consumer write within these cycles changes the outcome\n");
+}
+
+/* Take the outcome of an undecided check from what the design wrote. This block is not counted as checked. */
+static void output_resolve(int discarded, const char *evidence) {
+  dnd_expected_t *item = output_unsure;
+  output_unsure = NULL;
+  checks_undecided++;
+  printf("[case] block %d stream %d: ring-full check in cycles %" PRIu64 " to %" PRIu64
+         " meets a consumer write, the design %s it (seen from %s), not checked\n",
+         item->id, item->stream, item->check_earliest, item->check_latest, discarded ? "discarded" : "kept",
+         evidence);
+  dnd_system_settle(&system_model, item, discarded);
+  if (discarded) {
+    output_discard(item);
+  } else {
+    output_take(item);
+  }
+}
+
+/* Move blocks to the output once every consumer write that their check can see is known */
+static void output_step(uint64_t now) {
+  while (!output_item && !output_unsure) {
+    dnd_expected_t *item;
+    uint64_t earliest;
+    uint64_t latest;
+    int result;
+
+    if (!output_count || output_queue[output_head]->open) break;
+    item = output_queue[output_head];
+    earliest = item->ready > output_free_earliest ? item->ready : output_free_earliest;
+    latest = (item->ready > output_free_latest ? item->ready : output_free_latest) + (uint64_t)check_window;
+    if (now <= latest + 1) {
+      dnd_system_consumer_before(&system_model, earliest ? earliest - 1 : 0);
+      return;
+    }
+
+    output_head = (output_head + 1) % OUTPUT_QUEUE;
+    output_count--;
+    result = dnd_system_reach(&system_model, item, earliest, latest);
+    report_reach(item, result);
+    writes_before_check += item->writes_before;
+    writes_within_check += item->writes_within;
+    writes_after_check += item->writes_after;
+    if (result == DND_REACH_UNDECIDED) {
+      output_unsure = item;
+    } else {
+      checks_decided++;
+      if (result == DND_REACH_DISCARD) {
+        output_discard(item);
+      } else {
+        output_take(item);
+      }
+    }
+  }
+
+  // Nothing reaches the output before the next cycle. The write of this cycle is kept for the count of
+  // writes around the next check.
+  if (!output_unsure) dnd_system_consumer_before(&system_model, now);
+}
+
+static void consumer_claim_check(uint64_t now);
+
+/* Called in every cycle out of reset */
+void tb_output_due(long long now) {
+  if (now < 0) return;
+  current_cycle = (uint64_t)now;
+  consumer_claim_check(current_cycle);
+  output_step(current_cycle);
+  if (output_unsure && current_cycle > output_unsure->check_latest + SETTLE_CYCLES) {
+    output_resolve(1, "no write in the following cycles");
+    output_step(current_cycle);
+  }
+}
+
+/* The first write after an undecided check shows whether the output kept the block */
+static void output_evidence(uint64_t address) {
+  const dnd_expected_t *item = output_unsure;
+  if (!item) return;
+  const dnd_ring_state_t *ring = &system_model.ring[item->stream];
+  const uint64_t slot = ring->ring.base + (uint64_t)ring->producer * ring->ring.stride;
+  const int in_slot = address >= slot && address < slot + ring->ring.stride;
+  const int record_area = address >= slot + dnd_record_offset(geometry);
+  const int as_kept = in_slot && record_area == (item->outcome == DND_OUTCOME_DROP_RECORD);
+
+  // The next block of the same stream and kind writes the same place, so only its header tells
+  if (as_kept && output_count) {
+    const dnd_expected_t *next = output_queue[output_head];
+    if (next->stream == item->stream && next->outcome == item->outcome) return;
+  }
+  output_resolve(!as_kept, "its first write");
+}
+
+/* Consumer write seen on the bus in its access phase */
+void tb_consumer_access(int stream, int value, long long access_cycle) {
+  if (!dnd_system_consumer_at(&system_model, stream, (uint32_t)value, (uint64_t)access_cycle)) {
+    fail("too many consumer writes waiting for the output");
+  }
+  if (verbose) printf("[model] consumer index %d written to stream %d, taken in cycle %lld\n", value, stream, access_cycle + 1);
+  consumer_seen[consumer_seen_count % CONSUMER_SEEN].stream = stream;
+  consumer_seen[consumer_seen_count % CONSUMER_SEEN].value = (uint32_t)value;
+  consumer_seen_count++;
+}
+
+/* A test wrote the consumer index, which the bus watch must have seen by the next cycle */
 void tb_consumer_written(int stream, int value) {
-  dnd_system_consumer(&system_model, stream, (uint32_t)value);
+  consumer_claimed = stream;
+  consumer_claimed_value = (uint32_t)value;
+  consumer_claimed_cycle = current_cycle;
+}
+
+static void consumer_claim_check(uint64_t now) {
+  int seen = 0;
+  if (consumer_claimed < 0 || now <= consumer_claimed_cycle + 1) return;
+  for (int index = 0; index < CONSUMER_SEEN && index < consumer_seen_count; index++) {
+    seen |= consumer_seen[index].stream == consumer_claimed && consumer_seen[index].value == consumer_claimed_value;
+  }
+  if (!seen) fail("consumer write of %u to stream %d not seen on the bus", consumer_claimed_value, consumer_claimed);
+  consumer_claimed = -1;
+}
+
+/* Whether the block was discarded for a full ring */
+int tb_block_discarded(int id) {
+  return id >= 0 && id < MAX_BLOCKS ? discarded_block[id] : 0;
+}
+
+int tb_discards(void) {
+  return discards_seen;
+}
+
+/* Ring-full checks: 0 decided, 1 undecided, then the consumer writes of the block's stream one cycle
+   before the first possible check cycle, within the possible cycles and one cycle after them */
+int tb_ring_checks(int which) {
+  switch (which) {
+    case 0: return checks_decided;
+    case 1: return checks_undecided;
+    case 2: return writes_before_check;
+    case 3: return writes_within_check;
+    default: return writes_after_check;
+  }
+}
+
+/* Slots of the ring the output uses for a stream, zero before its first block */
+int tb_ring_slots(int stream) {
+  return system_model.ring[stream].ring_valid ? (int)system_model.ring[stream].ring.slots : 0;
 }
 
 void tb_switch_cleared(int stream) {
@@ -906,6 +1131,7 @@ int tb_consumer_due(int *stream, int *value) {
 /* Memory writes and responses */
 
 void tb_mem_write(long long address, const svBitVecVal *data, const svBitVecVal *strobe, int bytes) {
+  output_evidence((uint64_t)address);
   for (int lane = 0; lane < bytes; lane++) {
     if (!((strobe[lane / 32] >> (lane % 32)) & 1)) continue;
     uint64_t target = (uint64_t)address + (uint64_t)lane;
@@ -996,6 +1222,13 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
   dnd_record_unpack(bytes, &got);
   records_checked++;
 
+  // Settle an undecided check by the header, and move on past a block the design discarded
+  while (output_unsure) {
+    const int kept = output_unsure->stream == stream && output_unsure->record.header == got.header;
+    output_resolve(!kept, "the next record");
+    if (!kept) output_step(time);
+  }
+
   if (queue->count == 0) {
     fail("stream %d: unexpected record at 0x%" PRIx64 " (header 0x%016" PRIx64 ")", stream, record_address,
          got.header);
@@ -1016,6 +1249,8 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
          item->slot_address);
   }
   if (got.header != want_now.header) {
+    printf("[case] block %d stream %d: another record in its slot, ring-full check in cycles %" PRIu64 " to %" PRIu64
+           " kept the block\n", item->id, stream, item->check_earliest, item->check_latest);
     fail("block %d: header 0x%016" PRIx64 ", expected 0x%016" PRIx64, item->id, got.header, want_now.header);
   }
   if (got.arrival_time != want_now.arrival_time) {
@@ -1093,8 +1328,13 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
     }
   }
 
-  // The output has passed the block and applied its ring change
+  // The output has passed the block and applied its ring change, and takes the next from the cycle after
   dnd_system_output(&system_model, item);
+  if (item == output_item) {
+    output_item = NULL;
+    output_free_earliest = time + 1;
+    output_free_latest = time + 1;
+  }
 
   // The buffer is cleared after the record has landed
   if (item->buffer >= 0) dnd_system_buffer_free(&system_model, item->buffer, time + DND_CLEAR_CYCLES + 4);
@@ -1151,6 +1391,10 @@ int tb_near_calls(void) {
 }
 
 void tb_finish(void) {
+  for (int index = 0; index < output_count; index++) {
+    fail("block %d never reached the output", output_queue[(output_head + index) % OUTPUT_QUEUE]->id);
+  }
+  if (output_unsure) fail("block %d: ring-full check never settled", output_unsure->id);
   for (int stream = 0; stream < DND_MODEL_STREAMS; stream++) {
     for (int index = 0; index < expected[stream].count; index++) {
       const dnd_expected_t *item = expected[stream].item[(expected[stream].head + index) % DND_MAX_EXPECTED];
