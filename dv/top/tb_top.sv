@@ -278,6 +278,48 @@ module tb #(
     end
   end
 
+  // Random consumer writes, also while the output is busy and while a ring is full. A third of them
+  // fill the ring on purpose, so that blocks are discarded in the middle of traffic.
+  int consumer_random_gap = 0;
+  int consumer_random_streams = 1;
+  int consumer_random_writes = 0;
+
+  task automatic consumer_random_start(input int streams, input int gap);
+    tb_consumer_follow(0);
+    consumer_random_streams = streams;
+    consumer_random_gap = gap;
+    $display("[test] consumer indices written at random, 1 to %0d cycles apart, a third of them filling the ring", gap);
+  endtask
+
+  task automatic consumer_random_stop();
+    consumer_random_gap = 0;
+    $display("[result] %0d random consumer writes, %0d blocks discarded for a full ring", consumer_random_writes,
+             tb_discards());
+    tb_check(tb_discards() > 0, "some blocks discarded for a full ring in the middle of traffic");
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && consumer_random_gap > 0) begin
+        int stream;
+        int slots;
+        int producer;
+        int value;
+        idle($urandom_range(consumer_random_gap, 1));
+        stream = $urandom_range(consumer_random_streams - 1);
+        slots = tb_ring_slots(stream);
+        if (slots > 2 && rst_n && consumer_random_gap > 0) begin
+          producer = int'(tb_reg_expected(REG_PRODUCER, stream, 0));
+          if ($urandom_range(2) == 0) value = (producer + 1) % slots;
+          else value = (producer + 2 + $urandom_range(slots - 3)) % slots;
+          reg_write(REG_CONSUMER, stream, value);
+          consumer_random_writes++;
+        end
+      end
+    end
+  end
+
   // Traffic helpers
 
   function automatic longint header_for(input int stream, input int id);

@@ -4,6 +4,7 @@
 
 localparam int unsigned LONG_BLOCKS = 40;
 localparam int unsigned LONG_RESPONSE_DELAY = 256;
+localparam int LONG_CONSUMER_GAP = 3000;
 
 int long_gap_min = -1;
 int long_gap_max = -1;
@@ -100,6 +101,7 @@ task automatic test_long_b2b(input int passes);
   memory.w_stall_percent = 50;
   memory.b_delay_fixed = LONG_RESPONSE_DELAY;
   default_config(streams, passes);
+  consumer_random_start(streams, LONG_CONSUMER_GAP);
 
   start = now;
   long_watch = 1'b1;
@@ -120,6 +122,7 @@ task automatic test_long_b2b(input int passes);
   end
   long_watch = 1'b0;
   wait_records(longint'(latency_of(passes)) + 4 * BLOCK_PERIOD);
+  consumer_random_stop();
 
   // Totals of the delivered records, from the model
   uncorrected = 0;
@@ -135,7 +138,7 @@ task automatic test_long_b2b(input int passes);
   $display("[result] symbols corrected %0d, rows left uncorrectable %0d", corrected, uncorrected);
 
   tb_check(tb_blocks_in() == LONG_BLOCKS, "every block arrived");
-  tb_check(tb_records() == LONG_BLOCKS, "every block left a checked record");
+  tb_check(tb_records() + tb_discards() == LONG_BLOCKS, "every block left a checked record or was discarded");
   tb_check(tb_drops() == 0, "no drop record");
   tb_check(long_gap_min == 64 && long_gap_max == 64, "blocks arrived 64 idle cycles apart");
   tb_check(memory.responses_returned > 0 && memory.responses_late == 0, "every response returned on its cycle");
@@ -144,7 +147,6 @@ task automatic test_long_b2b(input int passes);
   check_counter_zero(REG_COUNT_NO_BANK, "no-bank counter");
   check_counter_zero(REG_COUNT_ENGINE_BUSY, "engine-busy counter");
   check_counter_zero(REG_COUNT_QUEUE_FULL, "queue-full counter");
-  check_counter_zero(REG_COUNT_RING_FULL, "ring-full counter");
   check_counter_zero(REG_COUNT_NO_HEADER, "no-header counter");
   check_counter_zero(REG_COUNT_BAD_STREAM, "bad-stream counter");
   check_producers(streams);

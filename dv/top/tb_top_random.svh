@@ -8,6 +8,7 @@ localparam int RANDOM_BLOCKS = 12;
 localparam int RANDOM_TRAIN_BLOCKS = 8;
 localparam int RANDOM_ERROR_ROWS = 40;
 localparam int RANDOM_FIRST_CUT_ROW = 10;
+localparam int RANDOM_CONSUMER_GAP = 3000;
 localparam int FAULT_SPACING = 3;
 localparam int MARK_ACCEPT_DISTANCE = (3 * int'(BUILD.cols) + 3) / 4;
 localparam int DATA_ROWS = int'(BUILD.rows) - int'(BUILD.col_parity);
@@ -245,6 +246,10 @@ task automatic check_sent_block(input int index, input bit drop_allowed, input b
   name = $sformatf("block %0d (id %0d, stream %0d, %s)", index, block.id, block.stream, random_stimulus[index]);
 
   // Locate the record
+  if (tb_block_discarded(block.id)) begin
+    $display("[test] %s: discarded for a full ring", name);
+    return;
+  end
   slot = find_slot(block);
   if (slot < 0) $display("[case] %s: no record in the ring of stream %0d", name, block.stream);
   tb_check(slot >= 0, "the record of every block lies in its ring");
@@ -389,6 +394,7 @@ task automatic test_random_single_framing_faults();
 
   // Commit each pass count while the block before is open, so it applies from its tlast
   default_config(TRAFFIC_STREAMS, passes[0]);
+  consumer_random_start(TRAFFIC_STREAMS, RANDOM_CONSUMER_GAP);
   started = demod.blocks_started;
   fork
     for (int index = 0; index < RANDOM_BLOCKS; index++) begin
@@ -407,12 +413,13 @@ task automatic test_random_single_framing_faults();
     end
   join
   wait_records(longint'(latency_of(MAX_PASSES)) + 4 * BLOCK_PERIOD);
+  consumer_random_stop();
 
   // Check every block without the model
   $display("[result] blocks in %0d, records %0d, drop records %0d, faults %0d, responses %0d", tb_blocks_in(),
            tb_records(), tb_drops(), faults, memory.responses_returned);
   tb_check(tb_blocks_in() == RANDOM_BLOCKS, "every block arrived");
-  tb_check(tb_records() == RANDOM_BLOCKS, "every block left a checked record");
+  tb_check(tb_records() + tb_discards() == RANDOM_BLOCKS, "every block left a checked record or was discarded");
   tb_check(tb_drops() == 0, "no drop record");
   foreach (random_blocks[index]) check_sent_block(index, 1'b0, 1'b1);
   $display("[result] %0d blocks checked against the sent data, %0d mismatches", RANDOM_BLOCKS, random_mismatches);
@@ -436,6 +443,7 @@ task automatic test_random_truncated_and_long_blocks();
     int kind_start;
     passes = train == 0 ? 1 : 3;
     default_config(TRAFFIC_STREAMS, passes);
+    consumer_random_start(TRAFFIC_STREAMS, RANDOM_CONSUMER_GAP / 4);
     train_clear();
     first = random_blocks.size();
     kind_start = $urandom_range(4);
@@ -497,8 +505,10 @@ task automatic test_random_truncated_and_long_blocks();
     end
     send_train();
     wait_records(longint'(latency_of(passes)) + 2 * BLOCK_PERIOD);
+    consumer_random_gap = 0;
     for (int index = first; index < random_blocks.size(); index++) check_sent_block(index, 1'b1, 1'b0);
   end
+  consumer_random_stop();
 
   $display("[result] blocks in %0d, records %0d, drop records %0d, %0d mismatches with the sent data", tb_blocks_in(),
            tb_records(), tb_drops(), random_mismatches);
