@@ -128,7 +128,7 @@ TOP_RUNS_RULES := interrupt_cause_meets_its_clear commit_deferred_by_late_shadow
 	commit_merged_with_second_request commit_in_first_beat ring_change_meets_first_beat \
 	statistics_window_past_eight_blocks ring_index_limits header_candidates_at_first_beat \
 	register_access_refused raw_mode_at_block_boundaries partial_strobes_write_whole_word sync_held_through_reset \
-	block_during_buffer_clear engine_busy_at_tlast_boundary
+	block_during_buffer_clear engine_busy_at_tlast_boundary consumer_write_meets_ring_full_check
 TOP_RUNS += $(TOP_RUNS_RULES)
 
 # Resets at random instants under traffic

@@ -768,6 +768,169 @@ task automatic test_engine_busy_at_tlast_boundary();
   check_producers(2);
 endtask
 
+// Whether slot holds the record of a block, by its header
+function automatic bit record_in_slot(input int stream, input int slot, input int id);
+  longint address;
+  longint unsigned header;
+  address = ring_base(stream) + longint'(slot) * longint'(RING_STRIDE) + tb_record_offset();
+  header = 0;
+  for (int index = 7; index >= 0; index--) header = (header << 8) | longint'(tb_mem_read(address + index) & 'hff);
+  return header == longint'(header_for(stream, id));
+endfunction
+
+// Block of stream 0 for the four-slot ring, ended early so that it decodes and drains quickly
+task automatic ring_check_block(output int id);
+  id = tb_block_new();
+  tb_block_truncate(id, 2_000);
+endtask
+
+// Consumer writes taken by the output in the cycles around the ring-full check of a decoded block and of
+// a drop record, with the ring full before the write and one slot free after it
+task automatic test_consumer_write_meets_ring_full_check();
+  localparam int SLOTS = 4;
+  localparam int WINDOW = 8;
+  localparam int RESPONSE_DELAY = 64;
+  string kinds[2] = '{"decoded block", "drop record"};
+  int consumer;
+  int hits[3];
+
+  $display("[test] consumer writes around the ring-full check, the check taken within %0d cycles of its first possible cycle",
+           WINDOW);
+  tb_consumer_follow(0);
+  tb_check_window(WINDOW);
+  memory.b_delay_fixed = RESPONSE_DELAY;
+  tb_cfg_enable(1);
+  tb_cfg_passes(1);
+  for (int stream = 0; stream < int'(BUILD.streams); stream++) begin
+    tb_cfg_ring(stream, ring_base(stream), stream == 0 ? SLOTS : (stream == 1 ? int'(RING_SLOTS) : 0), RING_STRIDE);
+  end
+  commit_config();
+
+  // Fill the ring of stream 0
+  $display("[test] three blocks fill the four-slot ring of stream 0");
+  for (int index = 0; index < SLOTS - 1; index++) begin
+    int id;
+    ring_check_block(id);
+    send(id, 0, 64);
+  end
+  wait_records(longint'(latency_of(1)) + 20_000);
+  consumer = 0;
+  check_producers(1);
+
+  foreach (kinds[kind]) begin
+    bit missed = 1'b0;
+    for (int offset = -1; offset <= WINDOW + 1; offset++) begin
+      int id;
+      int other;
+      int producer;
+      int undecided_before;
+      longint arrival;
+      longint tlast;
+      longint earliest;
+      bit kept;
+      bit model_kept;
+      string name;
+      string expected;
+      string model_text;
+      string design_text;
+
+      producer = int'(tb_reg_expected(REG_PRODUCER, 0, 0));
+      tb_check((producer + 1) % SLOTS == consumer, "ring of stream 0 full before the write");
+      undecided_before = tb_ring_checks(1);
+      name = $sformatf("%s, write taken %0d cycles from the first possible check cycle", kinds[kind], offset);
+
+      // A decoded block checked at its decode-complete, with the output idle
+      if (kind == 0) begin
+        ring_check_block(id);
+        send_planned(id, 0, arrival, tlast);
+        earliest = tlast + longint'(latency_of(1));
+
+      // A one-beat block dropped for ENGINE_BUSY behind a decoded block of stream 1, checked in the cycle
+      // after that block's record response
+      end else begin
+        longint record_address;
+        longint due;
+        longint other_arrival;
+        longint other_tlast;
+        bit found;
+        ring_check_block(other);
+        record_address = ring_base(1) + tb_reg_expected(REG_PRODUCER, 1, 0) * longint'(RING_STRIDE) + tb_record_offset();
+        send_planned(other, 1, other_arrival, other_tlast);
+        while (now <= other_tlast) @(posedge clk);
+        id = tb_block_new();
+        tb_block_truncate(id, 1);
+        send_planned(id, 0, arrival, tlast);
+        tb_check(tlast + 1 < other_tlast + longint'(latency_of(1)), "one-beat block ends while the engine is busy");
+        found = 1'b0;
+        due = -1;
+        while (!found) begin
+          @(posedge clk);
+          foreach (memory.responses[index]) begin
+            if (!found && longint'(memory.responses[index].address) == record_address) begin
+              due = memory.responses[index].due;
+              found = 1'b1;
+            end
+          end
+        end
+        earliest = due + 1;
+      end
+
+      // Free one slot with the write's access phase in the cycle before the output takes it
+      write_at(tb_reg(REG_CONSUMER, 0, 0), (producer + 2) % SLOTS, earliest + longint'(offset) - 1, name);
+      consumer = (producer + 2) % SLOTS;
+      wait_records(longint'(latency_of(1)) + 20_000);
+
+      // Give the design time to write a record that the model does not expect
+      idle(8_000);
+
+      kept = record_in_slot(0, producer, id);
+      model_kept = tb_block_discarded(id) == 0;
+      if (offset < 0) expected = "kept";
+      else if (offset < WINDOW) expected = "undecided";
+      else expected = "discarded";
+      model_text = model_kept ? "kept" : "discarded";
+      if (tb_ring_checks(1) > undecided_before) model_text = "undecided";
+      design_text = kept ? "kept" : "discarded";
+      $display("[case] %s: write taken in cycle %0d, check from cycle %0d, model %s, design %s", name,
+               earliest + longint'(offset), earliest, model_text, design_text);
+
+      // A single check sees every earlier write, so once a write is missed a later one is missed too
+      if (missed && kept) $display("ERROR %s: the design sees a write later than one it missed", name);
+      tb_check(!(missed && kept), {name, ": no write seen after a missed one"});
+      if (!kept) missed = 1'b1;
+      tb_check((tb_ring_checks(1) > undecided_before) == (expected == "undecided"),
+               {name, ": model decides the check exactly outside the open cycles"});
+      if (expected != "undecided") begin
+        if (kept != model_kept) $display("ERROR %s: design %s the block, model expects it %s", name,
+                                         kept ? "kept" : "discarded", expected);
+        tb_check(kept == model_kept, {name, ": outcome as the model expects"});
+        tb_check(model_kept == (expected == "kept"), {name, ": model sees exactly the writes taken before the check"});
+      end
+      check_counter(REG_COUNT_RING_FULL, "ring-full counter");
+      check_producers(2);
+
+      // Fill the ring again after a discard
+      if (!kept) begin
+        ring_check_block(id);
+        send(id, 0, 64);
+        wait_records(longint'(latency_of(1)) + 20_000);
+      end
+    end
+  end
+
+  // Show the cases were hit
+  hits[0] = tb_ring_checks(2);
+  hits[1] = tb_ring_checks(3);
+  hits[2] = tb_ring_checks(4);
+  $display("[result] consumer writes taken one cycle before the check cycles %0d, within them %0d, one cycle after %0d",
+           hits[0], hits[1], hits[2]);
+  tb_check(hits[0] > 0, "a consumer write one cycle before the check");
+  tb_check(hits[1] > 0, "a consumer write within the check cycles");
+  tb_check(hits[2] > 0, "a consumer write one cycle after the check cycles");
+  memory.b_delay_fixed = -1;
+  check_counters();
+endtask
+
 task automatic run_rules_test(input string test, output bit found);
   found = 1'b1;
   case (test)
@@ -785,6 +948,7 @@ task automatic run_rules_test(input string test, output bit found);
     "sync_held_through_reset": test_sync_held_through_reset();
     "block_during_buffer_clear": test_block_during_buffer_clear();
     "engine_busy_at_tlast_boundary": test_engine_busy_at_tlast_boundary();
+    "consumer_write_meets_ring_full_check": test_consumer_write_meets_ring_full_check();
     default: found = 1'b0;
   endcase
 endtask
