@@ -377,8 +377,15 @@ that no test checks is marked none, with the reason.
    * - The ring-full check uses the consumer index as it stands when the block reaches the output, and
        a consumer write in that cycle is not yet seen
      - Indices, Meeting requests
-     - none at the top level. The model makes the check at the first beat, which agrees only while the
-       output is idle.
+     - ``top_consumer_write_meets_ring_full_check``, ``top_ring_full``, ``top_ring_index_limits``,
+       ``top_random_single_framing_faults``, ``top_random_truncated_and_long_blocks``, ``top_long_b2b4``,
+       ``top_long_b2b6`` and their other seeds, in which consumer indices are written at random and a
+       third of the writes fill the ring. The model takes a consumer write from the cycle after its
+       access phase. A block can reach the output from its decode-complete or its drop, and from the
+       cycle after the response to the previous record or after the previous discard. The specification
+       gives no later bound, so the model takes the check to fall within eight cycles of the first
+       possible one. Where a consumer write within those cycles decides the outcome, the outcome is taken
+       from the design and is not counted as checked.
    * - Data in ascending addresses, the record after every data response, then the producer index
      - Write order
      - ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``, every top-level test
@@ -575,6 +582,13 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
        ignored, and a write of 2 frees it.
      - ``top_ring_index_limits``
      - ``c_discard_ring_full``, CONSUMER and PRODUCER compared with the model
+   * - A full four-slot ring is freed by one consumer write, which the output takes in each cycle from one
+       before the first possible check cycle to one after the last. The block is a decoded block that
+       reaches an idle output, or a drop record for ``ENGINE_BUSY`` that waits for the record response
+       of the block ahead of it. Once the design has missed a write, it must miss every later one.
+     - ``top_consumer_write_meets_ring_full_check``
+     - a ``[case]`` line per write, counts of the writes one cycle before, within and one cycle after the
+       check cycles, COUNT_DISCARDED_RING_FULL and PRODUCER compared with the model
    * - Headers accepted in the first-beat cycles of a full and two one-beat blocks sent back to back, with
        a stale header for the first two. The one-beat blocks leave drop records for ``ENGINE_BUSY`` and
        ``NO_BANK``.
