@@ -264,6 +264,62 @@ module tb #(
     end
   end
 
+  // Hand every consumer write to the model in its access phase, and let the output move on
+  always @(posedge clk) begin
+    if (rst_n && now >= 0) begin
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite) begin
+        for (int stream = 0; stream < int'(BUILD.streams); stream++) begin
+          if (int'(apb_req.paddr) == tb_reg(REG_CONSUMER, stream, 0)) begin
+            tb_consumer_access(stream, int'(apb_req.pwdata[15:0]), now);
+          end
+        end
+      end
+      tb_output_due(now);
+    end
+  end
+
+  // Random consumer writes, also while the output is busy and while a ring is full. A third of them
+  // fill the ring on purpose, so that blocks are discarded in the middle of traffic.
+  int consumer_random_gap = 0;
+  int consumer_random_streams = 1;
+  int consumer_random_writes = 0;
+
+  task automatic consumer_random_start(input int streams, input int gap);
+    tb_consumer_follow(0);
+    consumer_random_streams = streams;
+    consumer_random_gap = gap;
+    $display("[test] consumer indices written at random, 1 to %0d cycles apart, a third of them filling the ring", gap);
+  endtask
+
+  task automatic consumer_random_stop();
+    consumer_random_gap = 0;
+    $display("[result] %0d random consumer writes, %0d blocks discarded for a full ring", consumer_random_writes,
+             tb_discards());
+    tb_check(tb_discards() > 0, "some blocks discarded for a full ring in the middle of traffic");
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && consumer_random_gap > 0) begin
+        int stream;
+        int slots;
+        int producer;
+        int value;
+        idle($urandom_range(consumer_random_gap, 1));
+        stream = $urandom_range(consumer_random_streams - 1);
+        slots = tb_ring_slots(stream);
+        if (slots > 2 && rst_n && consumer_random_gap > 0) begin
+          producer = int'(tb_reg_expected(REG_PRODUCER, stream, 0));
+          if ($urandom_range(2) == 0) value = (producer + 1) % slots;
+          else value = (producer + 2 + $urandom_range(slots - 3)) % slots;
+          reg_write(REG_CONSUMER, stream, value);
+          consumer_random_writes++;
+        end
+      end
+    end
+  end
+
   // Traffic helpers
 
   function automatic longint header_for(input int stream, input int id);
@@ -1343,6 +1399,10 @@ module tb #(
     failed = tb_failed();
     $display("[result] blocks in %0d, records checked %0d, drop records %0d", tb_blocks_in(), tb_records(),
              tb_drops());
+    $display("[result] ring-full checks: %0d decided, %0d undecided, %0d discarded", tb_ring_checks(0),
+             tb_ring_checks(1), tb_discards());
+    $display("[result] consumer writes %0d one cycle before, %0d within and %0d one cycle after the check cycles",
+             tb_ring_checks(2), tb_ring_checks(3), tb_ring_checks(4));
     if (tb_near_calls() != 0) $display("[result] %0d first beats met a buffer release within 16 cycles", tb_near_calls());
     $display("%0d passed, %0d failed", tb_passed(), failed);
     if (failed != 0) $fatal(1, "top-level test failed");
