@@ -580,6 +580,15 @@ ring is full, the block is discarded. It is counted (``discarded_ring_full``), i
 buffer is released and the producer index does not move. The check is made once per block, when the
 block reaches the output, with the consumer index as it stands in that cycle.
 
+The block reaches the output three cycles after the later of two cycles: the cycle in which the block is
+ready, and the cycle in which the output has finished the block before it. A decoded block is ready at its
+decode-complete (``T + L``), a block dropped at its first beat in the cycle after that beat, and a block
+dropped at its ``tlast`` for ``ENGINE_BUSY`` at ``T + D0``. The output has finished a block in the cycle in
+which the write response to its record is accepted, or in the cycle of its own check if it was discarded.
+The first block after reset waits only for its own ready cycle. A CONSUMER write reaches the output in the
+cycle after its access phase (section Rings), so it is seen by a check at least two cycles after that
+access phase, and a write whose access phase is the cycle just before the check is not.
+
 A consumer write is ignored if its value is ``slots`` or more, and while the stream's ``RING_SWITCH`` bit
 is set.
 
