@@ -92,6 +92,7 @@ typedef struct {
   int record_bytes;
   int data_responses;
   int data_errors;
+  uint64_t data_bytes;
 } slot_track_t;
 
 #define TRACK_SLOTS 256
@@ -1324,6 +1325,7 @@ void tb_mem_response(long long address, int bytes, long long time, int response)
         size_t area = dnd_delivered_bytes(geometry, 1);
         if (last >= slot_address + area) fail("burst at 0x%" PRIx64 " runs past the data area", first);
         slot->data_responses++;
+        slot->data_bytes += (uint64_t)bytes;
         slot->last_data_response = (uint64_t)time;
         if (response != 0) slot->data_errors++;
         return;
@@ -1568,6 +1570,12 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
 
   // Delivered bytes of a decoded block
   if (!dropped) {
+    // Check that the data bursts cover the area once, so no discarded block wrote into this slot
+    if (slot->data_bytes < item->data_bytes || slot->data_bytes >= item->data_bytes + 32) {
+      fail("block %d: %" PRIu64 " bytes of data bursts in its slot for a data area of %zu bytes", item->id,
+           slot->data_bytes, item->data_bytes);
+    }
+
     int wrong = 0;
     size_t first_wrong = 0;
     for (size_t index = 0; index < item->data_bytes; index++) {
@@ -1660,6 +1668,12 @@ int tb_near_calls(void) {
 }
 
 void tb_finish(void) {
+  // Check that every slot with data bursts got its record, so a discarded block wrote nothing
+  for (int index = 0; index < TRACK_SLOTS; index++) {
+    if (track[index].data_responses) {
+      fail("slot 0x%" PRIx64 ": %d data bursts without a record", track[index].address, track[index].data_responses);
+    }
+  }
   for (int index = 0; index < output_count; index++) {
     fail("block %d never reached the output", output_queue[(output_head + index) % OUTPUT_QUEUE]->id);
   }
