@@ -442,10 +442,11 @@ that no test checks is marked none, with the reason.
      - Delivered bytes
      - ``top_raw_block_with_lost_rows``, ``top_repeated_mark_with_inserted_byte``, ``framing_sweep_stray``,
        ``model_framing_gaps``
-   * - A dropped block writes no data
+   * - A dropped or discarded block writes no data
      - Delivered bytes
-     - the delivered-bytes check on every drop record. A block discarded for a full ring is not checked,
-       because the testbench does not count the data bursts that reach a slot.
+     - every top-level test. A drop record's slot must hold no data burst, a decoded block's data bursts
+       must cover its data area once, and no slot may hold data bursts without a record at the end of the
+       test, so data written for a block discarded for a full ring fails one of the three checks.
    * - Syndromes, flags and accepted words at every pass boundary, and the raw buffer unchanged after the
        hand-off
      - Syndrome invariants
