@@ -229,10 +229,71 @@ module dnd_pass_scheduler #(
   assign job_valid_o = job_valid_q;
   assign job_o       = job_q;
 
+  // Sample the store flags after the hand-off
+  // The store flags follow decode_bank_o, which changes at the start edge, so they are sampled one
+  // cycle later. Nothing writes the bank before the first later-pass result, so they are still the
+  // hand-off flags then.
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= state_q == SCHED_IDLE && start;
+    end
+  end
+
+  // Count the rows lost or missing at the hand-off
+  // The count takes three cycles. The first barrier comes at least two cycles per column later.
+  logic    [GROUPS-1:0][GROUP_COUNT_W-1:0] lost_group_q;
+  logic    [BITMAP_COUNT_W-1:0]            lost_sum;
+  logic    [BITMAP_COUNT_W-1:0]            lost_total_q;
+  bitmap_t                                 lost_marks;
+  logic                                    lost_grouped_q;
+  logic                                    lost_summed_q;
+  logic                                    keep_lost_q;
+
+  assign lost_marks = row_lost_i & ROW_MASK;
+
+  always_ff @(posedge clk_i) begin
+    if (started_q) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        lost_group_q[group] <=
+            GROUP_COUNT_W'($countones(lost_marks[group*GROUP_BITS+:GROUP_BITS]));
+      end
+    end
+    if (lost_grouped_q) begin
+      lost_total_q <= lost_sum;
+    end
+  end
+
+  always_comb begin
+    lost_sum = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      lost_sum = lost_sum + BITMAP_COUNT_W'(lost_group_q[group]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_grouped_q <= 1'b0;
+      lost_summed_q  <= 1'b0;
+      keep_lost_q    <= 1'b0;
+    end else begin
+      lost_grouped_q <= started_q;
+      lost_summed_q  <= lost_grouped_q;
+      if (lost_summed_q) begin
+        keep_lost_q <= int'(lost_total_q) > BUILD.col_parity;
+      end
+    end
+  end
+
   // Clear the lost bits in the barrier cycle itself. The first job of the next row pass and the
-  // bitmap capture after a final column pass must both see them cleared.
+  // bitmap capture after a final column pass must both see them cleared. A block with more lost
+  // rows than column parity keeps them, because its column passes cannot have restored the rows.
   assign lost_clear_o = state_q == SCHED_BARRIER && kind == CW_COL
-                        && int'(current_count_q) <= BUILD.row_parity;
+                        && int'(current_count_q) <= BUILD.row_parity
+                        && !keep_lost_q;
 
   // Step through the passes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,29 +421,24 @@ module dnd_pass_scheduler #(
   logic    [BITMAP_COUNT_W-1:0]             col_total_q;
   logic    [1:0]                            finish_age_q;
   logic                                     counts_ready;
+  logic                                     lost_left;
+
+  // Fail every column while a row keeps its lost mark
+  assign lost_left = lost_marks != '0;
 
   always_ff @(posedge clk_i) begin
     if (state_q == SCHED_SETTLE) begin
       row_failed_q <= (row_nonzero_i | row_lost_i) & ROW_MASK;
       col_failed_q <= col_nonzero_i & COL_MASK;
+      if (lost_left) begin
+        col_failed_q <= COL_MASK;
+      end
     end
   end
 
   // Keep the hand-off failures of a raw block
-  // The store flags follow decode_bank_o, which changes at the start edge, so they are sampled one
-  // cycle later. Nothing writes the bank before the first later-pass result, so they are still the
-  // hand-off flags then.
-  logic                  started_q;
   logic [BUILD.rows-1:0] row_handoff_q;
   logic [BUILD.cols-1:0] col_handoff_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= state_q == SCHED_IDLE && start;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (started_q) begin
@@ -552,6 +608,36 @@ module dnd_pass_scheduler #(
     completion_valid_o |->
       int'(completion_o.stats.rows_uncorrectable) == $countones(row_failed_q)
       && int'(completion_o.stats.cols_uncorrectable) == $countones(col_failed_q));
+  // verilog_format: on
+
+  // Lost rows at the hand-off and after the last pass, counted at once
+  int unsigned handoff_lost_count;
+  logic        lost_at_settle;
+
+  always_ff @(posedge clk_i) begin
+    if (started_q) begin
+      handoff_lost_count <= $countones(lost_marks);
+    end
+    if (state_q == SCHED_SETTLE) begin
+      lost_at_settle <= lost_left;
+    end
+  end
+
+  // verilog_format: off
+  a_lost_count_before_barrier :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    state_q == SCHED_BARRIER |-> !started_q && !lost_grouped_q && !lost_summed_q);
+
+  a_lost_clear_rule :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    state_q == SCHED_BARRIER |-> lost_clear_o == (kind == CW_COL
+      && int'(current_count_q) <= BUILD.row_parity && handoff_lost_count <= BUILD.col_parity));
+
+  a_lost_row_fails_every_column :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    completion_valid_o && lost_at_settle |->
+      (completion_o.col_failed & COL_MASK) == COL_MASK
+      && int'(completion_o.stats.cols_uncorrectable) == BUILD.cols);
   // verilog_format: on
 `endif
 
