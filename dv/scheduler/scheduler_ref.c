@@ -14,7 +14,12 @@ enum {
   SCENARIO_COLUMN_BURSTS = 5,
   SCENARIO_TRUNCATED = 6,
   SCENARIO_UNCORRECTABLE = 7,
-  SCENARIO_COUNT = 8
+  SCENARIO_CUT_SHORT = 8,
+  SCENARIO_16_LOST_ROWS = 9,
+  SCENARIO_17_LOST_ROWS = 10,
+  SCENARIO_SHIFTED = 11,
+  SCENARIO_LOST_UNDER_ERRORS = 12,
+  SCENARIO_COUNT = 13
 };
 
 static dnd_geometry_t geometry;
@@ -67,6 +72,22 @@ static void lose_row(int row) {
   memset(framed.stored.byte[row], 0, (size_t)geometry.cols);
   framed.lost[row] = 1;
   framed.any_lost = 1;
+}
+
+/* A lost row that still holds the bytes that reached it, as after an ignored mark */
+static void mark_lost(int row) {
+  framed.lost[row] = 1;
+  framed.any_lost = 1;
+}
+
+/* Lost rows spread over the block, each with a few wrong bytes */
+static void lose_spread_rows(int count) {
+  const int step = geometry.rows / count;
+  for (int index = 0; index < count; index++) {
+    int row = index * step + below(step);
+    mark_lost(row);
+    for (int error = 0; error < 2; error++) damage(row, below(geometry.cols), 0);
+  }
 }
 
 static void column_syndromes(const dnd_matrix_t *matrix, int col, uint8_t *syndromes) {
@@ -122,6 +143,50 @@ static void damage_block(int scenario) {
         for (int col = left; col < left + 12; col++) damage(row, col, 0);
       }
       for (int count = 0; count < 100; count++) damage(below(rows), below(cols), 20);
+      break;
+    }
+    case SCENARIO_CUT_SHORT: {
+      /* At most eight rows arrive and the last is cut, to one byte in a one-beat block */
+      int received = 1 + below(8);
+      int kept = received == 1 && below(2) ? 1 : 1 + below(cols - 1);
+      for (int count = 0; count < 4 * received; count++) damage(below(received), below(cols), 0);
+      for (int row = received; row < rows; row++) lose_row(row);
+      memset(framed.stored.byte[received - 1] + kept, 0, (size_t)(cols - kept));
+      mark_lost(received - 1);
+      framed.rows_received = received;
+      break;
+    }
+    case SCENARIO_16_LOST_ROWS:
+      lose_spread_rows(16);
+      break;
+    case SCENARIO_17_LOST_ROWS:
+      lose_spread_rows(17);
+      break;
+    case SCENARIO_SHIFTED: {
+      /* Stray bytes ahead of the row 0 mark store every row one row late and drop the last */
+      int stray = 91 + below(91);
+      for (int row = rows - 1; row > 0; row--) {
+        memcpy(framed.stored.byte[row], framed.stored.byte[row - 1], (size_t)cols);
+      }
+      memset(framed.stored.byte[0], 0, (size_t)cols);
+      for (int col = 0; col < stray; col++) framed.stored.byte[0][col] = (uint8_t)below(256);
+      mark_lost(0);
+      for (int count = 0; count < 40; count++) damage(below(rows), below(cols), 0);
+      break;
+    }
+    case SCENARIO_LOST_UNDER_ERRORS: {
+      /* Two lost rows with their bytes, and a square of errors that no pass corrects */
+      int top = below(rows - 20);
+      int left = below(cols - 20);
+      for (int row = top; row < top + 20; row++) {
+        for (int col = left; col < left + 20; col++) damage(row, col, 0);
+      }
+      for (int count = 0; count < 2; count++) {
+        int row = below(rows);
+        while (row >= top && row < top + 20) row = below(rows);
+        mark_lost(row);
+        damage(row, below(cols), 0);
+      }
       break;
     }
     case SCENARIO_TRUNCATED:

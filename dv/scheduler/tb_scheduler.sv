@@ -46,6 +46,7 @@ module tb_scheduler;
   import "DPI-C" function int sched_ref_final_stat(int which);
   import "DPI-C" function int sched_ref_cleared_rows();
   import "DPI-C" function int sched_ref_cleared_cols();
+  import "DPI-C" function int sched_ref_pass_failures(int pass);
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -259,6 +260,13 @@ module tb_scheduler;
     end
   end
 
+  // Count the lost-mark clears of the block being decoded
+  int lost_clears = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && lost_clear) lost_clears++;
+  end
+
   // Rows of the next block, one pass-1 job per row time at a chosen phase
   int  first_phase = -1;
   int  first_offered = 0;
@@ -294,6 +302,7 @@ module tb_scheduler;
   int     worst_margin[MAX_PASSES+1] = '{default: 1 << 30};
   int     block_passes = 1;
   bit     block_raw = 1'b0;
+  int     block_lost_rows = 0;
   int     completions = 0;
   int     timing_faults = 0;
 
@@ -389,6 +398,8 @@ module tb_scheduler;
     end
     expect_buffer = value.buffer;
     expect_bank = value.bank;
+    block_lost_rows = $countones(row_lost);
+    lost_clears = 0;
 
     @(negedge clk);
     handoff_valid = 1'b1;
@@ -431,6 +442,28 @@ module tb_scheduler;
     for (int index = ROWS; index < MAX_DIM; index++) if (seen.row_failed[index]) bitmap_errors++;
     for (int index = COLS; index < MAX_DIM; index++) if (seen.col_failed[index]) bitmap_errors++;
     check(bitmap_errors == 0, $sformatf("%s: %0d bitmap bits differ", name, bitmap_errors));
+
+    // Check the lost-mark clears against the column passes and the lost rows at the hand-off
+    begin
+      automatic int expect_clears = 0;
+      if (block_lost_rows <= COL_PARITY) begin
+        for (int pass = 2; pass <= block_passes; pass += 2) begin
+          if (sched_ref_pass_failures(pass) <= ROW_PARITY) expect_clears++;
+        end
+      end
+      check(lost_clears == expect_clears,
+            $sformatf("%s: %0d lost-mark clears with %0d rows lost at the hand-off, expected %0d",
+                      name, lost_clears, block_lost_rows, expect_clears));
+    end
+
+    // Check that every column fails when the lost marks must remain
+    if (block_lost_rows > COL_PARITY || (block_passes == 1 && block_lost_rows > 0)) begin
+      automatic int good_cols = 0;
+      for (int col = 0; col < COLS; col++) good_cols += !seen.col_failed[col];
+      check(good_cols == 0 && int'(seen.stats.cols_uncorrectable) == COLS,
+            $sformatf("%s: %0d columns good and %0d counted failed with %0d lost rows kept", name,
+                      good_cols, seen.stats.cols_uncorrectable, block_lost_rows));
+    end
 
     check(int'(seen.stats.rows_first_pass_errors) == sched_ref_final_stat(0),
           $sformatf("%s: rows with first-pass errors %0d, expected %0d", name,
@@ -515,6 +548,13 @@ module tb_scheduler;
   localparam int RAW_SCENARIO[RAW_BLOCKS] = '{3, 3, 3, 3, 3, 3, 6, 6, 6, 2, 2, 2};
   localparam int RAW_PASSES[RAW_BLOCKS] = '{1, 2, 3, 4, 5, 6, 2, 3, 5, 2, 4, 6};
 
+  // Blocks cut short, with 16 or 17 lost rows, shifted by a row, or with lost rows under errors
+  localparam int KEPT_BLOCKS = 18;
+  localparam int KEPT_SCENARIO[KEPT_BLOCKS] = '{
+      8, 8, 8, 8, 9, 9, 10, 10, 10, 11, 11, 11, 12, 12, 12, 12, 12, 12
+  };
+  localparam int KEPT_PASSES[KEPT_BLOCKS] = '{2, 3, 4, 6, 2, 4, 2, 3, 5, 1, 3, 4, 1, 2, 3, 4, 5, 6};
+
   initial begin
     automatic int policies[3] = '{POLICY_DEFAULT, POLICY_ROW_FLAGS, POLICY_NONE};
     automatic int sweep_step = 0;
@@ -583,6 +623,24 @@ module tb_scheduler;
         end
         $display("%s: %0d rows and %0d columns cleared after the hand-off", name,
                  sched_ref_cleared_rows(), sched_ref_cleared_cols());
+        finish_block(name);
+        expected_blocks++;
+        repeat ($urandom_range(1, 40)) @(negedge clk);
+      end
+
+      // Blocks with lost marks kept to the end or cleared at the column parity
+      $display("blocks with many lost rows or a lost row left at the end");
+      for (int index = 0; index < KEPT_BLOCKS; index++) begin
+        automatic int scenario = KEPT_SCENARIO[index];
+        automatic int passes = KEPT_PASSES[index];
+        automatic bit raw = (index % 4) == 1;
+        automatic int policy = policies[index % 3];
+        automatic int phase = (index % 4 == 2) ? -1 : (index * 29) % COLS;
+        automatic string name = $sformatf(
+            "lost-mark block %0d (scenario %0d, %0d passes%s, phase %0d)", index, scenario, passes,
+            raw ? ", raw" : "", phase);
+        start_block(BLOCKS + 2 + RAW_BLOCKS + index, scenario, passes, raw, policy, phase);
+        $display("%s: %0d rows lost at the hand-off", name, block_lost_rows);
         finish_block(name);
         expected_blocks++;
         repeat ($urandom_range(1, 40)) @(negedge clk);
