@@ -581,11 +581,12 @@ takes them. The job carries the erasures chosen by the pass policy.
      - NONE
      - None
 
-A pass is complete when all jobs have been issued, the corrector has reported all codewords and is
-idle. The scheduler then spends one barrier cycle, in which the current failure list becomes the previous
-one and the lost bits may be cleared, and starts the next pass. After the last pass a settle cycle
-captures the bitmaps (row nonzero or lost, column nonzero) from the store flags, and two pipelined stages
-count them in 16-bit groups. The ``+ 4`` term of the latency formula covers these cycles.
+A pass is complete when all jobs have been issued, the corrector has reported all codewords and is idle.
+The scheduler then spends one barrier cycle, in which the current failure list becomes the previous one
+and the lost bits may be cleared, and starts the next pass. After the last pass a settle cycle captures
+the bitmaps (row nonzero or lost, column nonzero or every column while a lost bit remains) from the store
+flags, and two pipelined stages count them in 16-bit groups. The ``+ 4`` term of the latency formula
+covers these cycles.
 
 Erasure lists
 ~~~~~~~~~~~~~
@@ -602,21 +603,34 @@ through the engine like any row, is rejected, changes nothing and counts as fail
 decoding bank are cleared in the barrier cycle of a column pass that ended with at most ``ROW_PARITY``
 failed columns, so the first job of the next row pass and a final bitmap capture both see them cleared.
 
+The lost bits are never cleared in a block that had more than ``COL_PARITY`` rows lost or missing at the
+hand-off. The scheduler counts the lost bits of the decoding bank in the cycle after the hand-off, in the
+same 16-bit groups as the record counts, adds the groups in the next cycle and compares the total with
+``COL_PARITY`` in the cycle after that. The result gates the clear. A population count of 208 bits does
+not fit in one cycle at 360 MHz, and the first barrier comes at least two cycles per column after the
+hand-off, so the three cycles cost no time. ``a_lost_count_before_barrier`` checks that the count is ready
+at every barrier.
+
 Record bitmaps
 ~~~~~~~~~~~~~~
 
 The counts ``rows_uncorrectable`` and ``cols_uncorrectable`` are always the populations of the bitmaps
-captured in the settle cycle. A raw block holds the bytes as received, so its record must also mark what
-was failed at the hand-off (interface specification, section Bitmaps and counts). For a raw block the
-scheduler keeps a second pair of bitmaps, row nonzero or lost and column nonzero, taken from the store
-flags in the cycle after the hand-off. It cannot take them in the hand-off cycle itself, because the flags
-follow ``decode_bank_o``, which changes at that edge. No later-pass result reaches the store that early.
-For a corrected block the second pair is cleared.
+captured in the settle cycle. If any lost bit is still set in that cycle, every column of the geometry is
+captured as failed instead of the column nonzero flags. The OR of the lost bits comes from the same store
+flags as the row bitmap, and the column count follows without a change to the counting stages.
+
+A raw block holds the bytes as received, so its record must also mark what was failed at the hand-off
+(interface specification, section Bitmaps and counts). For a raw block the scheduler keeps a second pair
+of bitmaps, row nonzero or lost and column nonzero, taken from the store flags in the cycle after the
+hand-off. It cannot take them in the hand-off cycle itself, because the flags follow ``decode_bank_o``,
+which changes at that edge. No later-pass result reaches the store that early. For a corrected block the
+second pair is cleared.
 
 The completion carries the OR of the two pairs, and the counts are taken from the settle capture alone.
-In a one-pass block both pairs hold the same flags. The second pair is sized to the geometry and adds
-390 flops in the default build. The OR is the only gate between the flops and the completion, and the
-scheduler alone synthesizes with +890 ps of setup slack (``make synth SYNTH_TOP=dnd_pass_scheduler``).
+In a one-pass block the second pair adds nothing to the first. The second pair is sized to the geometry
+and adds 390 flops in the default build. The OR is the only gate between the flops and the completion,
+and the scheduler alone synthesizes with +890 ps of setup slack
+(``make synth SYNTH_TOP=dnd_pass_scheduler``).
 
 Decode-complete timer
 ~~~~~~~~~~~~~~~~~~~~~
