@@ -478,6 +478,11 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
   memcpy(&decoded->corrected, &framed->stored, sizeof(dnd_matrix_t));
   memcpy(lost, framed->lost, sizeof(lost));
 
+  // Keep every lost mark once more rows are lost than the column code can restore
+  int handoff_lost = 0;
+  for (int row = 0; row < rows; row++) handoff_lost += lost[row] != 0;
+  const int marks_kept = handoff_lost > geometry->col_parity;
+
   for (int pass = 1; pass <= config->passes; pass++) {
     const int policy = config->policy[pass - 1];
     const int row_pass = (pass % 2) == 1;
@@ -574,21 +579,23 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
       decoded->pass_failures[pass] = new_failed;
 
       // Recovered enough columns to clear the lost marks
-      if (failed_col_count <= geometry->row_parity) memset(lost, 0, sizeof(lost));
+      if (!marks_kept && failed_col_count <= geometry->row_parity) memset(lost, 0, sizeof(lost));
     }
   }
 
   // Bitmaps of the delivered block, and in raw mode also what failed at the hand-off
+  int lost_at_end = 0;
   for (int row = 0; row < rows; row++) {
     dnd_word_syndromes(cols, geometry->row_parity, decoded->corrected.byte[row], syndromes);
     const int failed = lost[row] || !syndromes_zero(syndromes, geometry->row_parity);
     decoded->row_failed[row] = (uint8_t)(failed || handoff_rows[row]);
     decoded->stats.rows_uncorrectable += failed;
+    lost_at_end |= lost[row] != 0;
   }
   for (int col = 0; col < cols; col++) {
     column_of(geometry, &decoded->corrected, col, word);
     dnd_word_syndromes(rows, geometry->col_parity, word, syndromes);
-    const int failed = !syndromes_zero(syndromes, geometry->col_parity);
+    const int failed = lost_at_end || !syndromes_zero(syndromes, geometry->col_parity);
     decoded->col_failed[col] = (uint8_t)(failed || handoff_cols[col]);
     decoded->stats.cols_uncorrectable += failed;
   }
