@@ -1290,6 +1290,138 @@ static void test_raw_bitmaps(void) {
   dnd_stream_free(&stream);
 }
 
+/* Lost marks kept to the end of the block */
+
+static int lost_count(void) {
+  int count = 0;
+  for (int row = 0; row < geo->rows; row++) count += framed.lost[row] != 0;
+  return count;
+}
+
+/* A lost mark left after the last pass fails every column, in both modes */
+static void check_marks_kept(const char *name, const dnd_config_t *config, const dnd_stream_t *stream,
+                             int rows_failed) {
+  static dnd_decoded_t corrected_mode;
+  dnd_config_t raw = *config;
+  char label[160];
+  int lost_unmarked = 0;
+  int cols_marked = 0;
+
+  raw.raw_mode = 1;
+  dnd_decode_block(geo, config, &framed, &corrected_mode);
+  dnd_decode_block(geo, &raw, &framed, &decoded);
+  for (int row = 0; row < geo->rows; row++) {
+    lost_unmarked += framed.lost[row] && !(corrected_mode.row_failed[row] && decoded.row_failed[row]);
+  }
+  for (int col = 0; col < geo->cols; col++) cols_marked += corrected_mode.col_failed[col] && decoded.col_failed[col];
+  printf("  %d lost rows, rows failed %d, columns failed %d\n", lost_count(), corrected_mode.stats.rows_uncorrectable,
+         corrected_mode.stats.cols_uncorrectable);
+
+  snprintf(label, sizeof(label), "%s: every lost row failed", name);
+  check(lost_unmarked == 0, label);
+  snprintf(label, sizeof(label), "%s: every column failed and counted", name);
+  check(cols_marked == geo->cols && corrected_mode.stats.cols_uncorrectable == geo->cols, label);
+  snprintf(label, sizeof(label), "%s: %d rows failed", name, rows_failed);
+  check(rows_failed < 0 || corrected_mode.stats.rows_uncorrectable == rows_failed, label);
+  snprintf(label, sizeof(label), "%s: raw counts equal those of corrected mode", name);
+  check(memcmp(&decoded.stats, &corrected_mode.stats, sizeof(decoded.stats)) == 0, label);
+  tally_delivered(name, config, stream);
+}
+
+static void test_lost_marks(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 61;
+  char name[96];
+  const int spread_rows[] = {3, 15, 27, 39, 51, 63, 75, 87, 99, 111, 123, 135, 147, 159, 171, 183, 195};
+
+  dnd_config_default(&config);
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+  keep_sent_block();
+
+  for (int passes = 2; passes <= 4; passes++) {
+    config.passes = passes;
+
+    // Take the one beat at row 0 column 0, marked
+    snprintf(name, sizeof(name), "one-beat block, %d passes", passes);
+    printf("%s\n", name);
+    dnd_stream_truncate(&stream, 0);
+    dnd_stream_append(&stream, block.byte[0][0], DND_TUSER_ROW_START);
+    stream.beat[0].position = 0;
+    dnd_stream_close(&stream);
+    dnd_frame(geo, &stream, &framed);
+    check(lost_count() == geo->rows, "one-beat block: every row lost");
+    check_marks_kept(name, &config, &stream, geo->rows);
+
+    // Cut the block at a row boundary
+    const int received_rows[] = {8, 16, 17};
+    for (size_t entry = 0; entry < sizeof(received_rows) / sizeof(received_rows[0]); entry++) {
+      const int received = received_rows[entry];
+      snprintf(name, sizeof(name), "block of %d received rows, %d passes", received, passes);
+      printf("%s\n", name);
+      dnd_stream_from_block(geo, &block, &stream);
+      dnd_stream_truncate(&stream, dnd_stream_index(geo, received, 0));
+      dnd_frame(geo, &stream, &framed);
+      check(framed.rows_received == received && lost_count() == geo->rows - received && rows_stored_equal(0, received - 1),
+            "rows received in place, the rest missing");
+      check_marks_kept(name, &config, &stream, -1);
+      check(decoded.stats.rows_first_pass_errors == geo->rows - received, "every missing row counts in pass 1");
+    }
+
+    // Drop the last byte of 16 or 17 rows, which leaves a single error in column 181
+    for (int lost = geo->col_parity; lost <= geo->col_parity + 1; lost++) {
+      snprintf(name, sizeof(name), "%d rows lost inside the block, %d passes", lost, passes);
+      printf("%s\n", name);
+      dnd_stream_from_block(geo, &block, &stream);
+      for (int index = lost - 1; index >= 0; index--) {
+        dnd_stream_delete(&stream, dnd_stream_index(geo, spread_rows[index], geo->cols - 1), 1);
+      }
+      dnd_frame(geo, &stream, &framed);
+      check(only_lost(spread_rows, lost) && framed.rows_received == geo->rows, "only the rows cut short are lost");
+      if (lost <= geo->col_parity) {
+        check(decodes_clean(&config) && decoded.pass_erasure_lists[2] == lost, "pass 2 erases every lost row and corrects");
+        tally_delivered(name, &config, &stream);
+      } else {
+        check_marks_kept(name, &config, &stream, lost);
+      }
+    }
+  }
+
+  // Cut the block inside row 207
+  printf("block cut inside row 207, one pass\n");
+  config.passes = 1;
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_stream_truncate(&stream, dnd_stream_index(geo, geo->rows - 1, 90));
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {207};
+    check(only_lost(rows, 1), "only row 207 lost");
+  }
+  check_marks_kept("block cut inside row 207, one pass", &config, &stream, 1);
+  config.passes = 2;
+  check(decodes_clean(&config), "block cut inside row 207 corrects in two passes");
+
+  // Leave 12 columns with 9 errors each for an errors-only column pass, so the lost row keeps its mark
+  printf("lost row and 12 failed columns, two passes, errors-only pass 2\n");
+  config.passes = 2;
+  config.policy[1] = DND_ERASE_NONE;
+  dnd_stream_from_block(geo, &block, &stream);
+  for (int row = 30; row < 39; row++) {
+    for (int col = 0; col < 12; col++) dnd_stream_xor(&stream, dnd_stream_index(geo, row, col), (uint8_t)(0x21 + col));
+  }
+  dnd_stream_delete(&stream, dnd_stream_index(geo, 100, geo->cols - 1), 1);
+  dnd_frame(geo, &stream, &framed);
+  {
+    int rows[] = {100};
+    check(only_lost(rows, 1), "only row 100 lost");
+  }
+  check_marks_kept("lost row and 12 failed columns, two passes", &config, &stream, 10);
+
+  report_delivered();
+  dnd_stream_free(&stream);
+}
+
 /* Record layout and whole-block behaviour */
 
 static void test_system(void) {
@@ -1605,6 +1737,7 @@ int main(int argc, char **argv) {
   test_stray_bytes();
   test_schedule();
   test_raw_bitmaps();
+  test_lost_marks();
   test_system();
   test_refused_drop();
   test_commit_boundary();
