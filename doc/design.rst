@@ -629,7 +629,7 @@ second pair is cleared.
 The completion carries the OR of the two pairs, and the counts are taken from the settle capture alone.
 In a one-pass block the second pair adds nothing to the first. The second pair is sized to the geometry
 and adds 390 flops in the default build. The OR is the only gate between the flops and the completion,
-and the scheduler alone synthesizes with +890 ps of setup slack
+and the scheduler alone synthesizes with +883 ps of setup slack
 (``make synth SYNTH_TOP=dnd_pass_scheduler``).
 
 Decode-complete timer
