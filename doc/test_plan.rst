@@ -118,25 +118,26 @@ summary line of the form ``[delivered] N blocks checked, M bytes differ, all in 
 or with one that gives the number of blocks that FAILED, and each failing block adds a line naming its
 row and column and one listing its faults. Each block counts as one check in the final ``N passed, N
 failed``. ``framing_sweep_stray`` and ``model_framing_gaps`` apply the same check to the model's own
-decode of every case, in corrected and in raw mode at four passes, and print the same summary. The test
-runner counts a listed known failure as a real failure unless its log holds that summary with at least
-one block and no failure.
+decode of every case, in corrected and in raw mode at four passes, and print the same summary, as does
+``model`` for its blocks with lost rows. The test runner counts a listed known failure as a real failure
+unless its log holds that summary with at least one block and no failure.
 
-The rule does not hold where framing stores every row one row late, as it does after 91 to 181 stray
-bytes ahead of the row 0 mark. A column then holds the sent column moved down by one row. Because the
-column code is cyclic, that is a column codeword whenever the byte moved out of row 207 is zero, apart
-from row 0, which is lost and erased. A column pass therefore accepts the column, every row above it
-holds a valid row codeword, and neither is marked failed. In raw mode the same column is missed at the
-hand-off when no stray byte reached its row 0.
+Two kinds of block pass the check only because of the rules of sections Lost rows and Bitmaps and counts
+of the interface specification. After 91 to 181 stray bytes ahead of the row 0 mark, framing stores every
+row one row late. A column then holds the sent column moved down by one row, and because the column code
+is cyclic, that is a column codeword whenever the byte moved out of row 207 is zero. A few columns pass
+in this way, but nearly all others fail, so row 0 keeps its lost mark through every column pass and the
+record marks every column failed.
 
-Nor does it hold for a block that ends within its first eight rows, at two passes or more. Every other
-row is missing and holds zeros, so a column pass decodes errors only and takes each column, which holds
-at most eight nonzero bytes and so lies within the reach of the column code without erasures, to the
-zero codeword. Every column passes, the lost marks are cleared,
-every row is then the zero codeword, and the record reports a clean block whose data area holds zeros.
+A block that ends within its first eight rows has more than 16 missing rows. An errors-only column pass
+takes each of its columns, which holds at most eight nonzero bytes, to the zero codeword, so every column
+passes and the data area holds zeros. The lost marks are kept to the end of the block, however, and the
+record marks every missing row and every column failed.
 
-The model and the design agree on all of these blocks, so the runs below fail as real failures and are
-not listed as known ones.
+The model self-test adds more blocks with lost rows: a one-beat block, blocks of 8, 16 and 17 received
+rows and blocks with 16 and 17 rows lost inside them, each at two to four passes, and two blocks that end
+their last pass with a lost row. Each is decoded in corrected and in raw mode. The runs below give the
+results of the check.
 
 .. list-table::
    :header-rows: 1
@@ -144,23 +145,21 @@ not listed as known ones.
    * - Run
      - Blocks checked
      - Blocks failed
-     - Unmarked columns
-   * - ``framing_sweep_stray`` (seed 1)
+   * - ``make test-framing_sweep_stray`` (seed 1)
      - 362
-     - 141 (91 corrected, 50 raw)
-     - column 140 in every failed block
-   * - ``model_framing_gaps``
+     - 0
+   * - ``make test-model_framing_gaps``
      - 186
-     - 177 (91 corrected, 86 raw)
-     - column 37 in corrected mode, column 176 in raw mode
-   * - ``top_stray_bytes_before_row_0`` (seed 1)
+     - 0
+   * - ``make test-model``
+     - 40
+     - 0
+   * - ``make run-top_stray_bytes_before_row_0`` (seed 1)
      - 6
-     - 2 (91 and 150 stray bytes, corrected)
-     - two columns with 381 bytes, and one column with 188 bytes
-   * - ``top_commit_one_beat_block`` (seed 1)
+     - 0
+   * - ``make run-top_commit_one_beat_block`` (seed 1)
      - 8
-     - 1 (a one-beat block at three passes, corrected)
-     - all 172, as the data area holds only zeros (32,897 bytes differ from those sent)
+     - 0
 
 Invariants
 ----------
@@ -421,6 +420,12 @@ that no test checks is marked none, with the reason.
    * - A lost row keeps its mark until a column pass ends with at most ten failed columns
      - Lost rows
      - ``top_lost_row_third_pass``, ``top_zero_lost_rows``
+   * - More than 16 rows lost or missing at the hand-off keep every lost mark to the end of the block
+     - Lost rows
+     - ``model``, ``top_commit_one_beat_block``, ``top_random_truncated_and_long_blocks``
+   * - Every column is failed and counted while any row carries a lost mark after the last pass
+     - Bitmaps and counts
+     - ``model``, ``framing_sweep_stray``, ``model_framing_gaps``, ``top_stray_bytes_before_row_0``
    * - Bitmaps and counts describe the block as delivered, also in raw mode
      - Bitmaps and counts
      - every record, ``top_bitmaps_of_delivered_block``, ``top_17_failed_rows``, ``top_raw_boundary``
@@ -438,7 +443,8 @@ that no test checks is marked none, with the reason.
      - Delivered bytes
      - the delivered-bytes check, ``top_raw_block_with_lost_rows``, ``top_raw_mode_at_block_boundaries``,
        ``model``
-   * - Rows stored one row late fail the columns that hold their bytes unless the column passes correct them
+   * - Rows stored one row late leave a lost row whose mark fails every column unless the column passes
+       correct the shift
      - Delivered bytes
      - ``top_raw_block_with_lost_rows``, ``top_repeated_mark_with_inserted_byte``, ``framing_sweep_stray``,
        ``model_framing_gaps``
