@@ -990,7 +990,7 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
       return;
     }
     system->drops_waiting++;
-    expected->ready = arrival;
+    expected->ready = arrival + 1;
   }
 
   // Carry a pending ring change to the output
@@ -1020,7 +1020,7 @@ void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t t
     system->bank_free_at[expected->bank] = tlast + system->handoff_delay + 1;
     record->flags |= (uint16_t)(DND_FLAG_DROPPED | (DND_DROP_ENGINE_BUSY << DND_FLAG_DROP_REASON_SHIFT));
     expected->outcome = DND_OUTCOME_DROP_RECORD;
-    expected->ready = tlast;
+    expected->ready = tlast + system->handoff_delay;
     return;
   }
   system->have_decoding = 1;
@@ -1050,28 +1050,44 @@ static int ring_full(const dnd_ring_state_t *ring, uint32_t consumer) {
   return (ring->producer + 1) % ring->ring.slots == consumer;
 }
 
-/* The block reaches the output in a cycle from earliest to latest: apply its ring change and make the
-   ring-full check, or report it undecided where a consumer write within those cycles changes the outcome */
-int dnd_system_reach(dnd_system_t *system, dnd_expected_t *expected, uint64_t earliest, uint64_t latest) {
+/* The output has finished a block when the response to its record is accepted */
+void dnd_system_output_finished(dnd_system_t *system, uint64_t cycle) {
+  system->output_finished = cycle;
+  system->output_finished_valid = 1;
+}
+
+/* Cycle of the ring-full check, from the block's ready cycle and the finish of the block before it */
+uint64_t dnd_system_reach_cycle(const dnd_system_t *system, const dnd_expected_t *expected) {
+  uint64_t start = expected->ready;
+  if (system->output_finished_valid && system->output_finished > start) start = system->output_finished;
+  return start + DND_OUTPUT_DELAY;
+}
+
+/* Give the block the next slot of its ring */
+static void take_slot(dnd_system_t *system, dnd_expected_t *expected) {
+  dnd_ring_state_t *ring = &system->ring[expected->stream];
+  expected->slot = ring->producer;
+  expected->slot_address = ring->ring.base + (uint64_t)ring->producer * ring->ring.stride;
+  ring->producer = (ring->producer + 1) % ring->ring.slots;
+  if (expected->outcome == DND_OUTCOME_DECODED) stats_add(system, expected->stream, &expected->record.stats);
+}
+
+/* The block reaches the output in the given cycle: apply its ring change and make the ring-full check */
+int dnd_system_reach(dnd_system_t *system, dnd_expected_t *expected, uint64_t cycle) {
   const int stream = expected->stream;
   const dnd_config_t *config = &expected->config;
   dnd_ring_state_t *ring = &system->ring[stream];
 
-  expected->check_earliest = earliest;
-  expected->check_latest = latest;
-  expected->check_undecided = 0;
+  expected->check_cycle = cycle;
 
-  // Count the writes of the stream in the cycles around the check
+  // Count the writes of the stream that reach the output in the cycle before the check
   for (int index = 0; index < system->consumer_writes; index++) {
     const dnd_consumer_write_t *write = &system->consumer_write[index];
-    if (write->stream != stream) continue;
-    if (write->cycle + 1 == earliest) expected->writes_before++;
-    if (write->cycle >= earliest && write->cycle <= latest) expected->writes_within++;
-    if (write->cycle == latest + 1) expected->writes_after++;
+    if (write->stream == stream && write->cycle + 1 == cycle) expected->writes_last_seen++;
   }
 
-  // Writes taken before the first possible cycle of the check
-  dnd_system_consumer_before(system, earliest);
+  // Apply the writes that reach the output before the check
+  dnd_system_consumer_before(system, cycle);
 
   // Adopt or switch to the carried ring
   if (!ring->ring_valid || (expected->carries_change && !ring_equal(&ring->ring, &config->ring[stream]))) {
@@ -1087,35 +1103,15 @@ int dnd_system_reach(dnd_system_t *system, dnd_expected_t *expected, uint64_t ea
     ring->consumer = 0;
   }
 
-  // A switch restarts the consumer index and ignores later writes, so only a kept ring can be undecided
-  const int full = ring_full(ring, ring->consumer);
-  if (!ring->ring_switch) {
-    uint32_t consumer = ring->consumer;
-    for (int index = 0; index < system->consumer_writes; index++) {
-      const dnd_consumer_write_t *write = &system->consumer_write[index];
-      if (write->stream != stream || write->cycle < earliest || write->cycle >= latest) continue;
-      if (write->value >= ring->ring.slots) continue;
-      consumer = write->value;
-      if (ring_full(ring, consumer) != full) expected->check_undecided = 1;
-    }
-  }
-  if (expected->check_undecided) return DND_REACH_UNDECIDED;
-  dnd_system_settle(system, expected, full);
-  return full ? DND_REACH_DISCARD : DND_REACH_RECORD;
-}
-
-/* Discard the block, or give it the next slot of its ring */
-void dnd_system_settle(dnd_system_t *system, dnd_expected_t *expected, int discarded) {
-  dnd_ring_state_t *ring = &system->ring[expected->stream];
-  if (discarded) {
+  // A discarded block is finished in the cycle of its check
+  if (ring_full(ring, ring->consumer)) {
     expected->ring_full = 1;
     system->count_ring_full++;
-    return;
+    dnd_system_output_finished(system, cycle);
+    return DND_REACH_DISCARD;
   }
-  expected->slot = ring->producer;
-  expected->slot_address = ring->ring.base + (uint64_t)ring->producer * ring->ring.stride;
-  ring->producer = (ring->producer + 1) % ring->ring.slots;
-  if (expected->outcome == DND_OUTCOME_DECODED) stats_add(system, expected->stream, &expected->record.stats);
+  take_slot(system, expected);
+  return DND_REACH_RECORD;
 }
 
 /* A block on its own, which reaches an idle output as soon as it is ready */
@@ -1124,7 +1120,7 @@ void dnd_system_block(dnd_system_t *system, const dnd_stream_t *stream, uint64_t
   dnd_system_start(system, arrival, expected);
   dnd_system_end(system, stream, tlast, expected);
   if (expected->outcome == DND_OUTCOME_DECODED || expected->outcome == DND_OUTCOME_DROP_RECORD) {
-    dnd_system_reach(system, expected, expected->ready, expected->ready);
+    dnd_system_reach(system, expected, expected->ready + DND_OUTPUT_DELAY);
   }
 }
 

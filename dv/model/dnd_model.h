@@ -231,7 +231,10 @@ void dnd_record_unpack(const uint8_t *bytes, dnd_record_t *record);
 /* Pairing, admission, rings and statistics */
 enum { DND_RING_KEPT = 0, DND_RING_ADOPTED = 1, DND_RING_SWITCHED = 2 };
 
-enum { DND_REACH_RECORD = 0, DND_REACH_DISCARD = 1, DND_REACH_UNDECIDED = 2 };
+enum { DND_REACH_RECORD = 0, DND_REACH_DISCARD = 1 };
+
+/* Cycles from the later of ready and the previous block's finish to the ring-full check */
+#define DND_OUTPUT_DELAY 3
 
 enum {
   DND_COMMIT_PASSES = 1u << 0,
@@ -263,12 +266,8 @@ typedef struct {
   uint32_t change_id;
   dnd_config_t config;
   uint64_t ready;
-  uint64_t check_earliest;
-  uint64_t check_latest;
-  int check_undecided;
-  int writes_before;
-  int writes_within;
-  int writes_after;
+  uint64_t check_cycle;
+  int writes_last_seen;
   uint64_t slot_address;
   uint32_t slot;
   dnd_record_t record;
@@ -332,6 +331,8 @@ typedef struct {
   dnd_stream_stats_t stats[DND_MODEL_STREAMS];
   dnd_consumer_write_t consumer_write[DND_MAX_CONSUMER_WRITES];
   int consumer_writes;
+  int output_finished_valid;
+  uint64_t output_finished;
 
   uint32_t count_disabled;
   uint32_t count_no_header;
@@ -362,8 +363,9 @@ void dnd_system_drop_returned(dnd_system_t *system, uint64_t cycle);
 void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *expected);
 void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t tlast,
                     dnd_expected_t *expected);
-int dnd_system_reach(dnd_system_t *system, dnd_expected_t *expected, uint64_t earliest, uint64_t latest);
-void dnd_system_settle(dnd_system_t *system, dnd_expected_t *expected, int discarded);
+void dnd_system_output_finished(dnd_system_t *system, uint64_t cycle);
+uint64_t dnd_system_reach_cycle(const dnd_system_t *system, const dnd_expected_t *expected);
+int dnd_system_reach(dnd_system_t *system, dnd_expected_t *expected, uint64_t cycle);
 void dnd_system_block(dnd_system_t *system, const dnd_stream_t *stream, uint64_t arrival,
                       uint64_t tlast, dnd_expected_t *expected);
 void dnd_expected_free(dnd_expected_t *expected);

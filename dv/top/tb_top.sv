@@ -1399,10 +1399,9 @@ module tb #(
     failed = tb_failed();
     $display("[result] blocks in %0d, records checked %0d, drop records %0d", tb_blocks_in(), tb_records(),
              tb_drops());
-    $display("[result] ring-full checks: %0d decided, %0d undecided, %0d discarded", tb_ring_checks(0),
-             tb_ring_checks(1), tb_discards());
-    $display("[result] consumer writes %0d one cycle before, %0d within and %0d one cycle after the check cycles",
-             tb_ring_checks(2), tb_ring_checks(3), tb_ring_checks(4));
+    $display("[result] ring-full checks %0d, %0d discarded", tb_ring_checks(0), tb_discards());
+    $display("[result] consumer writes reaching the output %0d one cycle before, %0d in and %0d one cycle after the check",
+             tb_ring_checks(1), tb_ring_checks(2), tb_ring_checks(3));
     if (tb_near_calls() != 0) $display("[result] %0d first beats met a buffer release within 16 cycles", tb_near_calls());
     $display("%0d passed, %0d failed", tb_passed(), failed);
     if (failed != 0) $fatal(1, "top-level test failed");

@@ -784,23 +784,120 @@ task automatic ring_check_block(output int id);
   tb_block_truncate(id, 2_000);
 endtask
 
-// Consumer writes taken by the output in the cycles around the ring-full check of a decoded block and of
-// a drop record, with the ring full before the write and one slot free after it
+// One-beat block of stream 0
+task automatic ring_check_beat(output int id);
+  id = tb_block_new();
+  tb_block_truncate(id, 1);
+endtask
+
+// Cycle in which the response to the next record of a stream is due, once the memory has queued it
+task automatic record_response_due(input longint record_address, output longint due);
+  bit found;
+  found = 1'b0;
+  due = -1;
+  while (!found) begin
+    @(posedge clk);
+    foreach (memory.responses[index]) begin
+      if (!found && longint'(memory.responses[index].address) == record_address) begin
+        due = memory.responses[index].due;
+        found = 1'b1;
+      end
+    end
+  end
+endtask
+
+// Send a block of stream 0 for each kind and plan the cycle of its ring-full check from the port events
+task automatic ring_check_case(input int kind, output int id, output longint check);
+  localparam int BEHIND_BEATS = 400;
+  localparam int BUSY_GAP = 400;
+  longint arrival;
+  longint tlast;
+  longint ahead_arrival;
+  longint ahead_tlast;
+  longint due;
+  longint record_address;
+  int ahead;
+  int latency;
+  int handoff;
+  latency = latency_of(kind == 2 ? 2 : 1);
+  handoff = tb_model_handoff();
+
+  case (kind)
+    // Decoded block that reaches an idle output at its decode-complete
+    0: begin
+      ring_check_block(id);
+      send_planned(id, 0, arrival, tlast);
+      check = tlast + longint'(latency) + 3;
+    end
+
+    // Decoded block that waits for the record response of a stream 1 block ahead of it
+    1: begin
+      ring_check_block(ahead);
+      record_address = ring_base(1) + tb_reg_expected(REG_PRODUCER, 1, 0) * longint'(RING_STRIDE) + tb_record_offset();
+      send_planned(ahead, 1, ahead_arrival, ahead_tlast);
+      while (now <= ahead_tlast) @(posedge clk);
+      id = tb_block_new();
+      tb_block_truncate(id, BEHIND_BEATS);
+      send_planned(id, 0, arrival, tlast);
+      tb_check(tlast + 1 >= ahead_tlast + longint'(latency), "block ends after the decode-complete ahead, so it is kept");
+      record_response_due(record_address, due);
+      check = due + 3;
+      $display("[test] record response of block %0d due in cycle %0d, block %0d ready in cycle %0d", ahead, due, id,
+               tlast + longint'(latency));
+      tb_check(tlast + longint'(latency) < due, "block ready before the record response ahead of it");
+    end
+
+    // Decoded block at two passes and three one-beat blocks dropped for ENGINE_BUSY hold the four buffers.
+    // All four are discarded at once, and a one-beat block sent while their buffers are cleared is dropped
+    // for NO_BUFFER with the output idle.
+    2: begin
+      ring_check_block(ahead);
+      send_planned(ahead, 0, ahead_arrival, ahead_tlast);
+      while (now <= ahead_tlast) @(posedge clk);
+      for (int index = 0; index < 3; index++) begin
+        int busy;
+        ring_check_beat(busy);
+        send(busy, 0, BUSY_GAP);
+      end
+      tb_check(now + 1 < ahead_tlast + longint'(latency), "one-beat blocks end while the engine is busy");
+      while (now < ahead_tlast + longint'(latency) + 20) @(posedge clk);
+      ring_check_beat(id);
+      send_planned(id, 0, arrival, tlast);
+      check = arrival + 1 + 3;
+      tb_check(arrival + 1 > ahead_tlast + longint'(latency) + 3 + 9, "the output has discarded the four blocks ahead");
+    end
+
+    // One-beat block dropped for ENGINE_BUSY, ready after the block ahead has been discarded
+    default: begin
+      ring_check_block(ahead);
+      send_planned(ahead, 0, ahead_arrival, ahead_tlast);
+      while (now <= ahead_tlast) @(posedge clk);
+      ring_check_beat(id);
+      send_planned(id, 0, arrival, tlast);
+      check = tlast + longint'(handoff) + 3;
+      tb_check(tlast + 1 < ahead_tlast + longint'(latency), "one-beat block ends while the engine is busy");
+      tb_check(tlast + longint'(handoff) > ahead_tlast + longint'(latency) + 3, "the output has discarded the block ahead");
+    end
+  endcase
+endtask
+
+// Free a full ring with a consumer write whose access phase is two cycles before, one cycle before or in
+// the cycle of the ring-full check, for four kinds of block
 task automatic test_consumer_write_meets_ring_full_check();
   localparam int SLOTS = 4;
-  localparam int WINDOW = 8;
   localparam int RESPONSE_DELAY = 64;
-  string kinds[2] = '{"decoded block", "drop record"};
+  string kinds[4] = '{"decoded block, output idle", "decoded block behind a record response",
+                      "drop for NO_BUFFER, output idle", "drop for ENGINE_BUSY, output idle"};
   int consumer;
+  int passes;
   int hits[3];
 
-  $display("[test] consumer writes around the ring-full check, the check taken within %0d cycles of its first possible cycle",
-           WINDOW);
+  $display("[test] consumer writes around the ring-full check of four kinds of block");
   tb_consumer_follow(0);
-  tb_check_window(WINDOW);
   memory.b_delay_fixed = RESPONSE_DELAY;
+  passes = 1;
   tb_cfg_enable(1);
-  tb_cfg_passes(1);
+  tb_cfg_passes(passes);
   for (int stream = 0; stream < int'(BUILD.streams); stream++) begin
     tb_cfg_ring(stream, ring_base(stream), stream == 0 ? SLOTS : (stream == 1 ? int'(RING_SLOTS) : 0), RING_STRIDE);
   end
@@ -819,114 +916,83 @@ task automatic test_consumer_write_meets_ring_full_check();
 
   foreach (kinds[kind]) begin
     bit missed = 1'b0;
-    for (int offset = -1; offset <= WINDOW + 1; offset++) begin
+
+    // Run the NO_BUFFER case at two passes, so that the decoded block ahead holds the engine long enough
+    if ((kind == 2 ? 2 : 1) != passes) begin
+      passes = kind == 2 ? 2 : 1;
+      tb_cfg_passes(passes);
+      commit_config();
+    end
+
+    for (int offset = -2; offset <= 0; offset++) begin
       int id;
-      int other;
       int producer;
-      int undecided_before;
-      longint arrival;
-      longint tlast;
-      longint earliest;
+      int no_buffer;
+      int engine_busy;
+      longint check;
       bit kept;
       bit model_kept;
       string name;
-      string expected;
       string model_text;
       string design_text;
 
       producer = int'(tb_reg_expected(REG_PRODUCER, 0, 0));
       tb_check((producer + 1) % SLOTS == consumer, "ring of stream 0 full before the write");
-      undecided_before = tb_ring_checks(1);
-      name = $sformatf("%s, write taken %0d cycles from the first possible check cycle", kinds[kind], offset);
+      name = $sformatf("%s, access phase %0d cycles from the check", kinds[kind], offset);
 
-      // A decoded block checked at its decode-complete, with the output idle
-      if (kind == 0) begin
-        ring_check_block(id);
-        send_planned(id, 0, arrival, tlast);
-        earliest = tlast + longint'(latency_of(1));
-
-      // A one-beat block dropped for ENGINE_BUSY behind a decoded block of stream 1, checked in the cycle
-      // after that block's record response
-      end else begin
-        longint record_address;
-        longint due;
-        longint other_arrival;
-        longint other_tlast;
-        bit found;
-        ring_check_block(other);
-        record_address = ring_base(1) + tb_reg_expected(REG_PRODUCER, 1, 0) * longint'(RING_STRIDE) + tb_record_offset();
-        send_planned(other, 1, other_arrival, other_tlast);
-        while (now <= other_tlast) @(posedge clk);
-        id = tb_block_new();
-        tb_block_truncate(id, 1);
-        send_planned(id, 0, arrival, tlast);
-        tb_check(tlast + 1 < other_tlast + longint'(latency_of(1)), "one-beat block ends while the engine is busy");
-        found = 1'b0;
-        due = -1;
-        while (!found) begin
-          @(posedge clk);
-          foreach (memory.responses[index]) begin
-            if (!found && longint'(memory.responses[index].address) == record_address) begin
-              due = memory.responses[index].due;
-              found = 1'b1;
-            end
-          end
-        end
-        earliest = due + 1;
-      end
-
-      // Free one slot with the write's access phase in the cycle before the output takes it
-      write_at(tb_reg(REG_CONSUMER, 0, 0), (producer + 2) % SLOTS, earliest + longint'(offset) - 1, name);
+      // Free one slot with the access phase at the offset from the planned check
+      no_buffer = int'(tb_reg_expected(REG_COUNT_NO_BUFFER, 0, 0));
+      engine_busy = int'(tb_reg_expected(REG_COUNT_ENGINE_BUSY, 0, 0));
+      ring_check_case(kind, id, check);
+      write_at(tb_reg(REG_CONSUMER, 0, 0), (producer + 2) % SLOTS, check + longint'(offset), name);
       consumer = (producer + 2) % SLOTS;
-      wait_records(longint'(latency_of(1)) + 20_000);
+      wait_records(longint'(latency_of(passes)) + 20_000);
 
       // Give the design time to write a record that the model does not expect
-      idle(8_000);
+      idle(6_000);
+
+      // Check that the model drops the blocks as planned
+      tb_check(tb_reg_expected(REG_COUNT_NO_BUFFER, 0, 0) == no_buffer + (kind == 2 ? 1 : 0),
+               {name, ": model drops exactly the planned block for NO_BUFFER"});
+      tb_check(tb_reg_expected(REG_COUNT_ENGINE_BUSY, 0, 0) == engine_busy + (kind == 2 ? 3 : (kind == 3 ? 1 : 0)),
+               {name, ": model drops exactly the planned blocks for ENGINE_BUSY"});
 
       kept = record_in_slot(0, producer, id);
       model_kept = tb_block_discarded(id) == 0;
-      if (offset < 0) expected = "kept";
-      else if (offset < WINDOW) expected = "undecided";
-      else expected = "discarded";
       model_text = model_kept ? "kept" : "discarded";
-      if (tb_ring_checks(1) > undecided_before) model_text = "undecided";
       design_text = kept ? "kept" : "discarded";
-      $display("[case] %s: write taken in cycle %0d, check from cycle %0d, model %s, design %s", name,
-               earliest + longint'(offset), earliest, model_text, design_text);
+      $display("[case] %s: block %0d checked in cycle %0d (model %0d), write reaches the output in cycle %0d, model %s, design %s",
+               name, id, check, tb_block_check_cycle(id), check + longint'(offset) + 1, model_text, design_text);
+      tb_check(tb_block_check_cycle(id) == check, {name, ": model checks in the planned cycle"});
+      tb_check(model_kept == (offset <= -2), {name, ": model sees a write exactly when its access phase is two cycles before the check"});
+      if (kept != model_kept) $display("ERROR %s: design %s the block, model %s it", name, design_text, model_text);
+      tb_check(kept == model_kept, {name, ": outcome as the model expects"});
 
-      // A single check sees every earlier write, so once a write is missed a later one is missed too
+      // A check sees every earlier write, so once a write is missed a later one is missed too
       if (missed && kept) $display("ERROR %s: the design sees a write later than one it missed", name);
       tb_check(!(missed && kept), {name, ": no write seen after a missed one"});
       if (!kept) missed = 1'b1;
-      tb_check((tb_ring_checks(1) > undecided_before) == (expected == "undecided"),
-               {name, ": model decides the check exactly outside the open cycles"});
-      if (expected != "undecided") begin
-        if (kept != model_kept) $display("ERROR %s: design %s the block, model expects it %s", name,
-                                         kept ? "kept" : "discarded", expected);
-        tb_check(kept == model_kept, {name, ": outcome as the model expects"});
-        tb_check(model_kept == (expected == "kept"), {name, ": model sees exactly the writes taken before the check"});
-      end
       check_counter(REG_COUNT_RING_FULL, "ring-full counter");
       check_producers(2);
 
       // Fill the ring again after a discard
-      if (!kept) begin
+      if (!model_kept) begin
         ring_check_block(id);
         send(id, 0, 64);
-        wait_records(longint'(latency_of(1)) + 20_000);
+        wait_records(longint'(latency_of(passes)) + 20_000);
       end
     end
   end
 
-  // Show the cases were hit
-  hits[0] = tb_ring_checks(2);
-  hits[1] = tb_ring_checks(3);
-  hits[2] = tb_ring_checks(4);
-  $display("[result] consumer writes taken one cycle before the check cycles %0d, within them %0d, one cycle after %0d",
+  // Show that every offset was hit
+  hits[0] = tb_ring_checks(1);
+  hits[1] = tb_ring_checks(2);
+  hits[2] = tb_ring_checks(3);
+  $display("[result] consumer writes reaching the output one cycle before the check %0d, in it %0d, one cycle after %0d",
            hits[0], hits[1], hits[2]);
-  tb_check(hits[0] > 0, "a consumer write one cycle before the check");
-  tb_check(hits[1] > 0, "a consumer write within the check cycles");
-  tb_check(hits[2] > 0, "a consumer write one cycle after the check cycles");
+  tb_check(hits[0] > 0, "a consumer write reaching the output one cycle before the check");
+  tb_check(hits[1] > 0, "a consumer write reaching the output in the check cycle");
+  tb_check(hits[2] > 0, "a consumer write reaching the output one cycle after the check");
   memory.b_delay_fixed = -1;
   check_counters();
 endtask

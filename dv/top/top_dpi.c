@@ -121,24 +121,21 @@ static int consumer_follow = 1;
 /* Output queue in arrival order, up to the block whose record the output writes */
 
 #define OUTPUT_QUEUE 64
-#define SETTLE_CYCLES 6000
 
 static dnd_expected_t *output_queue[OUTPUT_QUEUE];
 static int output_head;
 static int output_count;
 static dnd_expected_t *output_item;
-static dnd_expected_t *output_unsure;
-static uint64_t output_free_earliest;
-static uint64_t output_free_latest;
 static uint64_t current_cycle;
-static int check_window = 8;
 static uint8_t discarded_block[MAX_BLOCKS];
+static long long block_check_cycle[MAX_BLOCKS];
+static int stream_checked[DND_MODEL_STREAMS];
+static uint64_t stream_check_cycle[DND_MODEL_STREAMS];
 
-static int checks_decided;
-static int checks_undecided;
+static int checks_made;
 static int discards_seen;
 static int writes_before_check;
-static int writes_within_check;
+static int writes_in_check;
 static int writes_after_check;
 
 typedef struct {
@@ -203,11 +200,6 @@ void tb_consumer_follow(int on) {
   consumer_follow = on;
 }
 
-/* Cycles after the first one the specification allows in which the ring-full check may still fall */
-void tb_check_window(int cycles) {
-  check_window = cycles;
-}
-
 static int queued(const dnd_expected_t *item) {
   return item->outcome == DND_OUTCOME_DECODED || item->outcome == DND_OUTCOME_DROP_RECORD;
 }
@@ -220,15 +212,9 @@ void tb_model_reset(void) {
     output_head = (output_head + 1) % OUTPUT_QUEUE;
     output_count--;
   }
-  if (output_unsure) {
-    dnd_expected_free(output_unsure);
-    free(output_unsure);
-  }
   output_head = 0;
   output_item = NULL;
-  output_unsure = NULL;
-  output_free_earliest = 0;
-  output_free_latest = 0;
+  memset(stream_checked, 0, sizeof(stream_checked));
   consumer_seen_count = 0;
   consumer_claimed = -1;
   open_block = NULL;
@@ -1007,6 +993,7 @@ int tb_block_start(int id, long long arrival) {
   dnd_expected_t *item = (dnd_expected_t *)calloc(1, sizeof(*item));
   timed_commit_apply(arrival);
   blocks_in++;
+  if (id >= 0 && id < MAX_BLOCKS) block_check_cycle[id] = -1;
   if (block_open) fail("block started while the previous one is still open");
   dnd_system_start(&system_model, (uint64_t)arrival, item);
   item->id = id;
@@ -1064,7 +1051,7 @@ int tb_block_sent(int id, long long tlast) {
 
 /* Records still to come, counting the blocks that have not yet reached the output */
 int tb_expected_pending(void) {
-  int total = output_count + (output_unsure ? 1 : 0);
+  int total = output_count;
   for (int stream = 0; stream < DND_MODEL_STREAMS; stream++) total += expected[stream].count;
   return total;
 }
@@ -1082,88 +1069,62 @@ static void output_take(dnd_expected_t *item) {
   output_item = item;
 }
 
-/* A discarded block leaves no record, and the output takes the next block from the cycle after */
+/* A discarded block leaves no record, and the output is finished with it in the cycle of its check */
 static void output_discard(dnd_expected_t *item) {
   discards_seen++;
   if (item->id >= 0 && item->id < MAX_BLOCKS) discarded_block[item->id] = 1;
   dnd_system_output(&system_model, item);
   if (item->buffer >= 0) {
-    dnd_system_buffer_free(&system_model, item->buffer, item->check_earliest + DND_CLEAR_CYCLES + 4);
+    dnd_system_buffer_free(&system_model, item->buffer, item->check_cycle + DND_CLEAR_CYCLES + 4);
   } else {
-    dnd_system_drop_returned(&system_model, item->check_earliest);
+    dnd_system_drop_returned(&system_model, item->check_cycle);
   }
-  output_free_earliest = item->check_earliest + 1;
-  output_free_latest = item->check_latest + 1;
   dnd_expected_free(item);
   free(item);
 }
 
 static void report_reach(const dnd_expected_t *item, int result) {
-  const char *kind = item->outcome == DND_OUTCOME_DECODED ? "decoded block" : "drop record";
-  if (!verbose && result != DND_REACH_UNDECIDED) return;
-  printf("[model] block %d stream %d, %s, reaches the output in cycles %" PRIu64 " to %" PRIu64 ": ", item->id,
-         item->stream, kind, item->check_earliest, item->check_latest);
+  if (!verbose) return;
+  printf("[model] block %d stream %d, %s ready in cycle %" PRIu64 ", ring-full check in cycle %" PRIu64 ": ",
+         item->id, item->stream, item->outcome == DND_OUTCOME_DECODED ? "decoded block" : "drop record", item->ready,
+         item->check_cycle);
   if (result == DND_REACH_RECORD) printf("slot %u\n", item->slot);
-  else if (result == DND_REACH_DISCARD) printf("discarded, ring full\n");
-  else printf("undecided, a consumer write within these cycles changes the outcome\n");
+  else printf("discarded, ring full\n");
 }
 
-/* Take the outcome of an undecided check from what the design wrote. This block is not counted as checked. */
-static void output_resolve(int discarded, const char *evidence) {
-  dnd_expected_t *item = output_unsure;
-  output_unsure = NULL;
-  checks_undecided++;
-  printf("[case] block %d stream %d: ring-full check in cycles %" PRIu64 " to %" PRIu64
-         " meets a consumer write, the design %s it (seen from %s), not checked\n",
-         item->id, item->stream, item->check_earliest, item->check_latest, discarded ? "discarded" : "kept",
-         evidence);
-  dnd_system_settle(&system_model, item, discarded);
-  if (discarded) {
-    output_discard(item);
-  } else {
-    output_take(item);
-  }
-}
-
-/* Move blocks to the output once every consumer write that their check can see is known */
+/* Make the ring-full check of every block whose check cycle is two cycles away. By then every consumer
+   write that the check can see has had its access phase. */
 static void output_step(uint64_t now) {
-  while (!output_item && !output_unsure) {
-    dnd_expected_t *item;
-    uint64_t earliest;
-    uint64_t latest;
+  while (!output_item && output_count && !output_queue[output_head]->open) {
+    dnd_expected_t *item = output_queue[output_head];
+    const uint64_t cycle = dnd_system_reach_cycle(&system_model, item);
     int result;
 
-    if (!output_count || output_queue[output_head]->open) break;
-    item = output_queue[output_head];
-    earliest = item->ready > output_free_earliest ? item->ready : output_free_earliest;
-    latest = (item->ready > output_free_latest ? item->ready : output_free_latest) + (uint64_t)check_window;
-    if (now <= latest + 1) {
-      dnd_system_consumer_before(&system_model, earliest ? earliest - 1 : 0);
-      return;
+    if (now + 2 < cycle) break;
+    if (now + 2 > cycle) {
+      fail("block %d: ring-full check of cycle %" PRIu64 " made late, in cycle %" PRIu64, item->id, cycle, now);
     }
-
     output_head = (output_head + 1) % OUTPUT_QUEUE;
     output_count--;
-    result = dnd_system_reach(&system_model, item, earliest, latest);
+    result = dnd_system_reach(&system_model, item, cycle);
     report_reach(item, result);
-    writes_before_check += item->writes_before;
-    writes_within_check += item->writes_within;
-    writes_after_check += item->writes_after;
-    if (result == DND_REACH_UNDECIDED) {
-      output_unsure = item;
+
+    // Note the check for the count of the writes around it
+    checks_made++;
+    writes_before_check += item->writes_last_seen;
+    stream_checked[item->stream] = 1;
+    stream_check_cycle[item->stream] = cycle;
+    if (item->id >= 0 && item->id < MAX_BLOCKS) block_check_cycle[item->id] = (long long)cycle;
+
+    if (result == DND_REACH_DISCARD) {
+      output_discard(item);
     } else {
-      checks_decided++;
-      if (result == DND_REACH_DISCARD) {
-        output_discard(item);
-      } else {
-        output_take(item);
-      }
+      output_take(item);
     }
   }
 
-  // Nothing reaches the output before the next cycle. The write of this cycle is kept for the count of
-  // writes around the next check.
-  if (!output_unsure) dnd_system_consumer_before(&system_model, now);
+  // Every check still to come lies three cycles ahead or more, so it sees the writes up to this cycle
+  dnd_system_consumer_before(&system_model, now + 1);
 }
 
 static void consumer_claim_check(uint64_t now);
@@ -1174,28 +1135,6 @@ void tb_output_due(long long now) {
   current_cycle = (uint64_t)now;
   consumer_claim_check(current_cycle);
   output_step(current_cycle);
-  if (output_unsure && current_cycle > output_unsure->check_latest + SETTLE_CYCLES) {
-    output_resolve(1, "no write in the following cycles");
-    output_step(current_cycle);
-  }
-}
-
-/* The first write after an undecided check shows whether the output kept the block */
-static void output_evidence(uint64_t address) {
-  const dnd_expected_t *item = output_unsure;
-  if (!item) return;
-  const dnd_ring_state_t *ring = &system_model.ring[item->stream];
-  const uint64_t slot = ring->ring.base + (uint64_t)ring->producer * ring->ring.stride;
-  const int in_slot = address >= slot && address < slot + ring->ring.stride;
-  const int record_area = address >= slot + dnd_record_offset(geometry);
-  const int as_kept = in_slot && record_area == (item->outcome == DND_OUTCOME_DROP_RECORD);
-
-  // The next block of the same stream and kind writes the same place, so only its header tells
-  if (as_kept && output_count) {
-    const dnd_expected_t *next = output_queue[output_head];
-    if (next->stream == item->stream && next->outcome == item->outcome) return;
-  }
-  output_resolve(!as_kept, "its first write");
 }
 
 /* Consumer write seen on the bus in its access phase */
@@ -1207,6 +1146,12 @@ void tb_consumer_access(int stream, int value, long long access_cycle) {
   consumer_seen[consumer_seen_count % CONSUMER_SEEN].stream = stream;
   consumer_seen[consumer_seen_count % CONSUMER_SEEN].value = (uint32_t)value;
   consumer_seen_count++;
+
+  // Count a write that reaches the output in the cycle of the stream's last check or the one after
+  if (stream >= 0 && stream < DND_MODEL_STREAMS && stream_checked[stream]) {
+    if ((uint64_t)access_cycle + 1 == stream_check_cycle[stream]) writes_in_check++;
+    if ((uint64_t)access_cycle == stream_check_cycle[stream]) writes_after_check++;
+  }
 }
 
 /* A test wrote the consumer index, which the bus watch must have seen by the next cycle */
@@ -1235,14 +1180,18 @@ int tb_discards(void) {
   return discards_seen;
 }
 
-/* Ring-full checks: 0 decided, 1 undecided, then the consumer writes of the block's stream one cycle
-   before the first possible check cycle, within the possible cycles and one cycle after them */
+/* Cycle of the block's ring-full check, or -1 before it is made */
+long long tb_block_check_cycle(int id) {
+  return id >= 0 && id < MAX_BLOCKS ? block_check_cycle[id] : -1;
+}
+
+/* Ring-full checks made, then the consumer writes of the block's stream that reach the output one cycle
+   before the check, in the check cycle and one cycle after it */
 int tb_ring_checks(int which) {
   switch (which) {
-    case 0: return checks_decided;
-    case 1: return checks_undecided;
-    case 2: return writes_before_check;
-    case 3: return writes_within_check;
+    case 0: return checks_made;
+    case 1: return writes_before_check;
+    case 2: return writes_in_check;
     default: return writes_after_check;
   }
 }
@@ -1268,7 +1217,6 @@ int tb_consumer_due(int *stream, int *value) {
 /* Memory writes and responses */
 
 void tb_mem_write(long long address, const svBitVecVal *data, const svBitVecVal *strobe, int bytes) {
-  output_evidence((uint64_t)address);
   for (int lane = 0; lane < bytes; lane++) {
     if (!((strobe[lane / 32] >> (lane % 32)) & 1)) continue;
     uint64_t target = (uint64_t)address + (uint64_t)lane;
@@ -1488,14 +1436,12 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
   dnd_record_unpack(bytes, &got);
   records_checked++;
 
-  // Settle an undecided check by the header, and move on past a block the design discarded
-  while (output_unsure) {
-    const int kept = output_unsure->stream == stream && output_unsure->record.header == got.header;
-    output_resolve(!kept, "the next record");
-    if (!kept) output_step(time);
-  }
-
   if (queue->count == 0) {
+    if (output_item) {
+      printf("[case] stream %d: record with header 0x%016" PRIx64 " while the model writes block %d of stream %d, "
+             "checked in cycle %" PRIu64 "\n", stream, got.header, output_item->id, output_item->stream,
+             output_item->check_cycle);
+    }
     fail("stream %d: unexpected record at 0x%" PRIx64 " (header 0x%016" PRIx64 ")", stream, record_address,
          got.header);
     return;
@@ -1515,8 +1461,8 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
          item->slot_address);
   }
   if (got.header != want_now.header) {
-    printf("[case] block %d stream %d: another record in its slot, ring-full check in cycles %" PRIu64 " to %" PRIu64
-           " kept the block\n", item->id, stream, item->check_earliest, item->check_latest);
+    printf("[case] block %d stream %d: another record in its slot, kept by the ring-full check in cycle %" PRIu64 "\n",
+           item->id, stream, item->check_cycle);
     fail("block %d: header 0x%016" PRIx64 ", expected 0x%016" PRIx64, item->id, got.header, want_now.header);
   }
   if (got.arrival_time != want_now.arrival_time) {
@@ -1597,12 +1543,11 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
   // Delivered bytes, kept apart from the comparison with the model
   check_delivered(item->id, slot_address, &got, slot);
 
-  // The output has passed the block and applied its ring change, and takes the next from the cycle after
+  // The output has passed the block and applied its ring change, and is finished with it in this cycle
   dnd_system_output(&system_model, item);
   if (item == output_item) {
     output_item = NULL;
-    output_free_earliest = time + 1;
-    output_free_latest = time + 1;
+    dnd_system_output_finished(&system_model, time);
   }
 
   // The buffer is cleared after the record has landed
@@ -1663,7 +1608,6 @@ void tb_finish(void) {
   for (int index = 0; index < output_count; index++) {
     fail("block %d never reached the output", output_queue[(output_head + index) % OUTPUT_QUEUE]->id);
   }
-  if (output_unsure) fail("block %d: ring-full check never settled", output_unsure->id);
   for (int stream = 0; stream < DND_MODEL_STREAMS; stream++) {
     for (int index = 0; index < expected[stream].count; index++) {
       const dnd_expected_t *item = expected[stream].item[(expected[stream].head + index) % DND_MAX_EXPECTED];
