@@ -469,18 +469,17 @@ that no test checks is marked none, with the reason.
    * - A consumer write of ``slots`` or more is ignored, and so is one while ``RING_SWITCH`` is set
      - Indices
      - ``top_ring_index_limits``, ``top_ring_change``, ``dma_dvd_128``
-   * - The ring-full check uses the consumer index as it stands when the block reaches the output, and
-       a consumer write in that cycle is not yet seen
+   * - The ring-full check is made three cycles after the later of the cycle in which the block is ready
+       and the cycle in which the output finished the block before it. It sees a consumer write whose
+       access phase lies at least two cycles before it.
      - Indices, Meeting requests
      - ``top_consumer_write_meets_ring_full_check``, ``top_ring_full``, ``top_ring_index_limits``,
        ``top_random_single_framing_faults``, ``top_random_truncated_and_long_blocks``, ``top_long_b2b4``,
-       ``top_long_b2b6`` and their other seeds, in which consumer indices are written at random and a
-       third of the writes fill the ring. The model takes a consumer write from the cycle after its
-       access phase. A block can reach the output from its decode-complete or its drop, and from the
-       cycle after the response to the previous record or after the previous discard. The specification
-       gives no later bound, so the model takes the check to fall within eight cycles of the first
-       possible one. Where a consumer write within those cycles decides the outcome, the outcome is taken
-       from the design and is not counted as checked.
+       ``top_long_b2b6`` and their other seeds, in which consumer indices are written at random. The
+       model works out the check cycle of every block from the decode-complete, the first beat or
+       ``tlast`` of a drop, the record responses and its own discards, and takes each consumer write
+       from its access phase on the bus. Every outcome is predicted, and a record that the model does
+       not expect or a missing one fails the test.
    * - Data in ascending addresses, the record after every data response, then the producer index
      - Write order
      - ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``, every top-level test
@@ -683,13 +682,27 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
        ignored, and a write of 2 frees it.
      - ``top_ring_index_limits``
      - ``c_discard_ring_full``, CONSUMER and PRODUCER compared with the model
-   * - A full four-slot ring is freed by one consumer write, which the output takes in each cycle from one
-       before the first possible check cycle to one after the last. The block is a decoded block that
-       reaches an idle output, or a drop record for ``ENGINE_BUSY`` that waits for the record response
-       of the block ahead of it. Once the design has missed a write, it must miss every later one.
+   * - A full four-slot ring is freed by one consumer write whose access phase is two cycles before, one
+       cycle before or in the cycle of the ring-full check, so the write reaches the output one cycle
+       before, in or one cycle after the check. Only the first is seen. This is done for four kinds of
+       block:
+
+       * a decoded block that reaches an idle output, checked at ``T + L + 3``,
+       * a decoded block of 400 beats that waits for the record response of a stream 1 block ahead of
+         it, checked three cycles after that response,
+       * a one-beat block dropped for ``NO_BUFFER`` at two passes, while the buffers of a decoded block
+         and three one-beat blocks dropped for ``ENGINE_BUSY`` are cleared after their discard, checked
+         four cycles after its first beat,
+       * a one-beat block dropped for ``ENGINE_BUSY`` after the block ahead has been discarded, checked
+         at ``T + D0 + 3``.
+
+       The testbench plans each check cycle from the port events. Once the design has missed a write, it
+       must miss every later one.
      - ``top_consumer_write_meets_ring_full_check``
-     - a ``[case]`` line per write, counts of the writes one cycle before, within and one cycle after the
-       check cycles, COUNT_DISCARDED_RING_FULL and PRODUCER compared with the model
+     - a ``[case]`` line per write, the model's check cycle against the plan, the model's outcome against
+       the design's, the drop counts of the model, the counts of writes reaching the output one cycle
+       before, in and one cycle after a check (each nonzero), COUNT_DISCARDED_RING_FULL and PRODUCER
+       compared with the model
    * - Headers accepted in the first-beat cycles of a full and two one-beat blocks sent back to back, with
        a stale header for the first two. The one-beat blocks leave drop records for ``ENGINE_BUSY`` and
        ``NO_BANK``.
@@ -785,6 +798,11 @@ beat. Row ``R - 1`` then receives 183 bytes and is lost, and ``R`` rows are rece
        short block can be dropped for ``ENGINE_BUSY``, as the model predicts.
      - The same record fields for every decoded block and COUNT_OVER_LENGTH. At one pass the failed rows
        are exactly the lost and missing rows, and every data row outside them is delivered as sent.
+
+While the blocks are sent, the testbench writes the consumer index of a random stream of the four, 1 to
+3,000 cycles apart in ``top_random_single_framing_faults`` and 1 to 750 cycles apart in
+``top_random_truncated_and_long_blocks``. A third of the writes fill the ring, so blocks are discarded
+for a full ring in mid-traffic, and each discard must match the model.
 
 You run the four with ``make run-top_random_single_framing_faults`` and the other targets of
 ``TOP_RUNS_RANDOM``. Each prints one ``[case]`` line per block with its faults and the rows they lose,
