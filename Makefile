@@ -165,6 +165,32 @@ $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS)): proof-%:
 	echo "[formal] $*: $$(tail -n 1 $(BUILD_DIR)/formal/$*/logfile.txt 2>/dev/null || echo 'no log')"; \
 	test -f $(BUILD_DIR)/formal/results/$*.pass
 
+# Open proofs without the five-minute limit, for a release and never in the test command.
+# RELEASE_TIMEOUT (seconds) sets a limit of its own, so that a run can end undecided at a known time.
+RELEASE_PROOFS := wait_engine pass_time_wait
+RELEASE_TIMEOUT ?=
+.PHONY: formal-release $(addprefix proof-release-,$(RELEASE_PROOFS))
+formal-release:
+	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j 2) \
+	  $(addprefix proof-release-,$(RELEASE_PROOFS))
+
+# Feed the proof's own .sby with its limit replaced, because sby takes no limit on the command line
+$(addprefix proof-release-,$(RELEASE_PROOFS)): proof-release-%:
+	@echo "[formal-release] $* started"
+	@mkdir -p $(BUILD_DIR)/formal/release
+	@dir=$(abspath $(BUILD_DIR))/formal/release/$*; start=$$(date +%s); \
+	sed -e '/^timeout/d' $(if $(RELEASE_TIMEOUT),-e '/^\[options\]/a timeout $(RELEASE_TIMEOUT)') formal/$*.sby | \
+	  (cd formal && sby -f -d $$dir > /dev/null); \
+	seconds=$$(( $$(date +%s) - start )); \
+	case "$$(tail -n 1 $$dir/logfile.txt 2>/dev/null)" in \
+	  *"DONE (PASS"*) result=PASS ;; \
+	  *"DONE (FAIL"*) result=FAIL ;; \
+	  *"DONE (UNKNOWN"*|*"DONE (TIMEOUT"*) result="still undecided" ;; \
+	  *) result="no result (see $$dir/logfile.txt)" ;; \
+	esac; \
+	echo "[formal-release] $*: $$result after $$seconds s"; \
+	test "$$result" = PASS
+
 synth:
 	$(SYNTH_RUN)
 
