@@ -168,14 +168,16 @@ $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS)): proof-%:
 # Open proofs without the five-minute limit, for a release and never in the test command.
 # RELEASE_TIMEOUT (seconds) sets a limit of its own, so that a run can end undecided at a known time.
 RELEASE_PROOFS := wait_engine pass_time_wait
+# The engine lemma with 16 Chien lanes, run on its own
+RELEASE_VARIANTS := wait_engine_lanes16
 RELEASE_TIMEOUT ?=
-.PHONY: formal-release $(addprefix proof-release-,$(RELEASE_PROOFS))
+.PHONY: formal-release $(addprefix proof-release-,$(RELEASE_PROOFS) $(RELEASE_VARIANTS))
 formal-release:
 	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j 2) \
 	  $(addprefix proof-release-,$(RELEASE_PROOFS))
 
 # Feed the proof's own .sby with its limit replaced, because sby takes no limit on the command line
-$(addprefix proof-release-,$(RELEASE_PROOFS)): proof-release-%:
+$(addprefix proof-release-,$(RELEASE_PROOFS) $(RELEASE_VARIANTS)): proof-release-%:
 	@echo "[formal-release] $* started"
 	@mkdir -p $(BUILD_DIR)/formal/release
 	@dir=$(abspath $(BUILD_DIR))/formal/release/$*; start=$$(date +%s); \

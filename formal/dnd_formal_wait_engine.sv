@@ -1,6 +1,8 @@
 // Engine wait budget proof harness
 
-module dnd_formal_wait_engine (
+module dnd_formal_wait_engine #(
+    parameter int unsigned CHIEN_LANES = dnd_pkg::BUILD_SMALL.chien_lanes
+) (
     input logic          clk_i,
     input logic          rst_ni,
     input logic          pass_i,
@@ -12,14 +14,23 @@ module dnd_formal_wait_engine (
 
   import dnd_pkg::*;
 
-  localparam int unsigned ROW_WINDOW = 2 * BUILD_SMALL.row_parity;
-  localparam int unsigned COL_WINDOW = 2 * BUILD_SMALL.col_parity;
-  localparam int unsigned KES_WAIT = BUILD_SMALL.col_parity > BUILD_SMALL.row_parity ?
-      BUILD_SMALL.col_parity : BUILD_SMALL.row_parity;
-  localparam int unsigned ROW_GROUPS = (BUILD_SMALL.cols + BUILD_SMALL.chien_lanes - 1)
-      / BUILD_SMALL.chien_lanes;
-  localparam int unsigned COL_GROUPS = (BUILD_SMALL.rows + BUILD_SMALL.chien_lanes - 1)
-      / BUILD_SMALL.chien_lanes;
+  localparam build_t BUILD = '{
+      rows: BUILD_SMALL.rows,
+      cols: BUILD_SMALL.cols,
+      row_parity: BUILD_SMALL.row_parity,
+      col_parity: BUILD_SMALL.col_parity,
+      chien_lanes: CHIEN_LANES,
+      streams: BUILD_SMALL.streams
+  };
+
+  localparam int unsigned ROW_WINDOW = 2 * BUILD.row_parity;
+  localparam int unsigned COL_WINDOW = 2 * BUILD.col_parity;
+  localparam int unsigned KES_WAIT = BUILD.col_parity > BUILD.row_parity ?
+      BUILD.col_parity : BUILD.row_parity;
+  localparam int unsigned ROW_GROUPS = (BUILD.cols + BUILD.chien_lanes - 1)
+      / BUILD.chien_lanes;
+  localparam int unsigned COL_GROUPS = (BUILD.rows + BUILD.chien_lanes - 1)
+      / BUILD.chien_lanes;
   localparam int unsigned CHIEN_WAIT = COL_GROUPS > ROW_GROUPS ? COL_GROUPS : ROW_GROUPS;
 
   logic                 first_job_ready;
@@ -77,7 +88,7 @@ module dnd_formal_wait_engine (
   assign result_kind = cw_kind_e'(result_row);
 
   dnd_formal_wait_model #(
-      .BUILD(BUILD_SMALL)
+      .BUILD(BUILD)
   ) u_model (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

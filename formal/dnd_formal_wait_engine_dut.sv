@@ -1,6 +1,8 @@
 // Decode engine under the wait budget
 
-module dnd_formal_wait_engine_dut (
+module dnd_formal_wait_engine_dut #(
+    parameter int unsigned CHIEN_LANES = dnd_pkg::BUILD_SMALL.chien_lanes
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    first_job_valid_i,
@@ -25,10 +27,19 @@ module dnd_formal_wait_engine_dut (
     output logic engine_kinds_o
 );
 
+  localparam dnd_pkg::build_t BUILD = '{
+      rows: dnd_pkg::BUILD_SMALL.rows,
+      cols: dnd_pkg::BUILD_SMALL.cols,
+      row_parity: dnd_pkg::BUILD_SMALL.row_parity,
+      col_parity: dnd_pkg::BUILD_SMALL.col_parity,
+      chien_lanes: CHIEN_LANES,
+      streams: dnd_pkg::BUILD_SMALL.streams
+  };
+
   dnd_pkg::result_t result;
 
   dnd_engine #(
-      .BUILD(dnd_pkg::BUILD_SMALL)
+      .BUILD(BUILD)
   ) u_engine (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
