@@ -60,6 +60,8 @@ module dnd_formal_wait_engine #(
   logic                 solver_result_first;
   logic                 engine_counts;
   logic                 engine_kinds;
+  logic     [     38:0] control;
+  logic                 control_fits;
 
   dnd_formal_wait_engine_dut u_dut (
       .clk_i                (clk_i),
@@ -82,7 +84,9 @@ module dnd_formal_wait_engine #(
       .solver_iteration_o   (solver_iteration),
       .solver_result_first_o(solver_result_first),
       .engine_counts_o      (engine_counts),
-      .engine_kinds_o       (engine_kinds)
+      .engine_kinds_o       (engine_kinds),
+      .control_o            (control),
+      .control_fits_o       (control_fits)
   );
 
   assign result_kind = cw_kind_e'(result_row);
@@ -150,10 +154,36 @@ module dnd_formal_wait_engine #(
     end
   end
 
+  // Key the state as the table does
+  `include "dnd_formal_wait_reach.svh"
+
+  logic [REACH_W-1:0] reach_key;
+
+  assign reach_key = {
+    control,
+    u_model.pass_q,
+    u_model.row_pass_q,
+    read_pending,
+    job_valid,
+    issued[4:0],
+    window_left[3:0],
+    accepted[4:0],
+    u_model.offered_q,
+    u_model.since_offer_q[4:0],
+    solver_wait_q,
+    chien_wait_q
+  };
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       // Keep the corrector's waits within the budget of the pass
       a_engine_wait_within_budget : assert (waited <= budget);
+
+      // Stay in a state of the table, with no more waits than it allows there
+      a_engine_reachable :
+      assert (reachable(reach_key, waited) && control_fits && u_model.running_q == control[38]
+          && issued[INDEX_W:5] == '0 && accepted[INDEX_W:5] == '0 && !window_left[4]
+          && u_model.since_offer_q[7:5] == '0);
 
       // Hold every taken word in exactly one engine place until the corrector takes it
       a_engine_consistent : assert (engine_counts && engine_kinds);

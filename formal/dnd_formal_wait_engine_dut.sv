@@ -24,7 +24,10 @@ module dnd_formal_wait_engine_dut #(
     output logic                    solver_result_first_o,
 
     output logic engine_counts_o,
-    output logic engine_kinds_o
+    output logic engine_kinds_o,
+
+    output logic [38:0] control_o,
+    output logic        control_fits_o
 );
 
   localparam dnd_pkg::build_t BUILD = '{
@@ -57,6 +60,62 @@ module dnd_formal_wait_engine_dut #(
   );
 
   assign result_kind_o = result.kind;
+
+  // Pack the engine's control state, each field cleared while its stage is empty
+  logic kes_busy;
+  logic kes_out;
+  logic chien_busy;
+  logic chien_eval;
+  logic chien_invert;
+  logic chien_value;
+  logic chien_collect;
+  logic chien_out;
+
+  assign kes_busy = u_engine.u_kes.busy_q;
+  assign kes_out = u_engine.u_kes.result_valid_q;
+  assign chien_busy = u_engine.u_chien_forney.busy_q;
+  assign chien_eval = u_engine.u_chien_forney.eval_valid_q;
+  assign chien_invert = u_engine.u_chien_forney.invert_valid_q;
+  assign chien_value = u_engine.u_chien_forney.value_valid_q;
+  assign chien_collect = u_engine.u_chien_forney.collect_done_q;
+  assign chien_out = u_engine.u_chien_forney.result_valid_q;
+
+  assign control_o = {
+    u_engine.u_kes.running_q,
+    kes_busy,
+    kes_busy ? u_engine.u_kes.iteration_q[2:0] : 3'd0,
+    kes_busy && u_engine.u_kes.first_pass_q,
+    kes_busy && u_engine.u_kes.kind_q == dnd_pkg::CW_COL,
+    kes_out,
+    kes_out && u_engine.u_kes.result_q.first_pass,
+    u_engine.kes_first_pending_q,
+    u_engine.kes_later_pending_q,
+    u_engine.first_place_count,
+    u_engine.later_place_count,
+    chien_busy,
+    chien_busy ? u_engine.u_chien_forney.group_q : 3'd0,
+    chien_busy && u_engine.u_chien_forney.context_q.first_pass,
+    chien_busy && u_engine.u_chien_forney.context_q.kind == dnd_pkg::CW_COL,
+    chien_eval,
+    chien_eval && u_engine.u_chien_forney.eval_info_q.last,
+    chien_eval && u_engine.u_chien_forney.eval_info_q.word.first_pass,
+    chien_invert,
+    chien_invert && u_engine.u_chien_forney.invert_info_q.last,
+    chien_invert && u_engine.u_chien_forney.invert_info_q.word.first_pass,
+    chien_value,
+    chien_value && u_engine.u_chien_forney.value_info_q.last,
+    chien_value && u_engine.u_chien_forney.value_info_q.word.first_pass,
+    chien_collect,
+    chien_collect && u_engine.u_chien_forney.collect_word_q.first_pass,
+    chien_out,
+    chien_out && u_engine.u_chien_forney.result_q.first_pass,
+    u_engine.chien_later_pending_q,
+    u_engine.result_place_count
+  };
+
+  // The key drops the top iteration bit, so it must be clear
+  assign control_fits_o = u_engine.u_kes.running_q == u_engine.u_chien_forney.running_q
+      && (!kes_busy || !u_engine.u_kes.iteration_q[3]);
 
   // Tap where the pass-1 word is
   assign first_room_o = u_engine.first_room;

@@ -1,10 +1,10 @@
 [options]
 mode prove
-depth 8
+depth 3
 timeout 300
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --ignore-assertions dnd_pkg.sv dnd_fifo.sv dnd_kes.sv dnd_chien_forney.sv dnd_engine.sv dnd_formal_wait_engine_dut.sv --top dnd_formal_wait_engine_dut -G CHIEN_LANES=16 --unroll-limit=20000
@@ -27,3 +27,4 @@ cutpoint w:u_dut.u_engine.u_chien_forney.root_q w:u_dut.u_engine.u_chien_forney.
 dnd_formal_wait_engine_dut.sv
 dnd_formal_wait_model.sv
 dnd_formal_wait_engine.sv
+dnd_formal_wait_reach.svh dnd_formal_wait_reach_lanes16.svh
