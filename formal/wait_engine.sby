@@ -4,7 +4,7 @@ depth 3
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions dnd_pkg.sv dnd_fifo.sv dnd_kes.sv dnd_chien_forney.sv dnd_engine.sv dnd_formal_wait_engine_dut.sv --top dnd_formal_wait_engine_dut
