@@ -134,11 +134,12 @@ checker-faults:
 
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
-PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline wait_budget
+PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline wait_budget \
+  wait_engine
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # Proofs that do not close yet. They run with the others and are listed in dv/known_failures.txt, so
 # they are reported but do not fail the target.
-OPEN_PROOFS := pass_time_wait wait_engine
+OPEN_PROOFS := pass_time_wait
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
@@ -165,7 +166,7 @@ $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS)): proof-%:
 	echo "[formal] $*: $$(tail -n 1 $(BUILD_DIR)/formal/$*/logfile.txt 2>/dev/null || echo 'no log')"; \
 	test -f $(BUILD_DIR)/formal/results/$*.pass
 
-# Open proofs without the five-minute limit, for a release and never in the test command.
+# The wait budget proofs without the five-minute limit, for a release and never in the test command.
 # RELEASE_TIMEOUT (seconds) sets a limit of its own, so that a run can end undecided at a known time.
 RELEASE_PROOFS := wait_engine pass_time_wait
 # The engine lemma with 16 Chien lanes, run on its own
