@@ -135,11 +135,12 @@ checker-faults:
 
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
-PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline wait_budget
+PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline wait_budget \
+  wait_engine
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # Proofs that do not close yet. They run with the others and are listed in dv/known_failures.txt, so
 # they are reported but do not fail the target.
-OPEN_PROOFS := pass_time_wait wait_engine
+OPEN_PROOFS := pass_time_wait
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
@@ -165,6 +166,34 @@ $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS)): proof-%:
 	fi; \
 	echo "[formal] $*: $$(tail -n 1 $(BUILD_DIR)/formal/$*/logfile.txt 2>/dev/null || echo 'no log')"; \
 	test -f $(BUILD_DIR)/formal/results/$*.pass
+
+# The wait budget proofs without the five-minute limit, for a release and never in the test command.
+# RELEASE_TIMEOUT (seconds) sets a limit of its own, so that a run can end undecided at a known time.
+RELEASE_PROOFS := wait_engine pass_time_wait
+# The engine lemma with 16 Chien lanes, run on its own
+RELEASE_VARIANTS := wait_engine_lanes16
+RELEASE_TIMEOUT ?=
+.PHONY: formal-release $(addprefix proof-release-,$(RELEASE_PROOFS) $(RELEASE_VARIANTS))
+formal-release:
+	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j 2) \
+	  $(addprefix proof-release-,$(RELEASE_PROOFS))
+
+# Feed the proof's own .sby with its limit replaced, because sby takes no limit on the command line
+$(addprefix proof-release-,$(RELEASE_PROOFS) $(RELEASE_VARIANTS)): proof-release-%:
+	@echo "[formal-release] $* started"
+	@mkdir -p $(BUILD_DIR)/formal/release
+	@dir=$(abspath $(BUILD_DIR))/formal/release/$*; start=$$(date +%s); \
+	sed -e '/^timeout/d' $(if $(RELEASE_TIMEOUT),-e '/^\[options\]/a timeout $(RELEASE_TIMEOUT)') formal/$*.sby | \
+	  (cd formal && sby -f -d $$dir > /dev/null); \
+	seconds=$$(( $$(date +%s) - start )); \
+	case "$$(tail -n 1 $$dir/logfile.txt 2>/dev/null)" in \
+	  *"DONE (PASS"*) result=PASS ;; \
+	  *"DONE (FAIL"*) result=FAIL ;; \
+	  *"DONE (UNKNOWN"*|*"DONE (TIMEOUT"*) result="still undecided" ;; \
+	  *) result="no result (see $$dir/logfile.txt)" ;; \
+	esac; \
+	echo "[formal-release] $*: $$result after $$seconds s"; \
+	test "$$result" = PASS
 
 synth:
 	$(SYNTH_RUN)

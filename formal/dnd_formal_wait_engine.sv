@@ -1,6 +1,8 @@
 // Engine wait budget proof harness
 
-module dnd_formal_wait_engine (
+module dnd_formal_wait_engine #(
+    parameter int unsigned CHIEN_LANES = dnd_pkg::BUILD_SMALL.chien_lanes
+) (
     input logic          clk_i,
     input logic          rst_ni,
     input logic          pass_i,
@@ -12,14 +14,23 @@ module dnd_formal_wait_engine (
 
   import dnd_pkg::*;
 
-  localparam int unsigned ROW_WINDOW = 2 * BUILD_SMALL.row_parity;
-  localparam int unsigned COL_WINDOW = 2 * BUILD_SMALL.col_parity;
-  localparam int unsigned KES_WAIT = BUILD_SMALL.col_parity > BUILD_SMALL.row_parity ?
-      BUILD_SMALL.col_parity : BUILD_SMALL.row_parity;
-  localparam int unsigned ROW_GROUPS = (BUILD_SMALL.cols + BUILD_SMALL.chien_lanes - 1)
-      / BUILD_SMALL.chien_lanes;
-  localparam int unsigned COL_GROUPS = (BUILD_SMALL.rows + BUILD_SMALL.chien_lanes - 1)
-      / BUILD_SMALL.chien_lanes;
+  localparam build_t BUILD = '{
+      rows: BUILD_SMALL.rows,
+      cols: BUILD_SMALL.cols,
+      row_parity: BUILD_SMALL.row_parity,
+      col_parity: BUILD_SMALL.col_parity,
+      chien_lanes: CHIEN_LANES,
+      streams: BUILD_SMALL.streams
+  };
+
+  localparam int unsigned ROW_WINDOW = 2 * BUILD.row_parity;
+  localparam int unsigned COL_WINDOW = 2 * BUILD.col_parity;
+  localparam int unsigned KES_WAIT = BUILD.col_parity > BUILD.row_parity ?
+      BUILD.col_parity : BUILD.row_parity;
+  localparam int unsigned ROW_GROUPS = (BUILD.cols + BUILD.chien_lanes - 1)
+      / BUILD.chien_lanes;
+  localparam int unsigned COL_GROUPS = (BUILD.rows + BUILD.chien_lanes - 1)
+      / BUILD.chien_lanes;
   localparam int unsigned CHIEN_WAIT = COL_GROUPS > ROW_GROUPS ? COL_GROUPS : ROW_GROUPS;
 
   logic                 first_job_ready;
@@ -49,6 +60,8 @@ module dnd_formal_wait_engine (
   logic                 solver_result_first;
   logic                 engine_counts;
   logic                 engine_kinds;
+  logic     [     38:0] control;
+  logic                 control_fits;
 
   dnd_formal_wait_engine_dut u_dut (
       .clk_i                (clk_i),
@@ -71,13 +84,15 @@ module dnd_formal_wait_engine (
       .solver_iteration_o   (solver_iteration),
       .solver_result_first_o(solver_result_first),
       .engine_counts_o      (engine_counts),
-      .engine_kinds_o       (engine_kinds)
+      .engine_kinds_o       (engine_kinds),
+      .control_o            (control),
+      .control_fits_o       (control_fits)
   );
 
   assign result_kind = cw_kind_e'(result_row);
 
   dnd_formal_wait_model #(
-      .BUILD(BUILD_SMALL)
+      .BUILD(BUILD)
   ) u_model (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -139,10 +154,36 @@ module dnd_formal_wait_engine (
     end
   end
 
+  // Key the state as the table does
+  `include "dnd_formal_wait_reach.svh"
+
+  logic [REACH_W-1:0] reach_key;
+
+  assign reach_key = {
+    control,
+    u_model.pass_q,
+    u_model.row_pass_q,
+    read_pending,
+    job_valid,
+    issued[4:0],
+    window_left[3:0],
+    accepted[4:0],
+    u_model.offered_q,
+    u_model.since_offer_q[4:0],
+    solver_wait_q,
+    chien_wait_q
+  };
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       // Keep the corrector's waits within the budget of the pass
       a_engine_wait_within_budget : assert (waited <= budget);
+
+      // Stay in a state of the table, with no more waits than it allows there
+      a_engine_reachable :
+      assert (reachable(reach_key, waited) && control_fits && u_model.running_q == control[38]
+          && issued[INDEX_W:5] == '0 && accepted[INDEX_W:5] == '0 && !window_left[4]
+          && u_model.since_offer_q[7:5] == '0);
 
       // Hold every taken word in exactly one engine place until the corrector takes it
       a_engine_consistent : assert (engine_counts && engine_kinds);
