@@ -28,14 +28,14 @@ module dnd_buffer_pool #(
     // Corrector read-modify-writes in its decoding buffer
     input  logic                                          corr_valid_i,
     input  buf_access_t                                   corr_i,
-    output logic                [dnd_pkg::BUF_WORD_W-1:0] corr_rdata_o,     // two cycles later
+    output logic                [dnd_pkg::BUF_CODE_W-1:0] corr_rdata_o,     // two cycles later
     // Drain reads of a draining buffer
     input  logic                                          dma_valid_i,
     // The drain port only reads, so its data field is left unused.
     // verilator lint_off UNUSEDSIGNAL
     input  buf_access_t                                   dma_i,            // reads only
     // verilator lint_on UNUSEDSIGNAL
-    output logic                [dnd_pkg::BUF_WORD_W-1:0] dma_rdata_o       // two cycles later
+    output logic                [dnd_pkg::BUF_CODE_W-1:0] dma_rdata_o       // two cycles later
 );
 
   import dnd_pkg::*;
@@ -49,7 +49,7 @@ module dnd_buffer_pool #(
   typedef logic [BUF_ID_W-1:0] buffer_id_t;
   typedef logic [MACRO_W-1:0] macro_id_t;
   typedef logic [ROW_W-1:0] row_t;
-  typedef logic [BUF_WORD_W-1:0] word_t;
+  typedef logic [BUF_CODE_W-1:0] word_t;
 
   buf_state_e [BUF_COUNT-1:0]                 state_q;
   buf_state_e [BUF_COUNT-1:0]                 state_d;
@@ -172,7 +172,7 @@ module dnd_buffer_pool #(
       endcase
     end
 
-    // Clear writes every macro of the buffer at once
+    // Clear writes every macro of the buffer at once. The zero word has zero check bits.
     for (genvar macro = 0; macro < MACROS; macro++) begin : g_macro
       logic  req;
       logic  write;
@@ -187,7 +187,7 @@ module dnd_buffer_pool #(
 
       dnd_ram_1rw #(
           .WORDS(MACRO_WORDS),
-          .WIDTH(BUF_WORD_W)
+          .WIDTH(BUF_CODE_W)
       ) u_ram (
           .clk_i  (clk_i),
           .req_i  (req),

@@ -28,6 +28,12 @@ package dnd_pkg;
   localparam int unsigned MACRO_WORDS = 256;
   localparam int unsigned CLEAR_CYCLES = MACRO_WORDS;
 
+  // Buffer word protection, a Hsiao (137,128) code with the check bits above the data
+  localparam int unsigned BUF_CHECK_W = 9;
+  localparam int unsigned BUF_CODE_W = BUF_WORD_W + BUF_CHECK_W;
+  localparam int unsigned CODE_BIT_W = 8;
+  localparam logic [BUF_CHECK_W-1:0] BUF_POISON = 9'h003;
+
   // AXI and APB
   localparam int unsigned AXI_ADDR_W = 64;
   localparam int unsigned AXI_ID_W = 4;
@@ -133,8 +139,17 @@ package dnd_pkg;
     logic [31:0]           stride;
   } ring_cfg_t;
 
+  // Test flip of one or two bits of a buffer word, applied when the ingest writes that word
+  typedef struct packed {
+    logic                  enable;
+    logic [BUF_ADDR_W-1:0] word;
+    logic [CODE_BIT_W-1:0] bit_a;
+    logic [CODE_BIT_W-1:0] bit_b;
+  } inject_cfg_t;
+
   // Configuration, shadowed and applied at block boundaries
   typedef struct packed {
+    inject_cfg_t                            inject;
     logic                                   enable;
     logic                                   raw_mode;
     logic [PASS_W-1:0]                      passes;
@@ -152,9 +167,16 @@ package dnd_pkg;
     logic [STAT_W-1:0] rows_first_pass_errors;
   } block_stats_t;
 
+  // Buffer reads that found a flipped bit
+  typedef struct packed {
+    logic [STAT_W-1:0] uncorrectable;
+    logic [STAT_W-1:0] corrected;
+  } memory_counts_t;
+
   // Record flags
   typedef struct packed {
-    logic [6:0]   reserved;
+    logic [5:0]   reserved;
+    logic         memory_error;
     logic         ring_switch;
     logic         multi_header;
     logic         write_error;
@@ -166,7 +188,8 @@ package dnd_pkg;
 
   // Status record, byte k of the record is bits [8k+7:8k]
   typedef struct packed {
-    logic [127:0]        reserved;
+    logic [95:0]         reserved;
+    memory_counts_t      memory;
     logic [7:0]          rows_received;
     logic [7:0]          stream;
     record_flags_t       flags;
@@ -231,6 +254,8 @@ package dnd_pkg;
     logic               accept;
     logic [COUNT_W-1:0] erasure_count;
     logic [COUNT_W-1:0] symbols_corrected;
+    logic [COUNT_W-1:0] memory_corrected;
+    logic [COUNT_W-1:0] memory_uncorrectable;
   } cw_done_t;
 
   // Demodulator flags of one row
@@ -255,6 +280,7 @@ package dnd_pkg;
     logic                             ring_epoch;
     logic                             multi_header;
     drop_reason_e                     drop_reason;
+    inject_cfg_t                      inject;
   } block_ctx_t;
 
   // Hand-off of a filled block at T + D0
@@ -283,23 +309,25 @@ package dnd_pkg;
     bitmap_t             row_failed;
     bitmap_t             col_failed;
     block_stats_t        stats;
+    memory_counts_t      memory;
     logic [INDEX_W:0]    rows_received;
     logic                over_length;
     logic                lost_rows;
   } completion_t;
 
-  // Block buffer accesses, byte address a is lane a % 16 of word a / 16
+  // Block buffer accesses, byte address a is lane a % 16 of word a / 16. The stored word carries
+  // the data in bits 127 to 0 and the check bits above them.
   typedef struct packed {
     logic [BUF_ID_W-1:0]   buffer;
     logic [BUF_ADDR_W-1:0] addr;
-    logic [BUF_WORD_W-1:0] data;
+    logic [BUF_CODE_W-1:0] data;
   } buf_write_t;
 
   typedef struct packed {
     logic [BUF_ID_W-1:0]   buffer;
     logic                  write;
     logic [BUF_ADDR_W-1:0] addr;
-    logic [BUF_WORD_W-1:0] data;
+    logic [BUF_CODE_W-1:0] data;
   } buf_access_t;
 
   // Buffer ownership
@@ -409,6 +437,33 @@ package dnd_pkg;
     logic [APB_DATA_W-1:0] prdata;
     logic                  pslverr;
   } apb_rsp_t;
+
+  // Check bit pattern of data bit i: the weight-3 patterns of nine bits in ascending order, then the
+  // weight-5 ones, so every column is odd and distinct from the unit columns of the check bits
+  function automatic logic [BUF_CHECK_W-1:0] secded_column(input int unsigned data_bit);
+    int unsigned found;
+    found = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int pattern = 0; pattern < 2 ** BUF_CHECK_W; pattern++) begin
+        if ($countones(pattern) == weight) begin
+          if (found == data_bit) return BUF_CHECK_W'(pattern);
+          found++;
+        end
+      end
+    end
+    return '0;
+  endfunction
+
+  // Data bits that feed check bit k
+  function automatic logic [BUF_WORD_W-1:0] secded_row(input int unsigned check_bit);
+    logic [BUF_WORD_W-1:0] row;
+    for (int data_bit = 0; data_bit < BUF_WORD_W; data_bit++) begin
+      logic [BUF_CHECK_W-1:0] column;
+      column = secded_column(data_bit);
+      row[data_bit] = column[check_bit];
+    end
+    return row;
+  endfunction
 
   // GF(2^8) arithmetic
   localparam logic [8:0] GF_POLY = 9'h11d;

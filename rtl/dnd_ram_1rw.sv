@@ -15,12 +15,17 @@ module dnd_ram_1rw #(
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
   localparam int unsigned MACRO_WORDS = 256;
   localparam int unsigned MACRO_WIDTH = 128;
+  localparam int unsigned NARROW_WIDTH = 32;
   localparam int unsigned MACRO_ADDR_W = 8;
   localparam bit USE_MACRO = WORDS * WIDTH > FLOP_LIMIT_BITS;
   localparam int unsigned MACRO_ROWS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
-  localparam int unsigned MACRO_COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned REMAINDER = WIDTH % MACRO_WIDTH;
+  // A remainder of up to 32 bits, such as the check bits of a buffer word, takes a narrow macro
+  localparam bit USE_NARROW = REMAINDER != 0 && REMAINDER <= NARROW_WIDTH;
+  localparam int unsigned MACRO_COLUMNS = USE_NARROW ? WIDTH / MACRO_WIDTH
+                                                     : (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned SELECT_W = MACRO_ROWS > 1 ? $clog2(MACRO_ROWS) : 1;
-  localparam int unsigned PADDED_WIDTH = MACRO_COLUMNS * MACRO_WIDTH;
+  localparam int unsigned PADDED_WIDTH = MACRO_COLUMNS * MACRO_WIDTH + (USE_NARROW ? NARROW_WIDTH : 0);
 
   if (USE_MACRO) begin : g_macro
 
@@ -66,6 +71,30 @@ module dnd_ram_1rw #(
             .addr_in(row),
             .wd_in  (padded_wdata[LSB+:MACRO_WIDTH]),
             .rd_out (macro_rdata[macro_row][LSB+:MACRO_WIDTH])
+        );
+`endif
+      end
+
+      if (USE_NARROW) begin : g_narrow
+        localparam int unsigned LSB = MACRO_COLUMNS * MACRO_WIDTH;
+
+`ifdef SYNTHESIS
+        fakeram7_256x32 u_macro (
+            .clk    (clk_i),
+            .ce_in  (enable),
+            .we_in  (write_i),
+            .addr_in(row),
+            .wd_in  (padded_wdata[LSB+:NARROW_WIDTH]),
+            .rd_out (macro_rdata[macro_row][LSB+:NARROW_WIDTH])
+        );
+`else
+        dnd_fakeram_256x32 u_macro (
+            .clk    (clk_i),
+            .ce_in  (enable),
+            .we_in  (write_i),
+            .addr_in(row),
+            .wd_in  (padded_wdata[LSB+:NARROW_WIDTH]),
+            .rd_out (macro_rdata[macro_row][LSB+:NARROW_WIDTH])
         );
 `endif
       end

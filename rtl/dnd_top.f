@@ -3,12 +3,15 @@ rtl/dnd_pkg.sv
 rtl/dnd_ingest_pkg.sv
 rtl/dnd_regs_pkg.sv
 rtl/dnd_fakeram_256x128.sv
+rtl/dnd_fakeram_256x32.sv
 rtl/dnd_fakeregfile.sv
 rtl/dnd_ram_1rw.sv
 rtl/dnd_ram_1r1w.sv
 rtl/dnd_sync.sv
 rtl/dnd_reset_sync.sv
 rtl/dnd_fifo.sv
+rtl/dnd_secded_encode.sv
+rtl/dnd_secded_check.sv
 rtl/dnd_buffer_pool.sv
 rtl/dnd_syndrome_store.sv
 rtl/dnd_kes.sv
