@@ -392,7 +392,8 @@ The record describes the block as delivered:
 * ``erasures_used`` sums the erasure count ``f`` over every codeword decoded in every pass, accepted or
   not. A lost row that fails a row pass without decoding adds nothing.
 
-In raw mode every count is the same as in corrected mode. The bitmaps of a raw block also mark every row
+In raw mode every count is the same as in corrected mode, except the memory counts of section Memory
+protection. The bitmaps of a raw block also mark every row
 and column that was failed at the hand-off (section Latency): every lost or missing row, every row that
 pass 1 did not accept, and every column whose syndromes were not all zero at the hand-off. A raw block
 holds the bytes as received, and a later pass can clear a lost row or a row misplaced by framing, so
@@ -403,7 +404,7 @@ Delivered bytes
 
 The decoder never corrupts data without reporting it. Every byte that the output writes for a block
 either equals the byte sent at its position or lies in a row or a column that the block's record marks
-failed. A dropped or discarded block writes no data. Positions are those of the block as sent, before any
+failed, unless the record's ``memory_error`` flag is set (section Memory protection). A dropped or discarded block writes no data. Positions are those of the block as sent, before any
 framing fault. For a raw block the written byte is compared with the byte received at its position, which
 is the byte sent there with the demodulator's error, if any. A position whose byte never arrived, because
 it was dropped or lay in a lost row, has no byte received, so whatever is written there must lie in a
@@ -522,6 +523,99 @@ A pass count is sustained back to back if ``L`` is at most 37,921 cycles. Blocks
 decode-complete happens no later than one cycle after its ``tlast``. The default build meets the
 requirement of at most 20,000 cycles at four passes. A build with four Chien lanes exceeds one block
 period at four passes, so it must run at three passes or fewer, or with longer gaps between blocks.
+
+Memory protection
+-----------------
+
+Every 128-bit word of a block buffer is stored with nine check bits of a Hsiao (137,128) code, which
+corrects one flipped bit of the stored word and detects two. Bit ``i`` of a stored word, for ``i`` below
+128, is bit ``i mod 8`` of byte lane ``i / 8``, that is of the byte at buffer address ``16 w + i / 8`` in
+word ``w``. Bits 128 to 136 are check bits 0 to 8.
+
+Each bit has a 9-bit column. The column of check bit ``k`` is ``2^k``. The columns of data bits 0 to 83
+are the 84 values with three bits set, in ascending order (7, 11, 13, 14, 19 and so on), and those of
+data bits 84 to 127 are the first 44 values with five bits set, in ascending order (31, 47, 55 and so
+on). Check bit ``k`` is the XOR of every data bit whose column has bit ``k`` set, so the zero word has
+zero check bits. A read computes the syndrome, the XOR of the columns of every set bit of the stored
+word:
+
+* A zero syndrome finds the word intact.
+* A syndrome equal to the column of one bit finds that bit flipped. The read corrects it, and counts as a
+  corrected read.
+* Any other syndrome finds the word uncorrectable. The word is used as read, and the read counts as an
+  uncorrectable read. Every flip of two bits ends here, because every column has an odd weight.
+
+Writes and reads
+~~~~~~~~~~~~~~~~
+
+Three units write the buffer, and each writes the check bits of the data it writes:
+
+* The ingest writes every word that holds at least one byte of the block once, after its last byte has
+  arrived. A byte position that receives no byte (section Framing) holds zero in that write. A word that
+  receives no byte at all, such as a word wholly inside missing rows, is never written, so it keeps the
+  zero word of the clear.
+* The clear that follows every drain, and the clear after reset, write the zero word.
+* In corrected mode the corrector of passes 2 to 6 writes back every word it reads.
+
+Two units read the buffer:
+
+* In every pass from 2 on, for each accepted codeword with at least one fix, the corrector reads every
+  word that holds a position of the codeword's errata, once per codeword. The errata are the erasures
+  and the errors found, including erasures whose error value is zero. A word that holds two positions of
+  the codeword is read once. In corrected mode it writes the word back with the codeword's fixes added
+  and fresh check bits. A word read with one flipped bit is written back corrected, so the flip is gone.
+  A word read as uncorrectable is written back poisoned: its data as read with the fixes added, and the
+  check bits of that data XOR 0x003 (check bits 0 and 1), so that every later read finds it
+  uncorrectable. In raw mode the corrector makes the same reads and writes nothing.
+* The output reads the words of the data area, row by row. In corrected mode it reads, for each data row
+  ``r``, the words ``floor(r C / 16)`` to ``floor((r C + C - Pr - 1) / 16)`` in ascending order, so a word
+  that holds data bytes of two rows is read twice. In raw mode it reads every word of the buffer once,
+  from 0 to ``ceil(R C / 16) - 1`` (2,366 words in the default geometry). It corrects one flipped bit in
+  the bytes it delivers and writes nothing back.
+
+The reads of one block happen in this order: the corrector's reads pass by pass and codeword by
+codeword, where the write-back of one codeword lands before the next codeword reads, and then the
+output's reads. Pass 1 makes no reads, because the ingest applies its fixes before it writes.
+
+Counts and flag
+~~~~~~~~~~~~~~~
+
+The record counts the reads made for the block. ``memory_corrected`` counts the corrected reads and
+``memory_uncorrectable`` the uncorrectable reads, of the corrector and the output together. The flag
+``memory_error`` is set when ``memory_uncorrectable`` is not zero. Reads are counted, not words, so one
+flip can count several times: in corrected mode a corrected word is scrubbed and counts once, while a
+poisoned word counts at every later read. In raw mode nothing is scrubbed or poisoned, and every read of
+a flipped word counts. These two counts and the flag are therefore the exception to the rule that raw
+mode reports the same counts as corrected mode (section Bitmaps and counts). A dropped block has zero
+counts.
+
+The two counters COUNT_MEMORY_CORRECTED and COUNT_MEMORY_UNCORRECTABLE add the block's two counts in
+the cycle after the output is done with the block: after its record's response is accepted, or in the
+cycle it discards the block for a full ring. A discarded block is not read by the output, so only its
+corrector reads count there. The interrupt causes MEMORY_CORRECTED and MEMORY_UNCORRECTABLE are raised
+when a nonzero count is added.
+
+What a double flip leaves
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flip of two data bits leaves wrong data that the Reed-Solomon decode never sees. The row and column
+syndromes were computed from the bytes as received, so the bytes of the word may be delivered wrong in
+rows and columns that the record reports good. The ``memory_error`` flag is what reports such a block,
+and the rule of section Delivered bytes is stated only for blocks without it. The syndrome invariants
+(section Syndrome invariants) hold for the buffer as the code corrects it, except in a block in which a
+word with an uncorrectable flip of a data bit is read. A flip of two check bits, or of one data bit and
+one check bit found by the corrector, poisons the word but changes no delivered byte other than the data
+bit itself.
+
+Test flips
+~~~~~~~~~~
+
+The INJECT register is part of the shadow configuration. It is applied by COMMIT and captured by every
+block at its first beat, like CTRL. When ENABLE is set, the ingest inverts bits BIT_A and BIT_B of word
+WORD of the stored word, after it has computed the check bits, in the one write that it makes of that
+word for the block. Equal positions flip one bit. A position of 137 or more flips nothing. A word that
+the ingest never writes is not flipped, so the injection names a word of a missing row or of a row
+skipped by framing in vain. After reset INJECT is zero.
 
 Output
 ------
@@ -709,7 +803,13 @@ or ``COLS`` are zero.
      - ``rows_received``
      - Rows opened before ``tlast``, that is ``min(rA + 1, ROWS)``, where ``rA`` is the row opened by the
        last accepted mark before ``tlast`` (section Framing), also when that row lies past the last row
-   * - 112 to 127
+   * - 112 to 113
+     - ``memory_corrected``
+     - Buffer reads that corrected a flipped bit, 16 bits (section Memory protection)
+   * - 114 to 115
+     - ``memory_uncorrectable``
+     - Buffer reads that found an uncorrectable word, 16 bits
+   * - 116 to 127
      - reserved
      - Zero
 
@@ -740,7 +840,10 @@ or ``COLS`` are zero.
    * - 8
      - ``ring_switch``
      - This is the first record written into a new ring
-   * - 15 to 9
+   * - 9
+     - ``memory_error``
+     - ``memory_uncorrectable`` is not zero
+   * - 15 to 10
      - reserved
      - Zero
 
@@ -1493,12 +1596,19 @@ access phase of a write that clears its bit leaves the bit set.
      - DROP
      - A block was dropped (no header, bad stream, no buffer, no bank, engine busy or full drop
        queue) or discarded because its ring was full
+   * - 7
+     - MEMORY_CORRECTED
+     - The output added a nonzero count to COUNT_MEMORY_CORRECTED
+   * - 8
+     - MEMORY_UNCORRECTABLE
+     - The output added a nonzero count to COUNT_MEMORY_UNCORRECTABLE
 
 Event counters
 ~~~~~~~~~~~~~~
 
 The counters are 32 bits wide, stop at all ones and are cleared only by reset. Each counts one-cycle
-event pulses of the ingest or the output DMA.
+event pulses of the ingest or the output DMA, except the two memory counters, which add a block's
+memory counts (section Memory protection).
 
 .. list-table:: Event counters
    :header-rows: 1
@@ -1527,6 +1637,10 @@ event pulses of the ingest or the output DMA.
      - Blocks discarded because their ring was full
    * - COUNT_WRITE_ERROR
      - AXI write error responses
+   * - COUNT_MEMORY_CORRECTED
+     - Buffer reads that corrected a flipped bit, summed over blocks
+   * - COUNT_MEMORY_UNCORRECTABLE
+     - Buffer reads that found an uncorrectable word, summed over blocks
 
 Timebase
 --------
