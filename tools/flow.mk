@@ -17,7 +17,7 @@ test-sim_engine_p%:
 	  -G CHIEN_LANES=$* $(SIM_START)
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
-MACROS := fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACROS := fakeram_256x128 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 ELAB_RUN = gatesyn lint --rules chip --no-latches --top dnd_top --ours syn/asap7_macros.sv \
 	--empty-blackboxes $(addprefix --blackbox ,$(MACROS))
 

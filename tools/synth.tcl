@@ -30,7 +30,7 @@ if {[llength $parameters] > 0} {
 
 # Read the RVT slow-corner cells, then the macros
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set macros {fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46}
+set macros {fakeram_256x128 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46}
 set libs {}
 foreach group {SEQ INVBUF SIMPLE AO OA} {
   lappend libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
