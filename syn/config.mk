@@ -9,7 +9,7 @@ export SYNTH_NETLIST_FILES ?= $(LAYOUT_DIR)/../build/synth/dnd_top/dnd_top.v
 export SDC_FILE = $(LAYOUT_DIR)/constraints.sdc
 
 # Memory macros
-LAYOUT_MACROS = fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+LAYOUT_MACROS = fakeram_256x128 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

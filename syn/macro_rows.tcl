@@ -187,28 +187,37 @@ set core_right [$core xMax]
 set core_bottom [snap_up [$core yMin]]
 set core_top [$core yMax]
 
-# Split the buffer RAMs between the bottom and the top edge of the core
+# Split the buffer RAMs, data and check-bit macros alike, between the bottom and the top edge of the core
 set rams {}
 set register_files {}
 foreach master_name [dict keys $groups] {
-  if {[string match fakeram_* $master_name]} {
+  if {[string match fakeram* $master_name]} {
     lappend rams $master_name
   } else {
     lappend register_files $master_name
   }
 }
+set top_groups [dict create]
+set tallest_ram 0
 foreach master_name $rams {
   set names [dict get $groups $master_name]
-  set height [[[ord::get_db] findMaster $master_name] getHeight]
+  set tallest_ram [expr {max($tallest_ram, [[[ord::get_db] findMaster $master_name] getHeight])}]
   set half [expr {(([llength $names] + 3) / 4) * 2}]
-  set bottom_names [lrange $names 0 [expr {$half - 1}]]
-  set top_names [lrange $names $half end]
-  dict set groups $master_name $bottom_names
-  lay_row [list $master_name] $core_bottom $core_left $core_right
-  if {[llength $top_names] > 0} {
-    dict set groups $master_name $top_names
-    set top_y [snap_down [expr {$core_top - $height - $m4_step}]]
-    lay_row [list $master_name] $top_y $core_left $core_right
+  dict set top_groups $master_name [lrange $names $half end]
+  dict set groups $master_name [lrange $names 0 [expr {$half - 1}]]
+}
+if {[llength $rams] > 0} {
+  lay_row $rams $core_bottom $core_left $core_right
+  set top_rams {}
+  foreach master_name $rams {
+    if {[llength [dict get $top_groups $master_name]] > 0} {
+      dict set groups $master_name [dict get $top_groups $master_name]
+      lappend top_rams $master_name
+    }
+  }
+  if {[llength $top_rams] > 0} {
+    set top_y [snap_down [expr {$core_top - $tallest_ram - $m4_step}]]
+    lay_row $top_rams $top_y $core_left $core_right
   }
 }
 
