@@ -147,13 +147,27 @@ def shuffled(items, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def changed_lines(relative, since):
+    # Lines added or changed since a revision, from a diff without context
+    result = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", since, "--", relative],
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = {"control": [], "data": []}
     for path in unit_files(args.files):
         relative = str(path.relative_to(ROOT))
+        allowed = changed_lines(relative, args.changed_since) if args.changed_since else None
         for number, text, kind in candidates(path):
+            if allowed is not None and number not in allowed:
+                continue
             if (relative, str(number)) not in taken:
                 pool[kind].append(f"{relative}:{number}")
     # Split an odd count of both kinds with the extra fault on the control side
@@ -346,6 +360,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--kind", choices=["control", "data", "both"], default="both",
                              help="draw only control or only data faults, or half of each")
+    draw_parser.add_argument("--changed-since", help="draw only lines added or changed since this revision")
     draw_parser.add_argument("files", nargs="+")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
