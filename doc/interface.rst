@@ -1033,6 +1033,11 @@ Register map
      - RW
      - 0x0
      - Interrupt enables, one per cause.
+   * - 0x028
+     - INJECT
+     - RW
+     - 0x0
+     - Flip of one or two bits of a stored buffer word, for tests.
    * - 0x030
      - TIME_LO
      - RO
@@ -1138,6 +1143,16 @@ Register map
      - RO
      - 0x0
      - AXI write error responses.
+   * - 0x0AC
+     - COUNT_MEMORY_CORRECTED
+     - RO
+     - 0x0
+     - Buffer reads that corrected a flipped bit, summed over blocks.
+   * - 0x0B0
+     - COUNT_MEMORY_UNCORRECTABLE
+     - RO
+     - 0x0
+     - Buffer reads that found an uncorrectable word, summed over blocks.
    * - 0x100 + 0x20 x stream
      - RING_BASE_LO
      - RW
@@ -1357,6 +1372,16 @@ Register map
      - 6
      - 0x0
      - A block was dropped or discarded
+   * - INT_STATUS
+     - MEMORY_CORRECTED
+     - 7
+     - 0x0
+     - A nonzero count was added to COUNT_MEMORY_CORRECTED
+   * - INT_STATUS
+     - MEMORY_UNCORRECTABLE
+     - 8
+     - 0x0
+     - A nonzero count was added to COUNT_MEMORY_UNCORRECTABLE
    * - INT_ENABLE
      - COMMIT_DONE
      - 0
@@ -1392,6 +1417,36 @@ Register map
      - 6
      - 0x0
      - A block was dropped or discarded
+   * - INT_ENABLE
+     - MEMORY_CORRECTED
+     - 7
+     - 0x0
+     - A nonzero count was added to COUNT_MEMORY_CORRECTED
+   * - INT_ENABLE
+     - MEMORY_UNCORRECTABLE
+     - 8
+     - 0x0
+     - A nonzero count was added to COUNT_MEMORY_UNCORRECTABLE
+   * - INJECT
+     - ENABLE
+     - 0
+     - 0x0
+     - Flip the bits when the ingest writes the word
+   * - INJECT
+     - WORD
+     - 15:4
+     - 0x0
+     - Buffer word
+   * - INJECT
+     - BIT_A
+     - 23:16
+     - 0x0
+     - First stored bit (0 to 136)
+   * - INJECT
+     - BIT_B
+     - 31:24
+     - 0x0
+     - Second stored bit (equal to BIT_A for one flip)
    * - THRESHOLD
      - VALUE
      - 19:0
