@@ -22,6 +22,8 @@ module dnd_regs #(
     output dnd_pkg::time_t timebase_load_o,
     input dnd_pkg::ingest_events_t ingest_events_i,
     input dnd_pkg::dma_events_t dma_events_i,
+    input logic memory_valid_i,
+    input dnd_pkg::memory_counts_t memory_i,
     output logic [dnd_pkg::MAX_STREAMS-1:0] consumer_write_o,
     output logic [15:0] consumer_data_o,
     output logic [dnd_pkg::MAX_STREAMS-1:0] switch_clear_o,
@@ -62,6 +64,13 @@ module dnd_regs #(
 
   localparam latency_table_t LATENCY_TABLE = latency_table();
 
+  // Add a block count, stopping at all ones
+  function automatic word_t add_saturating(word_t count, logic [STAT_W-1:0] amount);
+    logic [WORD_W:0] sum;
+    sum = {1'b0, count} + (WORD_W + 1)'(amount);
+    return sum[WORD_W] ? '1 : sum[WORD_W-1:0];
+  endfunction
+
   // APB phases
   logic                                            pready_q;
   logic                                            setup;
@@ -82,6 +91,7 @@ module dnd_regs #(
   logic                                            target_commit;
   logic                                            target_int_status;
   logic                                            target_int_enable;
+  logic                                            target_inject;
   logic                                            target_load_lo;
   logic                                            target_load_hi;
   logic                                            target_time_lo;
@@ -117,8 +127,10 @@ module dnd_regs #(
   logic        [  CAUSE_COUNT-1:0]                 cause;
   logic        [  MAX_STREAMS-1:0][          15:0] producer_previous_q;
   logic        [  MAX_STREAMS-1:0]                 ring_switch_previous_q;
-  logic        [COUNTER_COUNT-1:0]                 event_pulse;
+  logic        [  PULSE_COUNT-1:0]                 event_pulse;
   logic        [COUNTER_COUNT-1:0][    WORD_W-1:0] counter_q;
+  word_t                                           memory_corrected;
+  word_t                                           memory_uncorrectable;
   logic        [  MAX_STREAMS-1:0]                 consumer_write_q;
   logic        [             15:0]                 consumer_data_q;
   logic        [  MAX_STREAMS-1:0]                 switch_clear_q;
@@ -161,6 +173,7 @@ module dnd_regs #(
       .target_commit_o     (target_commit),
       .target_int_status_o (target_int_status),
       .target_int_enable_o (target_int_enable),
+      .target_inject_o     (target_inject),
       .target_load_lo_o    (target_load_lo),
       .target_load_hi_o    (target_load_hi),
       .target_time_lo_o    (target_time_lo),
@@ -239,6 +252,7 @@ module dnd_regs #(
       .write_data_i        (apb_req_i.pwdata),
       .ctrl_select_i       (target_ctrl),
       .policy_select_i     (target_policy),
+      .inject_select_i     (target_inject),
       .commit_select_i     (target_commit),
       .threshold_select_i  (target_threshold),
       .base_lo_select_i    (target_base_lo),
@@ -296,6 +310,8 @@ module dnd_regs #(
         || ingest_events_i.dropped_bad_stream || ingest_events_i.dropped_no_buffer
         || ingest_events_i.dropped_no_bank || ingest_events_i.dropped_engine_busy
         || dma_events_i.dropped_queue_full || dma_events_i.discarded_ring_full;
+    cause[INT_STATUS_MEMORY_CORRECTED_LSB] = memory_valid_i && memory_i.corrected != '0;
+    cause[INT_STATUS_MEMORY_UNCORRECTABLE_LSB] = memory_valid_i && memory_i.uncorrectable != '0;
   end
 
   // Keep interrupt status, a new cause wins over a clear
@@ -317,7 +333,10 @@ module dnd_regs #(
 
   assign irq_o = |(int_status_q & int_enable_q);
 
-  // Count events, saturating
+  // Count events and memory reads, saturating
+  assign memory_corrected = counter_q[MEMORY_CORRECTED_COUNTER];
+  assign memory_uncorrectable = counter_q[MEMORY_UNCORRECTABLE_COUNTER];
+
   always_comb begin
     event_pulse     = '0;
     event_pulse[0]  = ingest_events_i.discarded_disabled;
@@ -337,10 +356,16 @@ module dnd_regs #(
     if (!rst_ni) begin
       counter_q <= '0;
     end else begin
-      for (int index = 0; index < COUNTER_COUNT; index++) begin
+      for (int index = 0; index < PULSE_COUNT; index++) begin
         if (event_pulse[index] && counter_q[index] != '1) begin
           counter_q[index] <= counter_q[index] + 1'b1;
         end
+      end
+      if (memory_valid_i) begin
+        counter_q[MEMORY_CORRECTED_COUNTER] <= add_saturating(memory_corrected, memory_i.corrected);
+        counter_q[MEMORY_UNCORRECTABLE_COUNTER] <= add_saturating(
+            memory_uncorrectable, memory_i.uncorrectable
+        );
       end
     end
   end
@@ -410,6 +435,18 @@ module dnd_regs #(
 
   threshold_irq_has_bit :
   assert property (disable iff (!rst_ni) threshold_irq_i |-> |stats_crossed_i);
+
+  memory_corrected_waits_for_event :
+  assert property (disable iff (!rst_ni) !memory_valid_i |=> $stable(memory_corrected));
+
+  memory_uncorrectable_waits_for_event :
+  assert property (disable iff (!rst_ni) !memory_valid_i |=> $stable(memory_uncorrectable));
+
+  memory_corrected_never_falls :
+  assert property (disable iff (!rst_ni) memory_corrected >= $past(memory_corrected));
+
+  memory_uncorrectable_never_falls :
+  assert property (disable iff (!rst_ni) memory_uncorrectable >= $past(memory_uncorrectable));
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module dnd_regs_config #(
     input logic [dnd_pkg::APB_DATA_W-1:0] write_data_i,
     input logic ctrl_select_i,
     input logic policy_select_i,
+    input logic inject_select_i,
     input logic commit_select_i,
     input logic [dnd_pkg::STAT_COUNT-1:0] threshold_select_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] base_lo_select_i,
@@ -90,8 +91,9 @@ module dnd_regs_config #(
   logic [MAX_STREAMS-1:0] reason_switch_q;
 
   // Write the shadow copy
-  assign shadow_write = write_i && (ctrl_select_i || policy_select_i || |threshold_select_i
-      || |base_lo_select_i || |base_hi_select_i || |slots_select_i || |stride_select_i);
+  assign shadow_write = write_i && (ctrl_select_i || policy_select_i || inject_select_i
+      || |threshold_select_i || |base_lo_select_i || |base_hi_select_i || |slots_select_i
+      || |stride_select_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,6 +109,12 @@ module dnd_regs_config #(
           shadow_q.policy[pass] <= erasure_policy_e'(
               write_data_i[POLICY_PASS1_LSB+pass*POLICY_PASS1_WIDTH+:POLICY_PASS1_WIDTH]);
         end
+      end
+      if (inject_select_i) begin
+        shadow_q.inject.enable <= write_data_i[INJECT_ENABLE_LSB];
+        shadow_q.inject.word   <= write_data_i[INJECT_WORD_LSB+:INJECT_WORD_WIDTH];
+        shadow_q.inject.bit_a  <= write_data_i[INJECT_BIT_A_LSB+:INJECT_BIT_A_WIDTH];
+        shadow_q.inject.bit_b  <= write_data_i[INJECT_BIT_B_LSB+:INJECT_BIT_B_WIDTH];
       end
       for (int k = 0; k < STAT_COUNT; k++) begin
         if (threshold_select_i[k]) begin

@@ -19,6 +19,7 @@ module dnd_regs_decode #(
     output logic                                                        target_commit_o,
     output logic                                                        target_int_status_o,
     output logic                                                        target_int_enable_o,
+    output logic                                                        target_inject_o,
     output logic                                                        target_load_lo_o,
     output logic                                                        target_load_hi_o,
     output logic                                                        target_time_lo_o,
@@ -49,6 +50,7 @@ module dnd_regs_decode #(
   logic                            target_commit;
   logic                            target_int_status;
   logic                            target_int_enable;
+  logic                            target_inject;
   logic                            target_load_lo;
   logic                            target_load_hi;
   logic                            target_time_lo;
@@ -76,6 +78,7 @@ module dnd_regs_decode #(
     target_commit      = 1'b0;
     target_int_status  = 1'b0;
     target_int_enable  = 1'b0;
+    target_inject      = 1'b0;
     target_load_lo     = 1'b0;
     target_load_hi     = 1'b0;
     target_time_lo     = 1'b0;
@@ -162,6 +165,10 @@ module dnd_regs_decode #(
       MIN_SLOT_STRIDE_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
+      end
+      INJECT_OFFSET: begin
+        hit = 1'b1;
+        target_inject = 1'b1;
       end
       default: ;
     endcase
@@ -280,6 +287,7 @@ module dnd_regs_decode #(
   assign target_commit_o      = target_commit;
   assign target_int_status_o  = target_int_status;
   assign target_int_enable_o  = target_int_enable;
+  assign target_inject_o      = target_inject;
   assign target_load_lo_o     = target_load_lo;
   assign target_load_hi_o     = target_load_hi;
   assign target_time_lo_o     = target_time_lo;
@@ -294,7 +302,7 @@ module dnd_regs_decode #(
 
   // Assertions
 `ifndef SYNTHESIS
-  localparam int unsigned WRITE_TARGETS = 7 + STAT_COUNT + 7 * MAX_STREAMS;
+  localparam int unsigned WRITE_TARGETS = 8 + STAT_COUNT + 7 * MAX_STREAMS;
 
   logic [WRITE_TARGETS-1:0] write_targets;
 
@@ -304,6 +312,7 @@ module dnd_regs_decode #(
     target_commit,
     target_int_status,
     target_int_enable,
+    target_inject,
     target_load_lo,
     target_load_hi,
     target_threshold,

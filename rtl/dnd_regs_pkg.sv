@@ -9,8 +9,11 @@ package dnd_regs_pkg;
 
   localparam int unsigned WORD_W = dnd_pkg::APB_DATA_W;
   localparam int unsigned ADDR_W = dnd_pkg::APB_ADDR_W;
-  localparam int unsigned COUNTER_COUNT = 11;
-  localparam int unsigned CAUSE_COUNT = 7;
+  localparam int unsigned PULSE_COUNT = 11;
+  localparam int unsigned COUNTER_COUNT = PULSE_COUNT + 2;
+  localparam int unsigned MEMORY_CORRECTED_COUNTER = PULSE_COUNT;
+  localparam int unsigned MEMORY_UNCORRECTABLE_COUNTER = PULSE_COUNT + 1;
+  localparam int unsigned CAUSE_COUNT = 9;
   localparam int unsigned COUNT_INDEX_W = $clog2(dnd_pkg::STAT_COUNT);
   localparam int unsigned AREA_WORDS = 64;
   localparam int unsigned STATS_WORDS = 128;
@@ -39,7 +42,7 @@ package dnd_regs_pkg;
     STATS_FILL   = 2'd2
   } stats_kind_e;
 
-  // Event counter addresses, in the order of the counter pulses
+  // Event counter addresses, pulse counters first
   localparam address_t COUNTER_OFFSET[COUNTER_COUNT] = '{
       COUNT_DISCARDED_DISABLED_OFFSET,
       COUNT_DROPPED_NO_HEADER_OFFSET,
@@ -51,7 +54,9 @@ package dnd_regs_pkg;
       COUNT_OVER_LENGTH_OFFSET,
       COUNT_DROPPED_QUEUE_FULL_OFFSET,
       COUNT_DISCARDED_RING_FULL_OFFSET,
-      COUNT_WRITE_ERROR_OFFSET
+      COUNT_WRITE_ERROR_OFFSET,
+      COUNT_MEMORY_CORRECTED_OFFSET,
+      COUNT_MEMORY_UNCORRECTABLE_OFFSET
   };
 
   // Word index of an offset within its area

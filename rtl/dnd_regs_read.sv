@@ -95,6 +95,16 @@ module dnd_regs_read #(
     return value;
   endfunction
 
+  function automatic word_t inject_word(inject_cfg_t inject);
+    word_t value;
+    value = '0;
+    value[INJECT_ENABLE_LSB] = inject.enable;
+    value[INJECT_WORD_LSB+:INJECT_WORD_WIDTH] = inject.word;
+    value[INJECT_BIT_A_LSB+:INJECT_BIT_A_WIDTH] = inject.bit_a;
+    value[INJECT_BIT_B_LSB+:INJECT_BIT_B_WIDTH] = inject.bit_b;
+    return value;
+  endfunction
+
   // Gather the global words
   always_comb begin
     int unsigned word;
@@ -117,6 +127,7 @@ module dnd_regs_read #(
     global_words[word_of(LATENCY_OFFSET, '0)] = latency_i;
     global_words[word_of(INT_STATUS_OFFSET, '0)][CAUSE_COUNT-1:0] = int_status_i;
     global_words[word_of(INT_ENABLE_OFFSET, '0)][CAUSE_COUNT-1:0] = int_enable_i;
+    global_words[word_of(INJECT_OFFSET, '0)] = inject_word(shadow_i.inject);
     global_words[word_of(TIME_LO_OFFSET, '0)] = now_i[WORD_W-1:0];
     global_words[word_of(TIME_HI_OFFSET, '0)] = time_high_q;
     global_words[word_of(TIME_LOAD_LO_OFFSET, '0)] = load_value_i[WORD_W-1:0];
