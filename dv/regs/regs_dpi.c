@@ -33,6 +33,7 @@ DPI_EXPORT unsigned dnd_offset(const char *register_name, int first, int second)
   SCALAR(LATENCY)
   SCALAR(INT_STATUS)
   SCALAR(INT_ENABLE)
+  SCALAR(INJECT)
   SCALAR(TIME_LO)
   SCALAR(TIME_HI)
   SCALAR(TIME_LOAD_LO)
@@ -54,6 +55,8 @@ DPI_EXPORT unsigned dnd_offset(const char *register_name, int first, int second)
   SCALAR(COUNT_DROPPED_QUEUE_FULL)
   SCALAR(COUNT_DISCARDED_RING_FULL)
   SCALAR(COUNT_WRITE_ERROR)
+  SCALAR(COUNT_MEMORY_CORRECTED)
+  SCALAR(COUNT_MEMORY_UNCORRECTABLE)
   PER_STREAM(RING_BASE_LO)
   PER_STREAM(RING_BASE_HI)
   PER_STREAM(RING_SLOTS)
@@ -99,6 +102,12 @@ DPI_EXPORT int dnd_field(const char *field_name, unsigned *shift, unsigned *mask
   FIELD(INT_STATUS_THRESHOLD)
   FIELD(INT_STATUS_WRITE_ERROR)
   FIELD(INT_STATUS_DROP)
+  FIELD(INT_STATUS_MEMORY_CORRECTED)
+  FIELD(INT_STATUS_MEMORY_UNCORRECTABLE)
+  FIELD(INJECT_ENABLE)
+  FIELD(INJECT_WORD)
+  FIELD(INJECT_BIT_A)
+  FIELD(INJECT_BIT_B)
   FIELD(THRESHOLD_VALUE)
   FIELD(BUILD_GEOMETRY_ROWS)
   FIELD(BUILD_GEOMETRY_COLS)
@@ -176,3 +185,24 @@ DPI_EXPORT void dnd_ring_reach(int stream, int change) {
 }
 
 DPI_EXPORT int dnd_ring_pending(int stream) { return ring_state[stream].pending; }
+
+/* Memory counters, each adding a block's count and stopping at all ones */
+static unsigned long long memory_count[2];
+
+DPI_EXPORT void dnd_memory_reset(void) { memset(memory_count, 0, sizeof memory_count); }
+
+/* A memory event of the output: the INT_STATUS causes it raises */
+DPI_EXPORT unsigned dnd_memory_add(unsigned corrected, unsigned uncorrectable) {
+  const unsigned amount[2] = {corrected & 0xffffu, uncorrectable & 0xffffu};
+  unsigned causes = 0;
+  for (int which = 0; which < 2; which++) {
+    memory_count[which] += amount[which];
+    if (memory_count[which] > 0xffffffffull) memory_count[which] = 0xffffffffull;
+  }
+  if (amount[0] != 0) causes |= DND_INT_STATUS_MEMORY_CORRECTED_MASK;
+  if (amount[1] != 0) causes |= DND_INT_STATUS_MEMORY_UNCORRECTABLE_MASK;
+  return causes;
+}
+
+/* COUNT_MEMORY_CORRECTED for 0, COUNT_MEMORY_UNCORRECTABLE for 1 */
+DPI_EXPORT unsigned dnd_memory_count(int which) { return (unsigned)memory_count[which]; }

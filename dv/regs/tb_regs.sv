@@ -55,6 +55,14 @@ module tb_regs #(
   );
   import "DPI-C" function int dnd_ring_pending(input int stream);
 
+  // Memory counter reference
+  import "DPI-C" function void dnd_memory_reset();
+  import "DPI-C" function int unsigned dnd_memory_add(
+    input int unsigned corrected,
+    input int unsigned uncorrectable
+  );
+  import "DPI-C" function int unsigned dnd_memory_count(input int which);
+
   // Clock, reset and cycle count
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
@@ -77,6 +85,8 @@ module tb_regs #(
   logic                                             sync_in = 1'b0;
   ingest_events_t                                   ingest_events = '0;
   dma_events_t                                      dma_events = '0;
+  logic                                             memory_valid = 1'b0;
+  memory_counts_t                                   memory_counts = '0;
   logic           [MAX_STREAMS-1:0][          15:0] producer = '0;
   logic           [MAX_STREAMS-1:0][          15:0] consumer = '0;
   logic           [MAX_STREAMS-1:0]                 ring_switch = '0;
@@ -179,6 +189,8 @@ module tb_regs #(
       .timebase_load_o      (timebase_load),
       .ingest_events_i      (ingest_events),
       .dma_events_i         (dma_events),
+      .memory_valid_i       (memory_valid),
+      .memory_i             (memory_counts),
       .consumer_write_o     (consumer_write),
       .consumer_data_o      (consumer_data),
       .switch_clear_o       (switch_clear),
@@ -231,6 +243,7 @@ module tb_regs #(
   clocking cb @(posedge clk);
     default input #1step output #1;
     output psel, penable, pwrite, paddr, pwdata, block_open, block_end, ingest_events, dma_events;
+    output memory_valid, memory_counts;
     output producer, consumer, ring_switch, ring_capture, ring_reached, ring_reached_epoch;
     output old_producer, record_valid, record;
     output dma_ring_on, dma_ring_stream, dma_ring_select, dma_ring_switch, dma_ring_fields;
@@ -342,6 +355,7 @@ module tb_regs #(
   typedef struct {
     logic [31:0] ctrl;
     logic [31:0] policy;
+    logic [31:0] inject;
     logic [STAT_COUNT-1:0][19:0] threshold;
     logic [MAX_STREAMS-1:0][63:0] base;
     logic [MAX_STREAMS-1:0][15:0] slots;
@@ -388,6 +402,7 @@ module tb_regs #(
     soft_cfg_t value;
     value.ctrl      = reset_ctrl();
     value.policy    = reset_policy();
+    value.inject    = '0;
     value.threshold = '1;
     value.base      = '0;
     value.slots     = '0;
@@ -399,6 +414,11 @@ module tb_regs #(
     return 2'(get($sformatf("POLICY_PASS%0d", pass + 1), word));
   endfunction
 
+  function automatic bit inject_matches(input inject_cfg_t value, input logic [31:0] word);
+    return value.enable == get("INJECT_ENABLE", word) && value.word == get("INJECT_WORD", word)
+        && value.bit_a == get("INJECT_BIT_A", word) && value.bit_b == get("INJECT_BIT_B", word);
+  endfunction
+
   // Compare the active struct with the model
   function automatic void check_active(string what);
     bit same;
@@ -408,6 +428,7 @@ module tb_regs #(
     for (int pass = 0; pass < MAX_PASSES; pass++) begin
       same &= cb.cfg.policy[pass] == policy_of(active_model.policy, pass);
     end
+    same &= inject_matches(cb.cfg.inject, active_model.inject);
     for (int k = 0; k < STAT_COUNT; k++) same &= cb.cfg.threshold[k] == active_model.threshold[k];
     for (int s = 0; s < MAX_STREAMS; s++) begin
       same &= cb.cfg.ring[s].base == active_model.base[s];
@@ -424,6 +445,7 @@ module tb_regs #(
     for (int pass = 0; pass < MAX_PASSES; pass++) begin
       same &= value.policy[pass] == policy_of(model.policy, pass);
     end
+    same &= inject_matches(value.inject, model.inject);
     for (int k = 0; k < STAT_COUNT; k++) same &= value.threshold[k] == model.threshold[k];
     for (int s = 0; s < MAX_STREAMS; s++) begin
       same &= value.ring[s].base == model.base[s];
@@ -436,6 +458,7 @@ module tb_regs #(
   task automatic write_shadow(input soft_cfg_t value);
     apb_write(offset("CTRL"), value.ctrl);
     apb_write(offset("POLICY"), value.policy);
+    apb_write(offset("INJECT"), value.inject);
     for (int k = 0; k < STAT_COUNT; k++) apb_write(offset("THRESHOLD", k), 32'(value.threshold[k]));
     for (int s = 0; s < STREAMS; s++) begin
       apb_write(offset("RING_BASE_LO", s), value.base[s][31:0]);
@@ -445,6 +468,11 @@ module tb_regs #(
     end
     shadow_model = value;
   endtask
+
+  function automatic logic [31:0] inject_mask();
+    return field_mask("INJECT_ENABLE") | field_mask("INJECT_WORD") | field_mask("INJECT_BIT_A") |
+        field_mask("INJECT_BIT_B");
+  endfunction
 
   function automatic soft_cfg_t legal_cfg();
     soft_cfg_t value;
@@ -462,6 +490,7 @@ module tb_regs #(
               2)
       );
     end
+    value.inject = $urandom & inject_mask();
     for (int k = 0; k < STAT_COUNT; k++) value.threshold[k] = 20'($urandom);
     value.base   = '0;
     value.slots  = '0;
@@ -494,6 +523,7 @@ module tb_regs #(
     commit_request_mask = field_mask("COMMIT_REQUEST");
     shadow_address[offset("CTRL")] = 1'b1;
     shadow_address[offset("POLICY")] = 1'b1;
+    shadow_address[offset("INJECT")] = 1'b1;
     for (int k = 0; k < STAT_COUNT; k++) shadow_address[offset("THRESHOLD", k)] = 1'b1;
     for (int s = 0; s < STREAMS; s++) begin
       shadow_address[offset("RING_BASE_LO", s)] = 1'b1;
@@ -606,6 +636,7 @@ module tb_regs #(
   longint crossed_clear_cycle = -1;
   longint switch_cycle = -1;
   longint switch_clear_cycle = -1;
+  longint memory_event_cycle = -1;
   logic [MAX_STREAMS-1:0][STAT_COUNT-1:0] crossed_clear_seen = '0;
   logic [MAX_STREAMS-1:0] switch_clear_seen = '0;
 
@@ -626,6 +657,7 @@ module tb_regs #(
         crossed_clear_seen  = cb.stats_crossed_clear;
       end
       if (dma_ring_switch) switch_cycle = cb.cycle;
+      if (memory_valid) memory_event_cycle = cb.cycle;
       if (cb.switch_clear != '0) begin
         switch_clear_cycle = cb.cycle;
         switch_clear_seen  = cb.switch_clear;
@@ -680,6 +712,8 @@ module tb_regs #(
       "COUNT_WRITE_ERROR"
   };
 
+  string memory_counter_names[2] = '{"COUNT_MEMORY_CORRECTED", "COUNT_MEMORY_UNCORRECTABLE"};
+
   string ring_names[8] = '{
       "RING_BASE_LO",
       "RING_BASE_HI",
@@ -724,6 +758,7 @@ module tb_regs #(
     expect_read(offset("LATENCY"), decode_latency(BUILD, 4), "LATENCY reset");
     expect_read(offset("INT_STATUS"), 0, "INT_STATUS reset");
     expect_read(offset("INT_ENABLE"), 0, "INT_ENABLE reset");
+    expect_read(offset("INJECT"), 0, "INJECT reset");
     expect_read(offset("TIME_HI"), 0, "TIME_HI reset");
     expect_read(offset("TIME_LOAD_LO"), 0, "TIME_LOAD_LO reset");
     expect_read(offset("TIME_LOAD_HI"), 0, "TIME_LOAD_HI reset");
@@ -739,6 +774,9 @@ module tb_regs #(
     expect_read(offset("RECORD_OFFSET"), record_offset_bytes(), "RECORD_OFFSET");
     expect_read(offset("MIN_SLOT_STRIDE"), min_stride_bytes(), "MIN_SLOT_STRIDE");
     foreach (counter_names[index]) expect_read(offset(counter_names[index]), 0, "counter reset");
+    foreach (memory_counter_names[index]) begin
+      expect_read(offset(memory_counter_names[index]), 0, "memory counter reset");
+    end
     for (int s = 0; s < STREAMS; s++) begin
       foreach (ring_names[index]) expect_read(offset(ring_names[index], s), 0, "ring reset");
       for (int k = 0; k < STAT_COUNT; k++) begin
@@ -765,6 +803,7 @@ module tb_regs #(
     mapped[offset("COMMIT")] = 1;
     mapped[offset("INT_STATUS")] = 1;
     mapped[offset("INT_ENABLE")] = 1;
+    mapped[offset("INJECT")] = 1;
     mapped[offset("TIME_LOAD_LO")] = 1;
     mapped[offset("TIME_LOAD_HI")] = 1;
     foreach (read_only_names[index]) begin
@@ -774,6 +813,10 @@ module tb_regs #(
     foreach (counter_names[index]) begin
       mapped[offset(counter_names[index])] = 1;
       read_only[offset(counter_names[index])] = 1;
+    end
+    foreach (memory_counter_names[index]) begin
+      mapped[offset(memory_counter_names[index])] = 1;
+      read_only[offset(memory_counter_names[index])] = 1;
     end
     for (int k = 0; k < STAT_COUNT; k++) mapped[offset("THRESHOLD", k)] = 1;
     for (int s = 0; s < STREAMS; s++) begin
@@ -832,7 +875,8 @@ module tb_regs #(
     interrupt_mask = field_mask("INT_STATUS_COMMIT_DONE") | field_mask("INT_STATUS_COMMIT_ERROR") |
         field_mask("INT_STATUS_PRODUCER") | field_mask("INT_STATUS_RING_SWITCH") |
         field_mask("INT_STATUS_THRESHOLD") | field_mask("INT_STATUS_WRITE_ERROR") |
-        field_mask("INT_STATUS_DROP");
+        field_mask("INT_STATUS_DROP") | field_mask("INT_STATUS_MEMORY_CORRECTED") |
+        field_mask("INT_STATUS_MEMORY_UNCORRECTABLE");
 
     repeat (4) begin
       logic [31:0] value;
@@ -845,6 +889,9 @@ module tb_regs #(
       value = $urandom;
       apb_write(offset("INT_ENABLE"), value);
       expect_read(offset("INT_ENABLE"), value & interrupt_mask, "INT_ENABLE");
+      value = $urandom;
+      apb_write(offset("INJECT"), value);
+      expect_read(offset("INJECT"), value & inject_mask(), "INJECT");
       value = $urandom;
       apb_write(offset("TIME_LOAD_LO"), value);
       expect_read(offset("TIME_LOAD_LO"), value, "TIME_LOAD_LO");
@@ -981,6 +1028,79 @@ module tb_regs #(
     switch_drive[stream] = 1'b0;
     cb.ring_switch <= switch_drive;
     @(cb);
+  endtask
+
+  // INJECT is shadowed and reaches cfg_o.inject at a commit
+  task automatic test_inject();
+    soft_cfg_t value;
+    logic [31:0] written;
+    $display("[regs] INJECT write, read and commit");
+    cb.block_open <= 1'b0;
+    cb.block_end  <= 1'b0;
+    clear_interrupts();
+
+    // Write every field, read it back and commit it
+    repeat (8) begin
+      value   = shadow_model;
+      written = $urandom;
+      apb_write(offset("INJECT"), written);
+      value.inject = written & inject_mask();
+      shadow_model = value;
+      expect_read(offset("INJECT"), value.inject, "INJECT read back");
+      idle(2);
+      check_active("INJECT written, not committed");
+      apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+      @(cb);
+      commit_taken(value);
+      check_active("INJECT committed");
+      check(inject_matches(cb.cfg.inject, value.inject), $sformatf(
+            "cfg_o.inject enable %0d word 0x%03x bits %0d and %0d, written 0x%08x",
+            cb.cfg.inject.enable,
+            cb.cfg.inject.word,
+            cb.cfg.inject.bit_a,
+            cb.cfg.inject.bit_b,
+            value.inject
+            ));
+      expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), "INJECT commit cause");
+      clear_interrupts();
+    end
+
+    // A commit waits for the tlast before it applies INJECT
+    value = shadow_model;
+    value.inject = $urandom & inject_mask();
+    apb_write(offset("INJECT"), value.inject);
+    shadow_model = value;
+    cb.block_open <= 1'b1;
+    @(cb);
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+    idle(3);
+    check_active("INJECT commit while the block is open");
+    cb.block_end <= 1'b1;
+    @(cb);
+    cb.block_open <= 1'b0;
+    cb.block_end  <= 1'b0;
+    @(cb);
+    commit_taken(value);
+    check_active("INJECT commit after the tlast");
+    clear_interrupts();
+
+    // An INJECT write right before the boundary delays the commit by one cycle
+    value = shadow_model;
+    cb.block_open <= 1'b1;
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+    idle(3);
+    value.inject = $urandom & inject_mask();
+    apb_write(offset("INJECT"), value.inject);
+    shadow_model = value;
+    cb.block_open <= 1'b0;
+    @(cb);
+    check_active("cycle after an INJECT write");
+    @(cb);
+    check_active("second cycle after an INJECT write");
+    @(cb);
+    commit_taken(value);
+    check_active("commit after the INJECT write");
+    clear_interrupts();
   endtask
 
   task automatic test_commit_timing();
@@ -1254,6 +1374,7 @@ module tb_regs #(
     expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_ERROR", 1), {what, ": cause"});
     expect_read(offset("CTRL"), value.ctrl, {what, ": shadow CTRL kept"});
     expect_read(offset("POLICY"), value.policy, {what, ": shadow POLICY kept"});
+    expect_read(offset("INJECT"), value.inject, {what, ": shadow INJECT kept"});
     clear_interrupts();
   endtask
 
@@ -2334,6 +2455,253 @@ module tb_regs #(
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Memory counters and their causes
+
+  logic [31:0] memory_causes = '0;
+
+  function automatic logic [31:0] memory_cause_mask();
+    return field_mask("INT_STATUS_MEMORY_CORRECTED") | field_mask("INT_STATUS_MEMORY_UNCORRECTABLE");
+  endfunction
+
+  function automatic logic [15:0] random_amount();
+    case ($urandom_range(2))
+      0: return 16'h0;
+      1: return 16'($urandom_range(8, 1));
+      default: return 16'($urandom);
+    endcase
+  endfunction
+
+  // Drive one memory event of the output for a cycle, and return at the edge that takes it.
+  // The counts are random whenever the valid is low, because the registers must ignore them.
+  task automatic memory_event(input logic [15:0] corrected, input logic [15:0] uncorrectable);
+    memory_counts_t counts;
+    counts.corrected = corrected;
+    counts.uncorrectable = uncorrectable;
+    cb.memory_valid  <= 1'b1;
+    cb.memory_counts <= counts;
+    @(cb);
+    cb.memory_valid  <= 1'b0;
+    cb.memory_counts <= memory_counts_t'($urandom);
+    memory_causes |= dnd_memory_add(32'(corrected), 32'(uncorrectable));
+  endtask
+
+  task automatic check_memory_counters(string what);
+    foreach (memory_counter_names[which]) begin
+      expect_read(offset(memory_counter_names[which]), dnd_memory_count(which), {
+                  what, ": ", memory_counter_names[which]});
+    end
+  endtask
+
+  task automatic test_memory_counters();
+    logic [31:0] settled[2];
+    $display("[regs] memory counters and causes");
+    apb_write(offset("INT_ENABLE"), 0);
+    clear_interrupts();
+    memory_causes = '0;
+
+    // Random events, back to back or apart
+    for (int round = 0; round < 400; round++) begin
+      memory_event(random_amount(), random_amount());
+      repeat ($urandom_range(2)) @(cb);
+    end
+    idle(2);
+    check_memory_counters("random adds");
+    expect_read(offset("INT_STATUS"), memory_causes, "causes of the random adds");
+    $display("[regs] memory counters after 400 adds: %0d corrected, %0d uncorrectable",
+             dnd_memory_count(0), dnd_memory_count(1));
+    clear_interrupts();
+    memory_causes = '0;
+
+    // An add of zero changes nothing and raises nothing
+    foreach (memory_counter_names[which]) apb_read(offset(memory_counter_names[which]), settled[which]);
+    memory_event(16'h0, 16'h0);
+    idle(2);
+    foreach (memory_counter_names[which]) begin
+      expect_read(offset(memory_counter_names[which]), settled[which], {
+                  memory_counter_names[which], " after an add of zero"});
+    end
+    check_memory_counters("add of zero");
+    expect_read(offset("INT_STATUS"), 0, "no cause after an add of zero");
+
+    // Each cause alone, with its enable and its clear
+    foreach (memory_counter_names[which]) begin
+      string cause = which == 0 ? "INT_STATUS_MEMORY_CORRECTED" : "INT_STATUS_MEMORY_UNCORRECTABLE";
+      string other = which == 0 ? "INT_STATUS_MEMORY_UNCORRECTABLE" : "INT_STATUS_MEMORY_CORRECTED";
+      logic [15:0] amount = 16'($urandom_range(16'hffff, 1));
+      $display("[regs] %s alone, amount %0d", cause, amount);
+      apb_write(offset("INT_ENABLE"), put(cause, 1));
+      @(cb);
+      check(!cb.irq, {cause, ": irq before the event"});
+      if (which == 0) memory_event(amount, 16'h0);
+      else memory_event(16'h0, amount);
+      check(!cb.irq, {cause, ": irq in the cycle of the event"});
+      @(cb);
+      check(cb.irq, {cause, ": irq in the cycle after the event"});
+      expect_read(offset("INT_STATUS"), put(cause, 1), {cause, " alone"});
+      apb_write(offset("INT_ENABLE"), put(other, 1));
+      @(cb);
+      check(!cb.irq, {cause, ": irq with only the other cause enabled"});
+      apb_write(offset("INT_ENABLE"), put(cause, 1));
+      apb_write(offset("INT_STATUS"), ~put(cause, 1));
+      @(cb);
+      check(cb.irq, {cause, ": irq after a clear of every other bit"});
+      apb_write(offset("INT_STATUS"), put(cause, 1));
+      @(cb);
+      check(!cb.irq, {cause, ": irq after its clear"});
+      expect_read(offset("INT_STATUS"), 0, {cause, " cleared"});
+    end
+    apb_write(offset("INT_ENABLE"), 0);
+    check_memory_counters("single causes");
+    memory_causes = '0;
+  endtask
+
+  // Read each memory counter with an add in the cycles around the access phase
+  task automatic test_memory_read_meets_add();
+    $display("[regs] memory counter read meets an add");
+    foreach (memory_counter_names[which]) begin
+      logic [11:0] address = offset(memory_counter_names[which]);
+      for (int distance = -2; distance <= 1; distance++) begin
+        logic   [31:0] old_count;
+        logic   [31:0] new_count;
+        logic   [31:0] data;
+        logic   [31:0] expected;
+        logic   [15:0] amount;
+        longint        seen;
+        string         place;
+
+        // Start from a settled count that matches the reference
+        apb_read(address, old_count);
+        idle(2);
+        check(old_count == dnd_memory_count(which), {
+              memory_counter_names[which], " before the add matches the reference"});
+        amount = 16'($urandom_range(16'hffff, 1));
+
+        // Place the add against the access phase of the read
+        fork
+          begin
+            repeat (access_wait(distance)) @(cb);
+            apb_read(address, data);
+          end
+          begin
+            repeat (event_wait(distance)) @(cb);
+            if (which == 0) memory_event(amount, random_amount());
+            else memory_event(random_amount(), amount);
+          end
+        join
+        @(cb);
+        new_count = dnd_memory_count(which);
+        seen = memory_event_cycle - read_access_cycle;
+        place = cycle_place(seen);
+
+        // The read returns the value of its setup cycle
+        expected = distance <= -2 ? new_count : old_count;
+        check(seen == distance, {
+              memory_counter_names[which], ": add ", place, ", planned ", cycle_place(distance)});
+        check(data === expected, $sformatf(
+              "%s read with an add %s: 0x%08x, expected 0x%08x",
+              memory_counter_names[which],
+              place,
+              data,
+              expected
+              ));
+        $display("[regs] %s read, add of %0d %s (cycle %0d, access phase %0d): %0d, expected %0d",
+                 memory_counter_names[which], amount, place, memory_event_cycle,
+                 read_access_cycle, data, expected);
+        expect_read(address, new_count, {memory_counter_names[which], " after its add"});
+      end
+    end
+    clear_interrupts();
+    memory_causes = '0;
+  endtask
+
+  // Clear a memory cause with an add in the cycles around the access phase
+  task automatic test_memory_clear_meets_add();
+    $display("[regs] memory cause clear meets an add");
+    foreach (memory_counter_names[which]) begin
+      string cause = which == 0 ? "INT_STATUS_MEMORY_CORRECTED" : "INT_STATUS_MEMORY_UNCORRECTABLE";
+      for (int distance = -1; distance <= 1; distance++) begin
+        logic [31:0] data;
+        logic [15:0] amount = 16'($urandom_range(16'hffff, 1));
+        longint seen;
+        bit expected;
+        clear_interrupts();
+        fork
+          apb_write(offset("INT_STATUS"), put(cause, 1));
+          begin
+            repeat (event_wait(distance)) @(cb);
+            if (which == 0) memory_event(amount, 16'h0);
+            else memory_event(16'h0, amount);
+          end
+        join
+        @(cb);
+        seen = memory_event_cycle - write_access_cycle;
+        check(seen == distance, {cause, ": add ", cycle_place(seen), ", planned ",
+                                 cycle_place(distance)});
+
+        // An add up to the setup cycle is cleared, one from the access phase on keeps its bit
+        expected = distance >= 0;
+        apb_read(offset("INT_STATUS"), data);
+        check(data == put(cause, 32'(expected)), $sformatf(
+              "%s with an add %s: INT_STATUS 0x%08x, expected 0x%08x",
+              cause,
+              cycle_place(seen),
+              data,
+              put(cause, 32'(expected))
+              ));
+        $display("[regs] %s clear, add %s (cycle %0d, access phase %0d): bit %0d, expected %0d",
+                 cause, cycle_place(seen), memory_event_cycle, write_access_cycle,
+                 get(cause, data), expected);
+      end
+    end
+    check_memory_counters("clears met adds");
+    clear_interrupts();
+    memory_causes = '0;
+  endtask
+
+  // Counters stop at all ones, also from an add that passes it by much
+  task automatic test_memory_saturation();
+    const logic [31:0] NEAR = 32'hffff_0000;
+    logic [15:0] steps[4][2] = '{
+        '{16'hfffe, 16'h0000},
+        '{16'hffff, 16'hffff},
+        '{16'h0000, 16'h0001},
+        '{16'h1234, 16'hffff}
+    };
+    int adds = 0;
+    $display("[regs] memory counter saturation");
+
+    // Bring both counters to NEAR with real adds
+    while (dnd_memory_count(0) != NEAR || dnd_memory_count(1) != NEAR) begin
+      logic [15:0] amount[2];
+      foreach (amount[which]) begin
+        longint unsigned missing = longint'(NEAR) - longint'(dnd_memory_count(which));
+        amount[which] = missing > 16'hffff ? 16'hffff : 16'(missing);
+      end
+      memory_event(amount[0], amount[1]);
+      adds++;
+    end
+    idle(2);
+    $display("[regs] memory counters at 0x%08x after %0d adds", NEAR, adds);
+    check_memory_counters("near all ones");
+
+    // Step across all ones
+    clear_interrupts();
+    memory_causes = '0;
+    foreach (steps[index]) begin
+      memory_event(steps[index][0], steps[index][1]);
+      idle(2);
+      check_memory_counters($sformatf("add of %0d and %0d near all ones", steps[index][0],
+                                      steps[index][1]));
+      $display("[regs] memory add of %0d and %0d: 0x%08x and 0x%08x", steps[index][0],
+               steps[index][1], dnd_memory_count(0), dnd_memory_count(1));
+    end
+    check(dnd_memory_count(0) == 32'hffff_ffff && dnd_memory_count(1) == 32'hffff_ffff,
+          "the reference saturated both counters");
+    expect_read(offset("INT_STATUS"), memory_causes, "causes of adds at all ones");
+    clear_interrupts();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
 
   initial begin
     int unsigned seed;
@@ -2348,12 +2716,14 @@ module tb_regs #(
     @(negedge clk);
     rst_n = 1'b1;
     dnd_ring_reset();
+    dnd_memory_reset();
     @(cb);
 
     test_reset();
     test_map();
     test_read_write();
     start_commit_monitor();
+    test_inject();
     test_commit_timing();
     test_commit_boundaries();
     test_commit_refused();
@@ -2368,6 +2738,10 @@ module tb_regs #(
     test_counter_read_meets_event();
     test_crossed_clear_meets_crossing();
     test_switch_clear_meets_switch();
+    test_memory_counters();
+    test_memory_read_meets_add();
+    test_memory_clear_meets_add();
+    test_memory_saturation();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "register tests failed");
