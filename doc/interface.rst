@@ -1555,7 +1555,7 @@ the counts in the status record.
 Configuration and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The configuration is held twice. CTRL, POLICY, THRESHOLD and the ring registers RING_BASE_LO,
+The configuration is held twice. CTRL, POLICY, THRESHOLD, INJECT and the ring registers RING_BASE_LO,
 RING_BASE_HI, RING_SLOTS and RING_STRIDE are the shadow copy, which you can write at any time
 without effect on the decoder. The active copy drives the decoder, and every block captures it at
 its first beat. ACTIVE_CTRL and ACTIVE_POLICY show the active copy of CTRL and POLICY.
