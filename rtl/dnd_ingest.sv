@@ -117,6 +117,7 @@ module dnd_ingest #(
   logic [1:0] bank_busy_q;
   logic [1:0][BUF_ID_W-1:0] buffer_q;
   logic [1:0] raw_mode_q;
+  dnd_pkg::inject_cfg_t [1:0] inject_q;
   logic [1:0][dnd_pkg::PASS_W-1:0] passes_q;
   dnd_pkg::erasure_policy_e [1:0][dnd_pkg::MAX_PASSES-1:0] policy_q;
   logic [1:0] use_flags;
@@ -241,11 +242,13 @@ module dnd_ingest #(
     if (!rst_ni) begin
       buffer_q   <= '0;
       raw_mode_q <= '0;
+      inject_q   <= '0;
       passes_q   <= '0;
       policy_q   <= '0;
     end else if (admit) begin
       buffer_q[free_bank]   <= free_buffer_i;
       raw_mode_q[free_bank] <= cfg_i.raw_mode;
+      inject_q[free_bank]   <= cfg_i.inject;
       passes_q[free_bank]   <= cfg_i.passes;
       policy_q[free_bank]   <= cfg_i.policy;
     end
@@ -451,6 +454,7 @@ module dnd_ingest #(
       .in_data_i    (release_data),
       .buffer_i     (buffer_q),
       .raw_mode_i   (raw_mode_q),
+      .inject_i     (inject_q),
       .write_valid_o(buf_write_valid_o),
       .write_o      (buf_write_o),
       .busy_o       (writer_busy)

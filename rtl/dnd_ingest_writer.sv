@@ -1,41 +1,50 @@
 // Ingest buffer word writer
 
 module dnd_ingest_writer #(
-    parameter type release_t   = dnd_ingest_pkg::release_t,
-    parameter type buf_write_t = dnd_pkg::buf_write_t
+    parameter type release_t    = dnd_ingest_pkg::release_t,
+    parameter type inject_cfg_t = dnd_pkg::inject_cfg_t,
+    parameter type buf_write_t  = dnd_pkg::buf_write_t
 ) (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic                                                   in_valid_i,
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  logic                                                    in_valid_i,
     // Row and column are the accumulator's.
     // verilator lint_off UNUSEDSIGNAL
-    input  release_t                                               in_i,
+    input  release_t                                                in_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic       [dnd_pkg::SYM_W-1:0]                        in_data_i,
-    input  logic       [               1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
-    input  logic       [               1:0]                        raw_mode_i,
-    output logic                                                   write_valid_o,
-    output buf_write_t                                             write_o,
-    output logic       [               1:0]                        busy_o
+    input  logic        [dnd_pkg::SYM_W-1:0]                        in_data_i,
+    input  logic        [               1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
+    input  logic        [               1:0]                        raw_mode_i,
+    input  inject_cfg_t [               1:0]                        inject_i,
+    output logic                                                    write_valid_o,
+    output buf_write_t                                              write_o,
+    output logic        [               1:0]                        busy_o
 );
 
   localparam int unsigned LANE_W = dnd_ingest_pkg::LANE_W;
   localparam int unsigned ADDR_W = dnd_ingest_pkg::BYTE_ADDR_W;
   localparam int unsigned WORD_ADDR_W = dnd_pkg::BUF_ADDR_W;
   localparam int unsigned SYM_W = dnd_pkg::SYM_W;
+  localparam int unsigned CODE_W = dnd_pkg::BUF_CODE_W;
+  localparam int unsigned CODE_BIT_W = dnd_pkg::CODE_BIT_W;
 
-  logic                                      word_valid_q;
-  logic                                      word_end_q;
-  logic                                      word_bank_q;
-  logic [        WORD_ADDR_W-1:0]            word_addr_q;
-  logic [dnd_pkg::WORD_BYTES-1:0][SYM_W-1:0] word_data_q;
+  logic                                              word_valid_q;
+  logic                                              word_end_q;
+  logic                                              word_bank_q;
+  logic        [         WORD_ADDR_W-1:0]            word_addr_q;
+  logic        [ dnd_pkg::WORD_BYTES-1:0][SYM_W-1:0] word_data_q;
 
-  logic                                      has_byte;
-  logic [        WORD_ADDR_W-1:0]            addr;
-  logic [             LANE_W-1:0]            lane;
-  logic [              SYM_W-1:0]            value;
-  logic                                      emit;
-  logic                                      write_bank_q;
+  logic                                              has_byte;
+  logic        [         WORD_ADDR_W-1:0]            addr;
+  logic        [              LANE_W-1:0]            lane;
+  logic        [               SYM_W-1:0]            value;
+  logic                                              emit;
+  logic                                              write_bank_q;
+  logic        [   dnd_pkg::BUF_ID_W-1:0]            buffer;
+  logic        [dnd_pkg::BUF_CHECK_W-1:0]            check;
+  inject_cfg_t                                       inject;
+  logic                                              inject_hit;
+  logic        [              CODE_W-1:0]            flip;
 
   assign has_byte = in_valid_i && in_i.has_byte;
   assign addr = in_i.addr[ADDR_W-1:LANE_W];
@@ -76,6 +85,26 @@ module dnd_ingest_writer #(
     end
   end
 
+  // Encode the gathered word
+  dnd_secded_encode u_encode (
+      .data_i (word_data_q),
+      .check_o(check)
+  );
+
+  // Look up the context of the word's bank
+  assign buffer = buffer_i[word_bank_q];
+  assign inject = inject_i[word_bank_q];
+
+  // Flip the test bits of the named word
+  // A position is compared with each bit index, so equal positions flip one bit and a position of
+  // 137 or more flips nothing.
+  assign inject_hit = inject.enable && inject.word == word_addr_q;
+
+  for (genvar code_bit = 0; code_bit < CODE_W; code_bit++) begin : g_flip
+    assign flip[code_bit] = inject_hit && (inject.bit_a == CODE_BIT_W'(code_bit)
+                                        || inject.bit_b == CODE_BIT_W'(code_bit));
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_o <= 1'b0;
@@ -85,9 +114,9 @@ module dnd_ingest_writer #(
       write_valid_o <= emit;
       if (emit) begin
         write_bank_q   <= word_bank_q;
-        write_o.buffer <= buffer_i[word_bank_q];
+        write_o.buffer <= buffer;
         write_o.addr   <= word_addr_q;
-        write_o.data   <= word_data_q;
+        write_o.data   <= {check, word_data_q} ^ flip;
       end
     end
   end
@@ -105,5 +134,9 @@ module dnd_ingest_writer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       has_byte && word_valid_q && !word_end_q && in_i.bank == word_bank_q
       |-> addr >= word_addr_q);
+  a_context_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid_q && !emit |=> $stable(
+      {buffer, inject}
+  ));
 
 endmodule
