@@ -11,6 +11,7 @@ rtl/dnd_ingest_row_syndrome.sv
 rtl/dnd_ingest_first_pass.sv
 rtl/dnd_ingest_row_fifo.sv
 rtl/dnd_ingest_col_accum.sv
+rtl/dnd_secded_encode.sv
 rtl/dnd_ingest_writer.sv
 rtl/dnd_ingest_lost_walker.sv
 rtl/dnd_ingest_tally.sv

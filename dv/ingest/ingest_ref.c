@@ -19,6 +19,11 @@
 #define SLOTS 4
 #define MAX_BEATS (ROWS * COLS * 2)
 #define LIST 16
+#define WORD_BYTES 16
+#define WORDS ((ROWS * COLS + WORD_BYTES - 1) / WORD_BYTES)
+#define DATA_BITS 128
+#define CHECK_BITS 9
+#define CODE_BITS (DATA_BITS + CHECK_BITS)
 
 /* Block kinds, kept in step with tb_ingest.sv */
 enum {
@@ -95,6 +100,7 @@ typedef struct {
   int beats;
   beat_t beat[MAX_BEATS];
   uint8_t stored[ROWS][COLS];
+  uint8_t received[ROWS][COLS];
   uint8_t corrected[ROWS][COLS];
   int state[ROWS];
   int flag_count[ROWS];
@@ -112,11 +118,16 @@ typedef struct {
   int raw_mode;
   int handoff[HANDOFF_FAIL_ROW];
   int fail_row[LIST];
+  int inject_enable;
+  int inject_word;
+  int inject_bit_a;
+  int inject_bit_b;
 } slot_t;
 
 static slot_t slot_table[SLOTS];
 static uint8_t clean[ROWS][COLS];
 static uint64_t random_state = 1;
+static uint16_t code_column[CODE_BITS];
 
 /* Decoder stand-in state */
 static uint8_t decode_syndrome[DND_CODEC_MAX_PARITY];
@@ -132,9 +143,33 @@ static uint32_t next_random(void) {
 
 static int pick(int bound) { return bound <= 1 ? 0 : (int)(next_random() % (uint32_t)bound); }
 
+static int ones(int value) {
+  int count = 0;
+  for (; value != 0; value >>= 1) count += value & 1;
+  return count;
+}
+
+/* Columns of the buffer word code, as the interface specification lists them: the 84 values of nine
+   bits with three bits set, then the first 44 with five, both in ascending order, then the unit
+   columns of the check bits */
+static void make_code_columns(void) {
+  int bit = 0, weight, value;
+  for (weight = 3; weight <= 5; weight += 2) {
+    for (value = 0; value < 1 << CHECK_BITS && bit < DATA_BITS; value++) {
+      if (ones(value) == weight) code_column[bit++] = (uint16_t)value;
+    }
+  }
+  for (bit = 0; bit < CHECK_BITS; bit++) code_column[DATA_BITS + bit] = (uint16_t)(1 << bit);
+}
+
 DPI_EXPORT void ingest_ref_seed(int seed) {
   random_state = 0x9e3779b97f4a7c15ULL ^ (uint64_t)(uint32_t)seed;
   if (random_state == 0) random_state = 1;
+  make_code_columns();
+}
+
+DPI_EXPORT int ingest_ref_code_column(int bit) {
+  return bit >= 0 && bit < CODE_BITS ? code_column[bit] : 0;
 }
 
 DPI_EXPORT int ingest_ref_random(int bound) { return pick(bound); }
@@ -377,6 +412,7 @@ static void frame(slot_t *slot) {
   int index;
 
   memset(slot->stored, 0, sizeof(slot->stored));
+  memset(slot->received, 0, sizeof(slot->received));
   memset(slot->state, 0, sizeof(slot->state));
   memset(slot->flag_count, 0, sizeof(slot->flag_count));
   memset(slot->overflow, 0, sizeof(slot->overflow));
@@ -440,6 +476,7 @@ static void frame(slot_t *slot) {
     }
     if (count < COLS) {
       slot->stored[row][count] = beat->data;
+      slot->received[row][count] = 1;
       if (beat->erasure) {
         if (slot->flag_count[row] < ROW_PARITY) {
           slot->flag_pos[row][slot->flag_count[row]++] = (uint8_t)count;
@@ -533,6 +570,7 @@ DPI_EXPORT int ingest_ref_block(int slot_index, int kind, int use_flags, int raw
   slot->beats = build_count;
   memcpy(slot->beat, build_beat, sizeof(beat_t) * (size_t)build_count);
   slot->raw_mode = raw_mode;
+  slot->inject_enable = 0;
   frame(slot);
   expect(slot, use_flags);
   return slot->beats;
@@ -548,13 +586,71 @@ DPI_EXPORT int ingest_ref_pause(int slot_index, int index) {
   return slot_table[slot_index % SLOTS].beat[index].pause;
 }
 
+/* Test flip of the block, set after the block is built */
+DPI_EXPORT void ingest_ref_inject(int slot_index, int enable, int word, int bit_a, int bit_b) {
+  slot_t *slot = &slot_table[slot_index % SLOTS];
+  slot->inject_enable = enable;
+  slot->inject_word = word;
+  slot->inject_bit_a = bit_a;
+  slot->inject_bit_b = bit_b;
+}
+
 /* Expected contents */
-DPI_EXPORT int ingest_ref_buffer_byte(int slot_index, int address) {
-  const slot_t *slot = &slot_table[slot_index % SLOTS];
+static int buffer_byte(const slot_t *slot, int address) {
   int row = address / COLS;
   int col = address % COLS;
   if (row >= ROWS) return 0;
   return slot->raw_mode ? slot->stored[row][col] : slot->corrected[row][col];
+}
+
+/* A word is written once if at least one of its bytes was received */
+static int word_written(const slot_t *slot, int word) {
+  int lane;
+  for (lane = 0; lane < WORD_BYTES; lane++) {
+    int address = word * WORD_BYTES + lane;
+    if (address < ROWS * COLS && slot->received[address / COLS][address % COLS]) return 1;
+  }
+  return 0;
+}
+
+DPI_EXPORT int ingest_ref_word_written(int slot_index, int word) {
+  return word >= 0 && word < WORDS && word_written(&slot_table[slot_index % SLOTS], word);
+}
+
+/* Stored word of a block: the data, its check bits, then the test flips if asked for. An unwritten
+   word keeps the zero word of the clear. */
+static void stored_word(const slot_t *slot, int word, int flipped, uint8_t *bits) {
+  int bit;
+  unsigned check = 0;
+  memset(bits, 0, CODE_BITS);
+  if (!word_written(slot, word)) return;
+
+  /* Encode the data */
+  for (bit = 0; bit < DATA_BITS; bit++) {
+    bits[bit] = (uint8_t)(buffer_byte(slot, word * WORD_BYTES + bit / 8) >> (bit % 8) & 1);
+    if (bits[bit]) check ^= code_column[bit];
+  }
+  for (bit = 0; bit < CHECK_BITS; bit++) bits[DATA_BITS + bit] = (uint8_t)(check >> bit & 1);
+
+  /* Apply the flips, one for equal positions and none for a position past the word */
+  if (flipped && slot->inject_enable && slot->inject_word == word) {
+    if (slot->inject_bit_a < CODE_BITS) bits[slot->inject_bit_a] ^= 1;
+    if (slot->inject_bit_b < CODE_BITS && slot->inject_bit_b != slot->inject_bit_a) {
+      bits[slot->inject_bit_b] ^= 1;
+    }
+  }
+}
+
+/* Bits 32 c to 32 c + 31 of the stored word */
+DPI_EXPORT int ingest_ref_stored_word(int slot_index, int word, int flipped, int chunk) {
+  uint8_t bits[CODE_BITS];
+  uint32_t value = 0;
+  int bit;
+  stored_word(&slot_table[slot_index % SLOTS], word, flipped, bits);
+  for (bit = 0; bit < 32 && 32 * chunk + bit < CODE_BITS; bit++) {
+    value |= (uint32_t)bits[32 * chunk + bit] << bit;
+  }
+  return (int)value;
 }
 
 DPI_EXPORT int ingest_ref_col_syndrome(int slot_index, int col, int lane) {

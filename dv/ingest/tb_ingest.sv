@@ -11,6 +11,8 @@ module tb_ingest;
   localparam int HANDOFF_DELAY = handoff_delay(BUILD);
   localparam int LIST = MAX_PARITY;
   localparam longint WATCHDOG_CYCLES = 2_500_000;
+  localparam int CODE_CHUNKS = (BUF_CODE_W + 31) / 32;
+  localparam int WEIGHT_3_COLUMNS = 84;
 
   // Block kinds and reference fields, kept in step with ingest_ref.c
   localparam int KIND_CLEAN = 0;
@@ -98,9 +100,23 @@ module tb_ingest;
     input int slot,
     input int index
   );
-  import "DPI-C" function int ingest_ref_buffer_byte(
+  import "DPI-C" function int ingest_ref_code_column(input int code_bit);
+  import "DPI-C" function void ingest_ref_inject(
     input int slot,
-    input int address
+    input int enable,
+    input int word,
+    input int bit_a,
+    input int bit_b
+  );
+  import "DPI-C" function int ingest_ref_word_written(
+    input int slot,
+    input int word
+  );
+  import "DPI-C" function int ingest_ref_stored_word(
+    input int slot,
+    input int word,
+    input int flipped,
+    input int chunk
   );
   import "DPI-C" function int ingest_ref_col_syndrome(
     input int slot,
@@ -298,6 +314,47 @@ module tb_ingest;
     end
   endfunction
 
+  // Stored word of the reference, with or without the block's test flip
+  function automatic logic [BUF_CODE_W-1:0] reference_word(input int slot, input int word,
+                                                           input bit flipped);
+    logic [CODE_CHUNKS*32-1:0] pieces;
+    for (int chunk = 0; chunk < CODE_CHUNKS; chunk++) begin
+      pieces[chunk*32+:32] = 32'(ingest_ref_stored_word(slot, word, int'(flipped), chunk));
+    end
+    return pieces[BUF_CODE_W-1:0];
+  endfunction
+
+  // Check the reference's code columns against their listing in the interface specification
+  task automatic check_code_columns();
+    int listed_bit[8] = '{0, 1, 2, 3, 4, 84, 85, 86};
+    int listed_column[8] = '{7, 11, 13, 14, 19, 31, 47, 55};
+    int errors = 0;
+    int below_last = 0;
+    for (int code_bit = 0; code_bit < BUF_CODE_W; code_bit++) begin
+      int column = ingest_ref_code_column(code_bit);
+      int weight = $countones(column);
+      if (code_bit < WEIGHT_3_COLUMNS && weight != 3) errors++;
+      if (code_bit >= WEIGHT_3_COLUMNS && code_bit < BUF_WORD_W && weight != 5) errors++;
+      if (code_bit >= BUF_WORD_W && column != 1 << (code_bit - BUF_WORD_W)) errors++;
+      if (code_bit > 0 && code_bit != WEIGHT_3_COLUMNS && code_bit < BUF_WORD_W
+          && column <= ingest_ref_code_column(code_bit - 1)) begin
+        errors++;
+      end
+    end
+
+    // Take the first weight-5 values, none skipped
+    for (int value = 0; value < ingest_ref_code_column(BUF_WORD_W - 1); value++) begin
+      if ($countones(value) == 5) below_last++;
+    end
+    if (below_last != BUF_WORD_W - WEIGHT_3_COLUMNS - 1) errors++;
+    foreach (listed_bit[entry]) begin
+      if (ingest_ref_code_column(listed_bit[entry]) != listed_column[entry]) errors++;
+    end
+    check(errors == 0, $sformatf("reference code columns: %0d against the listing", errors));
+    $display("[ingest] reference code columns checked, data bit 127 has column %0d",
+             ingest_ref_code_column(BUF_WORD_W - 1));
+  endtask
+
   // Rows a single framing fault may cost, or -1 where the kind has no such bound
   function automatic int fault_cost(input int kind);
     case (kind)
@@ -419,17 +476,35 @@ module tb_ingest;
     bit                  ring_change;
     bit                  ring_epoch;
     int                  first_outcome;
+    inject_cfg_t         inject;
+    int                  inject_flips;
+    bit                  inject_written;
   } block_t;
 
   block_t blocks          [$];
   int     block_count = 0;
+
+  // Test flip named for the next block, with the bits it must leave flipped in its word
+  inject_cfg_t named_inject = '0;
+  int named_flips = -1;
+  bit named_written = 1'b0;
+  int named_flips_sent = 0;
+  int named_flips_checked = 0;
+
+  task automatic name_flip(input int word, input int bit_a, input int bit_b, input int flips,
+                           input bit written);
+    named_inject = '{enable: 1'b1, word: BUF_ADDR_W'(word), bit_a: CODE_BIT_W'(bit_a),
+                     bit_b: CODE_BIT_W'(bit_b)};
+    named_flips = flips;
+    named_written = written;
+  endtask
 
   // Buffer pool model: four buffers cleared after use
   localparam int POOL_FREE = 0;
   localparam int POOL_FILLING = 1;
   localparam int POOL_HELD = 2;
 
-  logic [BUF_WORD_W-1:0] memory[BUF_COUNT][WORDS];
+  logic [BUF_CODE_W-1:0] memory[BUF_COUNT][WORDS];
   bit written[BUF_COUNT][WORDS];
   int pool_state[BUF_COUNT];
   longint pool_free_at[BUF_COUNT];
@@ -663,6 +738,7 @@ module tb_ingest;
                 && arrival.arrival_time == now - 1'b1
                 && arrival.ring_change == blocks[index].ring_change
                 && arrival.ring_epoch == blocks[index].ring_epoch
+                && arrival.inject == blocks[index].inject
                 && capture_last == (blocks[index].ring_change
                     && (reason == DROP_NONE || drop_room_last) ?
                     MAX_STREAMS'(1) << blocks[index].header[63:56] : '0),
@@ -812,22 +888,68 @@ module tb_ingest;
           )
           ));
 
-    // Buffer words
-    errors = 0;
-    for (int word = 0; word < WORDS; word++) begin
-      for (int lane = 0; lane < WORD_BYTES; lane++) begin
-        int address = word * WORD_BYTES + lane;
-        int expected = address < ROWS * COLS ? ingest_ref_buffer_byte(slot, address) : 0;
-        if (int'(memory[buffer][word][lane*8+:8]) != expected) begin
-          if (errors < 4) begin
-            $display("[ingest]   byte %0d (row %0d col %0d): got %02x expected %02x", address,
-                     address / COLS, address % COLS, memory[buffer][word][lane*8+:8], expected);
+    // Buffer words, their check bits and test flips, and which words were written
+    begin
+      int byte_errors = 0;
+      int check_errors = 0;
+      int written_errors = 0;
+      for (int word = 0; word < WORDS; word++) begin
+        logic [BUF_CODE_W-1:0] expected = reference_word(slot, word, 1'b1);
+        logic [BUF_CODE_W-1:0] got = memory[buffer][word];
+        bit should_write = ingest_ref_word_written(slot, word) != 0;
+        if (written[buffer][word] != should_write) begin
+          if (written_errors < 4) begin
+            $display("[ingest]   word %0d: written %0d, expected %0d", word, written[buffer][word],
+                     should_write);
           end
-          errors++;
+          written_errors++;
+        end
+        for (int lane = 0; lane < WORD_BYTES; lane++) begin
+          int address = word * WORD_BYTES + lane;
+          if (got[lane*8+:8] != expected[lane*8+:8]) begin
+            if (byte_errors < 4) begin
+              $display("[ingest]   byte %0d (row %0d col %0d): got %02x expected %02x", address,
+                       address / COLS, address % COLS, got[lane*8+:8], expected[lane*8+:8]);
+            end
+            byte_errors++;
+          end
+        end
+        if (got[BUF_CODE_W-1:BUF_WORD_W] != expected[BUF_CODE_W-1:BUF_WORD_W]) begin
+          if (check_errors < 4) begin
+            $display("[ingest]   word %0d check bits: got %03x expected %03x", word,
+                     got[BUF_CODE_W-1:BUF_WORD_W], expected[BUF_CODE_W-1:BUF_WORD_W]);
+          end
+          check_errors++;
         end
       end
+      check(byte_errors == 0, $sformatf("%s buffer: %0d bytes wrong", name, byte_errors));
+      check(check_errors == 0, $sformatf(
+            "%s buffer: %0d words with wrong check bits", name, check_errors));
+      check(written_errors == 0, $sformatf(
+            "%s buffer: %0d words written or left against the rule", name, written_errors));
     end
-    check(errors == 0, $sformatf("%s buffer: %0d bytes wrong", name, errors));
+
+    // A named test flip leaves just its own bits flipped, and nothing in a word never written
+    if (block.inject_flips >= 0) begin
+      int word = int'(block.inject.word);
+      logic [BUF_CODE_W-1:0] flipped = memory[buffer][word] ^ reference_word(slot, word, 1'b0);
+      check(written[buffer][word] == block.inject_written
+              && $countones(flipped) == block.inject_flips,
+            $sformatf(
+            "%s word %0d: written %0d with %0d bits flipped, expected %0d with %0d",
+            name,
+            word,
+            written[buffer][word],
+            $countones(
+                flipped
+            ),
+            block.inject_written,
+            block.inject_flips
+            ));
+      $display("[ingest] %s test flip of bits %0d and %0d in word %0d checked", name,
+               block.inject.bit_a, block.inject.bit_b, word);
+      named_flips_checked++;
+    end
 
     // Column syndromes
     errors = 0;
@@ -902,6 +1024,25 @@ module tb_ingest;
     block.ring_epoch = 1'($urandom());
     block_count++;
     over_length_expected += ingest_ref_over_length(slot);
+
+    // Take the named test flip, or draw one, some with positions past the word
+    if (named_flips >= 0) begin
+      block.inject = named_inject;
+      block.inject_flips = named_flips;
+      block.inject_written = named_written;
+      named_flips = -1;
+      named_flips_sent++;
+    end else begin
+      block.inject.enable = 1'(ingest_ref_random(2));
+      block.inject.word = BUF_ADDR_W'(ingest_ref_random(WORDS));
+      block.inject.bit_a = CODE_BIT_W'(ingest_ref_random(160));
+      block.inject.bit_b = ingest_ref_random(4) == 0 ? block.inject.bit_a
+                                                     : CODE_BIT_W'(ingest_ref_random(160));
+      block.inject_flips = -1;
+      block.inject_written = 1'b0;
+    end
+    ingest_ref_inject(slot, int'(block.inject.enable), int'(block.inject.word),
+                      int'(block.inject.bit_a), int'(block.inject.bit_b));
     check_fault_cost(slot, kind, block.number);
     check_rule_case(slot, kind, block.number);
 
@@ -914,6 +1055,7 @@ module tb_ingest;
     end
 
     cfg.raw_mode <= raw_mode;
+    cfg.inject <= block.inject;
     cfg.policy[0] <= use_flags ? ERASE_FLAGS : ERASE_NONE;
     cfg.enable <= first_outcome != FIRST_DISABLED;
     buffers_withheld = first_outcome == FIRST_NO_BUFFER;
@@ -1059,17 +1201,27 @@ module tb_ingest;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+    check_code_columns();
 
     // Clean and corrupted blocks, then every framing fault
+    // The first blocks carry named test flips: one and two data bits, one and two check bits, a data
+    // and a check bit, both positions past the word, and one of them past it.
+    name_flip(100, 37, 37, 1, 1'b1);
     send_block(KIND_CLEAN, 20, 1, 0, 0, 0);
+    name_flip(11, 3, 70, 2, 1'b1);
     send_block(KIND_ERRORS, 64, 1, 0, 0, 1);
     drain();
+    name_flip(1000, 133, 133, 1, 1'b1);
     send_block(KIND_INSERTED, 64, 1, 0, 0, 1);
+    name_flip(WORDS - 1, 128, 136, 2, 1'b1);
     send_block(KIND_DROPPED, 64, 1, 0, 0, 1);
     drain();
+    name_flip(0, 0, 131, 2, 1'b1);
     send_block(KIND_MISSING_MARK, 64, 1, 0, 1, 1);
+    name_flip(500, 137, 255, 0, 1'b1);
     send_block(KIND_FALSE_MARK, 64, 1, 0, 0, 1);
     drain();
+    name_flip(1500, 200, 127, 1, 1'b1);
     send_block(KIND_CUT_50, 64, 1, 0, 0, 1);
     send_block(KIND_CUT_100, 64, 1, 0, 0, 1);
     drain();
@@ -1118,7 +1270,9 @@ module tb_ingest;
     drain();
 
     // A row-start mark on the tlast beat is stored as a byte of the current row
+    // Its test flip names word 2332 of missing row 205, which is never written, so nothing flips
     repeat (decode_cycles + 200) @(posedge clk);
+    name_flip(2332, 5, 9, 0, 1'b0);
     send_block(KIND_TLAST_MARK, 64, 1, 0, 0, 1);
     drain();
     repeat (decode_cycles + 200) @(posedge clk);
@@ -1130,10 +1284,12 @@ module tb_ingest;
     send_block(KIND_ONE_BEAT_OVER, 64, 1, 0, 0, 1);
     send_block(KIND_TIE_REANCHOR, 64, 1, 0, 0, 1);
     drain();
+    name_flip(2355, 64, 64, 0, 1'b0);  // skipped row 207
     send_block(KIND_JUMP_PAST_LAST, 64, 1, 0, 0, 1);
     drain();
     repeat (decode_cycles + 200) @(posedge clk);
     send_block(KIND_OVER_LENGTH, 64, 1, 0, 0, 1);
+    name_flip(40, 1, 129, 2, 1'b1);  // raw mode
     send_block(KIND_MIXED, 64, 1, 1, 0, 1);
     drain();
 
@@ -1196,6 +1352,9 @@ module tb_ingest;
           over_length_events,
           over_length_expected
           ));
+    check(named_flips_sent == 10 && named_flips_checked == named_flips_sent, $sformatf(
+          "%0d named test flips checked of %0d sent, expected 10", named_flips_checked,
+          named_flips_sent));
     $display("[ingest] run ends at cycle %0d of the %0d the watchdog allows", cycle,
              WATCHDOG_CYCLES);
     $display("%0d passed, %0d failed", passed, failed);
