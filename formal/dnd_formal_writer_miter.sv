@@ -7,7 +7,8 @@ module dnd_formal_writer_miter (
     input dnd_ingest_pkg::release_t                                             in_i,
     input logic                     [dnd_pkg::SYM_W-1:0]                        in_data_i,
     input logic                     [               1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
-    input logic                     [               1:0]                        raw_mode_i
+    input logic                     [               1:0]                        raw_mode_i,
+    input dnd_pkg::inject_cfg_t     [               1:0]                        inject_i
 );
 
   logic valid_match;
@@ -25,6 +26,7 @@ module dnd_formal_writer_miter (
       .in_data_i    (in_data_i),
       .buffer_i     (buffer_i),
       .raw_mode_i   (raw_mode_i),
+      .inject_i     (inject_i),
       .valid_match_o(valid_match),
       .write_valid_o(write_valid),
       .write_match_o(write_match),

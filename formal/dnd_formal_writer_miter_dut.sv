@@ -8,6 +8,7 @@ module dnd_formal_writer_miter_dut (
     input  logic                     [dnd_pkg::SYM_W-1:0]                        in_data_i,
     input  logic                     [               1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
     input  logic                     [               1:0]                        raw_mode_i,
+    input  dnd_pkg::inject_cfg_t     [               1:0]                        inject_i,
     output logic                                                                 valid_match_o,
     output logic                                                                 write_valid_o,
     output logic                                                                 write_match_o,
@@ -31,6 +32,7 @@ module dnd_formal_writer_miter_dut (
       .in_data_i    (in_data_i),
       .buffer_i     (buffer_i),
       .raw_mode_i   (raw_mode_i),
+      .inject_i     (inject_i),
       .write_valid_o(reference_valid),
       .write_o      (reference_write),
       .busy_o       (reference_busy)
@@ -44,6 +46,7 @@ module dnd_formal_writer_miter_dut (
       .in_data_i    (in_data_i),
       .buffer_i     (buffer_i),
       .raw_mode_i   (raw_mode_i),
+      .inject_i     (inject_i),
       .write_valid_o(mutant_valid),
       .write_o      (mutant_write),
       .busy_o       (mutant_busy)

@@ -3,10 +3,10 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions dnd_pkg.sv dnd_ingest_pkg.sv dnd_ingest_writer.sv dnd_ingest_writer_mutant.sv dnd_formal_writer_miter_dut.sv --top dnd_formal_writer_miter_dut
+read_slang --ignore-assertions dnd_pkg.sv dnd_ingest_pkg.sv dnd_secded_encode.sv dnd_ingest_writer.sv dnd_ingest_writer_mutant.sv dnd_formal_writer_miter_dut.sv --top dnd_formal_writer_miter_dut
 read_slang dnd_pkg.sv dnd_ingest_pkg.sv dnd_formal_writer_miter.sv --top dnd_formal_writer_miter
 prep -top dnd_formal_writer_miter
 
@@ -14,6 +14,7 @@ prep -top dnd_formal_writer_miter
 ../rtl/dnd_pkg.sv
 ../rtl/dnd_gf_tables.svh
 ../rtl/dnd_ingest_pkg.sv
+../rtl/dnd_secded_encode.sv
 ../rtl/dnd_ingest_writer.sv
 ../rtl/dnd_ingest_writer_mutant.sv
 dnd_formal_writer_miter_dut.sv
