@@ -410,6 +410,7 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
     row_bytes++;
     if (col < geometry->cols) {
       framed->stored.byte[row][col] = in->data;
+      framed->word_written[dnd_stream_index(geometry, row, col) / DND_WORD_BYTES] = 1;
       if (in->user & DND_TUSER_ERASURE) {
         if (framed->flag_count[row] < geometry->row_parity) {
           framed->flag_pos[row][framed->flag_count[row]++] = (uint8_t)col;
@@ -431,6 +432,7 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
     framed->lost[index] = !intact[index];
     if (framed->lost[index]) framed->any_lost = 1;
   }
+  for (int word = 0; word < DND_MAX_WORDS; word++) framed->words_written += framed->word_written[word];
 }
 
 /* Pass schedule */
@@ -448,12 +450,30 @@ static int count_nonzero_fixes(const dnd_word_result_t *result) {
   return count;
 }
 
-static void trace_word(dnd_decoded_t *decoded, int pass, int index, int erasure_count,
+static void trace_word(dnd_decoded_t *decoded, int pass, int index, const uint8_t *erasures, int erasure_count,
                        const dnd_word_result_t *result) {
   decoded->word_state[pass][index] = result->accept ? DND_WORD_ACCEPTED : DND_WORD_FAILED;
   decoded->word_erasures[pass][index] = (uint8_t)erasure_count;
   decoded->word_errors[pass][index] = (uint8_t)result->errors;
   decoded->word_reg_length[pass][index] = (uint8_t)result->reg_length;
+  if (!result->accept) return;
+
+  // Merge the fixes and the erasures into one ascending list of errata
+  uint8_t marked[DND_MAX_DIM];
+  uint8_t *errata = decoded->errata_pos[pass][index];
+  int count = 0;
+  memset(marked, 0, sizeof(marked));
+  for (int fix = 0; fix < result->fix_count; fix++) marked[result->fix_pos[fix]] = 1;
+  for (int erasure = 0; erasure < erasure_count; erasure++) marked[erasures[erasure]] = 1;
+  for (int position = 0; position < DND_MAX_DIM; position++) {
+    if (!marked[position]) continue;
+    if (count == DND_MAX_PARITY) {
+      fprintf(stderr, "dnd_model: accepted word with more than %d errata\n", DND_MAX_PARITY);
+      exit(2);
+    }
+    errata[count++] = (uint8_t)position;
+  }
+  decoded->errata_count[pass][index] = (uint8_t)count;
 }
 
 void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config,
@@ -529,7 +549,7 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
         }
 
         dnd_word_decode(cols, geometry->row_parity, bytes, erasures, erasure_count, &result);
-        trace_word(decoded, pass, row, erasure_count, &result);
+        trace_word(decoded, pass, row, erasures, erasure_count, &result);
         decoded->stats.erasures_used += erasure_count;
         if (result.accept) {
           for (int fix = 0; fix < result.fix_count; fix++) bytes[result.fix_pos[fix]] ^= result.fix_value[fix];
@@ -563,7 +583,7 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
 
         column_of(geometry, &decoded->corrected, col, word);
         dnd_word_decode(rows, geometry->col_parity, word, erasures, erasure_count, &result);
-        trace_word(decoded, pass, col, erasure_count, &result);
+        trace_word(decoded, pass, col, erasures, erasure_count, &result);
         decoded->stats.erasures_used += erasure_count;
         if (result.accept) {
           for (int fix = 0; fix < result.fix_count; fix++) {
@@ -680,6 +700,211 @@ void dnd_delivered_summary(int blocks, int blocks_failed, long bytes_differ, lon
   fflush(stdout);
 }
 
+/* Buffer words and their check bits */
+
+int dnd_buffer_words(const dnd_geometry_t *geometry) {
+  return (geometry->rows * geometry->cols + DND_WORD_BYTES - 1) / DND_WORD_BYTES;
+}
+
+static int bit_weight(unsigned value) {
+  int weight = 0;
+  for (; value; value >>= 1) weight += (int)(value & 1u);
+  return weight;
+}
+
+static uint16_t code_column[DND_CODE_BITS];
+static int16_t column_bit[1 << DND_CHECK_BITS];
+
+/* Fill the columns: weight three values ascending, then weight five, then one per check bit */
+static void columns_ready(void) {
+  if (code_column[0]) return;
+  int bit = 0;
+  for (int weight = 3; weight <= 5; weight += 2) {
+    for (unsigned value = 1; value < (1u << DND_CHECK_BITS) && bit < DND_DATA_BITS; value++) {
+      if (bit_weight(value) == weight) code_column[bit++] = (uint16_t)value;
+    }
+  }
+  for (int check = 0; check < DND_CHECK_BITS; check++) code_column[DND_DATA_BITS + check] = (uint16_t)(1u << check);
+  for (int value = 0; value < (1 << DND_CHECK_BITS); value++) column_bit[value] = -1;
+  for (int index = 0; index < DND_CODE_BITS; index++) column_bit[code_column[index]] = (int16_t)index;
+}
+
+uint16_t dnd_secded_column(int bit) {
+  columns_ready();
+  return bit >= 0 && bit < DND_CODE_BITS ? code_column[bit] : 0;
+}
+
+uint16_t dnd_secded_encode(const uint8_t *data) {
+  uint16_t check = 0;
+  columns_ready();
+  for (int bit = 0; bit < DND_DATA_BITS; bit++) {
+    if (data[bit / 8] >> (bit % 8) & 1) check ^= code_column[bit];
+  }
+  return check;
+}
+
+/* Memory of one block */
+
+void dnd_memory_init(dnd_memory_t *memory, const dnd_framed_t *framed, const dnd_inject_t *inject) {
+  memset(memory, 0, sizeof(*memory));
+  if (!inject || !inject->enable) return;
+  if (inject->word < 0 || inject->word >= DND_MAX_WORDS || !framed->word_written[inject->word]) return;
+
+  // Flip one bit when both positions are equal
+  dnd_memory_flip(memory, inject->word, inject->bit_a);
+  if (inject->bit_b != inject->bit_a) dnd_memory_flip(memory, inject->word, inject->bit_b);
+}
+
+void dnd_memory_flip(dnd_memory_t *memory, int word, int bit) {
+  if (word < 0 || word >= DND_MAX_WORDS || bit < 0 || bit >= DND_CODE_BITS) return;
+  if (bit < DND_DATA_BITS) {
+    memory->data_flip[word][bit / 8] ^= (uint8_t)(1u << (bit % 8));
+  } else {
+    memory->check_flip[word] ^= (uint16_t)(1u << (bit - DND_DATA_BITS));
+  }
+  memory->syndrome[word] ^= dnd_secded_column(bit);
+}
+
+int dnd_memory_read(const dnd_memory_t *memory, int word, uint8_t *data) {
+  const uint16_t syndrome = memory->syndrome[word];
+  int outcome = DND_READ_UNCORRECTABLE;
+  int corrected_bit = -1;
+
+  columns_ready();
+  if (syndrome == 0) {
+    outcome = DND_READ_INTACT;
+  } else if (column_bit[syndrome] >= 0) {
+    outcome = DND_READ_CORRECTED;
+    corrected_bit = column_bit[syndrome];
+  }
+  if (!data) return outcome;
+  memcpy(data, memory->data_flip[word], DND_WORD_BYTES);
+  if (corrected_bit >= 0 && corrected_bit < DND_DATA_BITS) {
+    data[corrected_bit / 8] ^= (uint8_t)(1u << (corrected_bit % 8));
+  }
+  return outcome;
+}
+
+static int any_set(const uint8_t *bytes) {
+  for (int lane = 0; lane < DND_WORD_BYTES; lane++) {
+    if (bytes[lane]) return 1;
+  }
+  return 0;
+}
+
+/* Read a word for the corrector or the drain, counting it and leaving its data flips in data */
+static int count_read(dnd_memory_t *memory, int word, int corrector, dnd_memory_counts_t *counts, uint8_t *data) {
+  const int outcome = dnd_memory_read(memory, word, data);
+  if (outcome == DND_READ_CORRECTED) {
+    counts->corrected++;
+    if (corrector) counts->corrector_corrected++;
+  } else if (outcome == DND_READ_UNCORRECTABLE) {
+    counts->uncorrectable++;
+    if (corrector) counts->corrector_uncorrectable++;
+  }
+  if (corrector) {
+    counts->corrector_reads++;
+  } else {
+    counts->drain_reads++;
+  }
+
+  // Data that differs from the code's bytes breaks the syndrome invariants
+  if (any_set(data)) counts->invariants_off = 1;
+  return outcome;
+}
+
+/* Write back the word as read plus the fixes, which the model already holds, with fresh check bits */
+static void write_back(dnd_memory_t *memory, int word, int outcome, const uint8_t *data) {
+  memcpy(memory->data_flip[word], data, DND_WORD_BYTES);
+  memory->check_flip[word] = 0;
+  if (outcome == DND_READ_UNCORRECTABLE) {
+    memory->syndrome[word] = DND_POISON;
+    memory->poisoned[word] = 1;
+  } else {
+    memory->syndrome[word] = 0;
+  }
+}
+
+/* Corrector reads of every accepted codeword with errata in passes 2 on */
+static void corrector_reads(const dnd_geometry_t *geometry, const dnd_config_t *config, const dnd_decoded_t *decoded,
+                            dnd_memory_t *memory, dnd_memory_counts_t *counts) {
+  uint8_t data[DND_WORD_BYTES];
+  int words[DND_MAX_PARITY];
+
+  for (int pass = 2; pass <= config->passes; pass++) {
+    const int row_pass = pass % 2 == 1;
+    const int codewords = row_pass ? geometry->rows : geometry->cols;
+
+    for (int index = 0; index < codewords; index++) {
+      const int errata = decoded->errata_count[pass][index];
+      int word_count = 0;
+      if (decoded->word_state[pass][index] != DND_WORD_ACCEPTED) continue;
+
+      // Read a word that holds two errata once
+      for (int entry = 0; entry < errata; entry++) {
+        const int position = decoded->errata_pos[pass][index][entry];
+        const int address = row_pass ? dnd_stream_index(geometry, index, position)
+                                     : dnd_stream_index(geometry, position, index);
+        const int word = address / DND_WORD_BYTES;
+        int seen = 0;
+        for (int other = 0; other < word_count; other++) seen |= words[other] == word;
+        if (!seen) words[word_count++] = word;
+      }
+
+      for (int entry = 0; entry < word_count; entry++) {
+        const int outcome = count_read(memory, words[entry], 1, counts, data);
+        if (!config->raw_mode) write_back(memory, words[entry], outcome, data);
+      }
+    }
+  }
+}
+
+/* Output reads, flipping the delivered bytes of an uncorrectable read */
+static void drain_reads(const dnd_geometry_t *geometry, const dnd_config_t *config, dnd_memory_t *memory,
+                        dnd_memory_counts_t *counts, uint8_t *delivered) {
+  const int cols = geometry->cols;
+  const int data_cols = dnd_data_cols(geometry);
+  const int bytes = geometry->rows * cols;
+  uint8_t data[DND_WORD_BYTES];
+
+  if (config->raw_mode) {
+    for (int word = 0; word < dnd_buffer_words(geometry); word++) {
+      count_read(memory, word, 0, counts, data);
+      for (int lane = 0; lane < DND_WORD_BYTES && delivered; lane++) {
+        const int address = word * DND_WORD_BYTES + lane;
+        if (address < bytes) delivered[address] ^= data[lane];
+      }
+    }
+    return;
+  }
+
+  // Read each data row's words, so a word shared by two rows is read twice
+  for (int row = 0; row < dnd_data_rows(geometry); row++) {
+    const int first = row * cols;
+    const int last = row * cols + data_cols - 1;
+    for (int word = first / DND_WORD_BYTES; word <= last / DND_WORD_BYTES; word++) {
+      count_read(memory, word, 0, counts, data);
+      for (int lane = 0; lane < DND_WORD_BYTES && delivered; lane++) {
+        const int address = word * DND_WORD_BYTES + lane;
+        if (address < first || address > last) continue;
+        delivered[row * data_cols + address - first] ^= data[lane];
+      }
+    }
+  }
+}
+
+void dnd_memory_block(const dnd_geometry_t *geometry, const dnd_config_t *config, const dnd_framed_t *framed,
+                      const dnd_decoded_t *decoded, const dnd_upset_t *upset, int upset_count,
+                      dnd_memory_t *memory, dnd_memory_counts_t *counts, uint8_t *delivered) {
+  memset(counts, 0, sizeof(*counts));
+  dnd_memory_init(memory, framed, &config->inject);
+  for (int index = 0; index < upset_count; index++) dnd_memory_flip(memory, upset[index].word, upset[index].bit);
+
+  corrector_reads(geometry, config, decoded, memory, counts);
+  drain_reads(geometry, config, memory, counts, delivered);
+  counts->memory_error = counts->uncorrectable != 0;
+}
+
 /* Status record, byte k holds bits 8k+7..8k of the packed struct */
 
 static void put_le(uint8_t *bytes, int offset, uint64_t value, int count) {
@@ -710,6 +935,8 @@ void dnd_record_pack(const dnd_record_t *record, uint8_t *bytes) {
   put_le(bytes, 108, record->flags, 2);
   bytes[110] = record->stream;
   bytes[111] = record->rows_received;
+  put_le(bytes, 112, record->memory_corrected, 2);
+  put_le(bytes, 114, record->memory_uncorrectable, 2);
 }
 
 void dnd_record_unpack(const uint8_t *bytes, dnd_record_t *record) {
@@ -730,6 +957,8 @@ void dnd_record_unpack(const uint8_t *bytes, dnd_record_t *record) {
   record->flags = (uint16_t)get_le(bytes, 108, 2);
   record->stream = bytes[110];
   record->rows_received = bytes[111];
+  record->memory_corrected = (uint16_t)get_le(bytes, 112, 2);
+  record->memory_uncorrectable = (uint16_t)get_le(bytes, 114, 2);
 }
 
 /* Whole-block behaviour */
@@ -862,8 +1091,12 @@ uint32_t dnd_system_commit(dnd_system_t *system, const dnd_config_t *config) {
   return status;
 }
 
-/* The output has reached this block, so its ring change is visible in the registers */
-void dnd_system_output(dnd_system_t *system, const dnd_expected_t *expected) {
+static uint32_t add_saturated(uint32_t count, uint32_t value) {
+  return value > UINT32_MAX - count ? UINT32_MAX : count + value;
+}
+
+/* The output is done with this block, so its ring change and memory counts are visible in the registers */
+void dnd_system_output(dnd_system_t *system, dnd_expected_t *expected) {
   dnd_ring_state_t *ring = &system->ring[expected->stream];
   if (expected->carries_change && ring->change_pending && expected->change_id == ring->change_id) {
     ring->change_pending = 0;
@@ -873,6 +1106,17 @@ void dnd_system_output(dnd_system_t *system, const dnd_expected_t *expected) {
     ring->switch_status = 1;
     ring->switch_rises++;
   }
+
+  // Add the memory counts once, only the corrector's for a block that the output never read
+  if (expected->memory_added) return;
+  expected->memory_added = 1;
+  const uint32_t corrected = expected->ring_full ? expected->memory.corrector_corrected : expected->memory.corrected;
+  const uint32_t uncorrectable =
+      expected->ring_full ? expected->memory.corrector_uncorrectable : expected->memory.uncorrectable;
+  system->count_memory_corrected = add_saturated(system->count_memory_corrected, corrected);
+  system->count_memory_uncorrectable = add_saturated(system->count_memory_uncorrectable, uncorrectable);
+  if (corrected) system->memory_corrected_raises++;
+  if (uncorrectable) system->memory_uncorrectable_raises++;
 }
 
 static void stats_add(dnd_system_t *system, int stream, const dnd_block_stats_t *block) {
@@ -906,6 +1150,7 @@ static void bitmap_pack(const uint8_t *flags, int count, uint8_t *bitmap) {
 
 static dnd_framed_t model_framed;
 static dnd_decoded_t model_decoded;
+static dnd_memory_t model_memory;
 
 /* Pair the header, admit the block and take its ring slot */
 void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *expected) {
@@ -1051,6 +1296,17 @@ void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t t
     exit(2);
   }
   dnd_delivered(geometry, config->raw_mode, &model_framed, &model_decoded, expected->data);
+
+  // Replay the buffer reads with the block's injection and upsets
+  if (expected->upset_count < 0 || expected->upset_count > DND_MAX_UPSETS) {
+    fprintf(stderr, "dnd_model: %d upsets for one block, at most %d\n", expected->upset_count, DND_MAX_UPSETS);
+    exit(2);
+  }
+  dnd_memory_block(geometry, config, &model_framed, &model_decoded, expected->upset, expected->upset_count,
+                   &model_memory, &expected->memory, expected->data);
+  record->memory_corrected = (uint16_t)expected->memory.corrected;
+  record->memory_uncorrectable = (uint16_t)expected->memory.uncorrectable;
+  if (expected->memory.memory_error) record->flags |= DND_FLAG_MEMORY_ERROR;
 }
 
 static int ring_full(const dnd_ring_state_t *ring, uint32_t consumer) {

@@ -25,6 +25,15 @@ extern "C" {
 #define DND_DROP_QUEUE 12
 #define DND_MAX_CONSUMER_WRITES 1024
 
+/* Buffer words, 128 data bits and 9 check bits each */
+#define DND_WORD_BYTES 16
+#define DND_MAX_WORDS (DND_MAX_DIM * DND_MAX_DIM / DND_WORD_BYTES)
+#define DND_DATA_BITS 128
+#define DND_CHECK_BITS 9
+#define DND_CODE_BITS 137
+#define DND_POISON 0x003
+#define DND_MAX_UPSETS 16
+
 /* Geometry and build */
 typedef struct {
   int rows;
@@ -56,6 +65,14 @@ typedef struct {
   uint32_t stride;
 } dnd_ring_t;
 
+/* INJECT register, bit positions of 137 or more flip nothing */
+typedef struct {
+  int enable;
+  int word;
+  int bit_a;
+  int bit_b;
+} dnd_inject_t;
+
 typedef struct {
   int enable;
   int raw_mode;
@@ -63,6 +80,7 @@ typedef struct {
   int policy[DND_MAX_PASSES];
   dnd_ring_t ring[DND_MODEL_STREAMS];
   uint32_t threshold[DND_MODEL_STAT_COUNT];
+  dnd_inject_t inject;
 } dnd_config_t;
 
 void dnd_config_default(dnd_config_t *config);
@@ -140,6 +158,10 @@ typedef struct {
   int over_length;
   int any_lost;
   int beats;
+
+  /* Words that the ingest writes, those holding a position that received a byte */
+  uint8_t word_written[DND_MAX_WORDS];
+  int words_written;
 } dnd_framed_t;
 
 void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_framed_t *framed);
@@ -167,6 +189,10 @@ typedef struct {
   uint8_t word_errors[DND_MAX_PASSES + 1][DND_MAX_DIM];
   uint8_t word_reg_length[DND_MAX_PASSES + 1][DND_MAX_DIM];
   int pass_lost_rows[DND_MAX_PASSES + 1];
+
+  /* Errata of every accepted codeword in ascending position, zero-valued erasures included */
+  uint8_t errata_count[DND_MAX_PASSES + 1][DND_MAX_DIM];
+  uint8_t errata_pos[DND_MAX_PASSES + 1][DND_MAX_DIM][DND_MAX_PARITY];
 } dnd_decoded_t;
 
 enum { DND_WORD_FAILED = 0, DND_WORD_ACCEPTED = 1, DND_WORD_LOST = 2 };
@@ -192,6 +218,59 @@ int dnd_check_delivered(const dnd_geometry_t *geometry, int raw_mode, const uint
                         const uint8_t *col_failed, dnd_delivered_check_t *check);
 void dnd_delivered_summary(int blocks, int blocks_failed, long bytes_differ, long unreported);
 
+/* Buffer words of a block, ceil(rows * cols / 16) */
+int dnd_buffer_words(const dnd_geometry_t *geometry);
+
+/* Word code: column of a stored bit (0..136), and the check bits of 16 data bytes */
+uint16_t dnd_secded_column(int bit);
+uint16_t dnd_secded_encode(const uint8_t *data);
+
+/* Flip of one stored bit by the testbench, after the ingest write and before the block's first read */
+typedef struct {
+  int word;
+  int bit;
+} dnd_upset_t;
+
+/* Buffer of one block as flips away from the bytes the model expects there. Check flips count from the
+   word's last write, and the syndrome is what the next read computes. */
+typedef struct {
+  uint8_t data_flip[DND_MAX_WORDS][DND_WORD_BYTES];
+  uint16_t check_flip[DND_MAX_WORDS];
+  uint16_t syndrome[DND_MAX_WORDS];
+  uint8_t poisoned[DND_MAX_WORDS];
+} dnd_memory_t;
+
+enum { DND_READ_INTACT = 0, DND_READ_CORRECTED = 1, DND_READ_UNCORRECTABLE = 2 };
+
+/* Read counts of one block. A block discarded at a full ring adds only the corrector's counts to the
+   counters. The syndrome invariants are off once a read leaves a data flip in the bytes it uses. */
+typedef struct {
+  uint32_t corrected;
+  uint32_t uncorrectable;
+  uint32_t corrector_corrected;
+  uint32_t corrector_uncorrectable;
+  uint32_t corrector_reads;
+  uint32_t drain_reads;
+  int memory_error;
+  int invariants_off;
+} dnd_memory_counts_t;
+
+/* Clear the buffer and apply the injection to a word that the ingest writes */
+void dnd_memory_init(dnd_memory_t *memory, const dnd_framed_t *framed, const dnd_inject_t *inject);
+
+/* Invert one stored bit, so two upsets of one bit cancel */
+void dnd_memory_flip(dnd_memory_t *memory, int word, int bit);
+
+/* Outcome of a read, with the data flips it leaves in data (16 bytes, may be NULL) */
+int dnd_memory_read(const dnd_memory_t *memory, int word, uint8_t *data);
+
+/* Corrector and drain reads of a decoded block. Applies the injection and upsets, counts every read,
+   scrubs and poisons in corrected mode and flips the bytes of uncorrectable reads in delivered
+   (the output of dnd_delivered, may be NULL). */
+void dnd_memory_block(const dnd_geometry_t *geometry, const dnd_config_t *config, const dnd_framed_t *framed,
+                      const dnd_decoded_t *decoded, const dnd_upset_t *upset, int upset_count,
+                      dnd_memory_t *memory, dnd_memory_counts_t *counts, uint8_t *delivered);
+
 /* Status record */
 enum {
   DND_DROP_NONE = 0,
@@ -207,7 +286,8 @@ enum {
   DND_FLAG_OVER_LENGTH = 1u << 5,
   DND_FLAG_WRITE_ERROR = 1u << 6,
   DND_FLAG_MULTI_HEADER = 1u << 7,
-  DND_FLAG_RING_SWITCH = 1u << 8
+  DND_FLAG_RING_SWITCH = 1u << 8,
+  DND_FLAG_MEMORY_ERROR = 1u << 9
 };
 
 typedef struct {
@@ -223,6 +303,8 @@ typedef struct {
   uint16_t flags;
   uint8_t stream;
   uint8_t rows_received;
+  uint16_t memory_corrected;
+  uint16_t memory_uncorrectable;
 } dnd_record_t;
 
 void dnd_record_pack(const dnd_record_t *record, uint8_t *bytes);
@@ -273,6 +355,14 @@ typedef struct {
   dnd_record_t record;
   size_t data_bytes;
   uint8_t *data;
+
+  /* Upsets set by the testbench between dnd_system_start and dnd_system_end */
+  dnd_upset_t upset[DND_MAX_UPSETS];
+  int upset_count;
+
+  /* Buffer reads, and whether the counters have taken them */
+  dnd_memory_counts_t memory;
+  int memory_added;
 } dnd_expected_t;
 
 typedef struct {
@@ -344,6 +434,12 @@ typedef struct {
   uint32_t count_over_length;
   uint32_t count_ring_full;
   uint32_t count_queue_full;
+  uint32_t count_memory_corrected;
+  uint32_t count_memory_uncorrectable;
+
+  /* Nonzero additions, each raising its interrupt cause */
+  uint32_t memory_corrected_raises;
+  uint32_t memory_uncorrectable_raises;
   uint32_t blocks;
 } dnd_system_t;
 
@@ -352,7 +448,11 @@ void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
 void dnd_system_config(dnd_system_t *system, const dnd_config_t *config);
 uint32_t dnd_commit_check(const dnd_system_t *system, const dnd_config_t *config);
 uint32_t dnd_system_commit(dnd_system_t *system, const dnd_config_t *config);
-void dnd_system_output(dnd_system_t *system, const dnd_expected_t *expected);
+
+/* The output is done with the block: its ring change ends and its memory counts are added, the
+   corrector's alone if it was discarded. Call once the record's response is accepted or at the discard. */
+void dnd_system_output(dnd_system_t *system, dnd_expected_t *expected);
+
 void dnd_system_header(dnd_system_t *system, uint64_t cycle, uint64_t value);
 void dnd_system_consumer(dnd_system_t *system, int stream, uint32_t consumer);
 int dnd_system_consumer_at(dnd_system_t *system, int stream, uint32_t consumer, uint64_t access_cycle);
