@@ -1679,6 +1679,335 @@ static void test_commit_boundary(void) {
   free(system);
 }
 
+/* Memory protection */
+
+static uint8_t plain_out[DND_MAX_DIM * DND_MAX_DIM];
+static uint8_t flipped_out[DND_MAX_DIM * DND_MAX_DIM];
+static dnd_memory_t memory;
+static dnd_memory_counts_t counts;
+
+/* Decode the framed block and replay its reads, keeping the delivered bytes with and without flips */
+static void run_memory(const dnd_config_t *config, const dnd_upset_t *upset, int upset_count) {
+  const size_t size = dnd_delivered_bytes(geo, config->raw_mode);
+  dnd_decode_block(geo, config, &framed, &decoded);
+  dnd_delivered(geo, config->raw_mode, &framed, &decoded, plain_out);
+  memcpy(flipped_out, plain_out, size);
+  dnd_memory_block(geo, config, &framed, &decoded, upset, upset_count, &memory, &counts, flipped_out);
+}
+
+/* Delivered bytes changed by the flips */
+static int bytes_changed(const dnd_config_t *config) {
+  const size_t size = dnd_delivered_bytes(geo, config->raw_mode);
+  int changed = 0;
+  for (size_t index = 0; index < size; index++) changed += plain_out[index] != flipped_out[index];
+  return changed;
+}
+
+static int counts_are(uint32_t corrected, uint32_t uncorrectable, uint32_t corrector_corrected,
+                      uint32_t corrector_uncorrectable) {
+  return counts.corrected == corrected && counts.uncorrectable == uncorrectable &&
+         counts.corrector_corrected == corrector_corrected &&
+         counts.corrector_uncorrectable == corrector_uncorrectable && counts.memory_error == (uncorrectable != 0);
+}
+
+static void print_counts(const char *mode) {
+  printf("  %s: corrected %u, uncorrectable %u, corrector reads %u, drain reads %u, invariants %s\n", mode,
+         counts.corrected, counts.uncorrectable, counts.corrector_reads, counts.drain_reads,
+         counts.invariants_off ? "off" : "kept");
+}
+
+/* Drain reads of corrected mode, counted from the distinct words of each data row's bytes */
+static uint32_t drain_reads_by_bytes(void) {
+  uint32_t reads = 0;
+  for (int row = 0; row < dnd_data_rows(geo); row++) {
+    int previous = -1;
+    for (int col = 0; col < dnd_data_cols(geo); col++) {
+      const int word = dnd_stream_index(geo, row, col) / DND_WORD_BYTES;
+      if (word != previous) reads++;
+      previous = word;
+    }
+  }
+  return reads;
+}
+
+static void test_memory_code(void) {
+  static const struct {
+    int bit;
+    uint16_t column;
+  } table[] = {{0, 7}, {1, 11}, {2, 13}, {3, 14}, {4, 19}, {83, 448}, {84, 31}, {85, 47}, {86, 55},
+               {127, 217}, {128, 1}, {129, 2}, {136, 256}};
+  uint8_t data[DND_WORD_BYTES];
+  int distinct = 1;
+  int odd = 1;
+
+  printf("memory: columns of the word code\n");
+  for (size_t entry = 0; entry < sizeof(table) / sizeof(table[0]); entry++) {
+    char name[64];
+    snprintf(name, sizeof(name), "column of bit %d is %u", table[entry].bit, table[entry].column);
+    check(dnd_secded_column(table[entry].bit) == table[entry].column, name);
+  }
+  for (int bit = 0; bit < DND_CODE_BITS; bit++) {
+    int weight = 0;
+    for (int k = 0; k < DND_CHECK_BITS; k++) weight += dnd_secded_column(bit) >> k & 1;
+    odd &= weight % 2 == 1;
+    for (int other = 0; other < bit; other++) distinct &= dnd_secded_column(other) != dnd_secded_column(bit);
+  }
+  check(distinct && odd, "137 distinct columns of odd weight");
+
+  memset(data, 0, sizeof(data));
+  check(dnd_secded_encode(data) == 0, "zero data has zero check bits");
+  data[0] = 0x01;
+  data[15] = 0x80;
+  check(dnd_secded_encode(data) == (7 ^ 217), "check bits of data bits 0 and 127");
+
+  printf("memory: words written by the ingest\n");
+  dnd_stream_t stream;
+  uint64_t seed = 5;
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_frame(geo, &stream, &framed);
+  check(dnd_buffer_words(geo) == 2366 && framed.words_written == 2366, "full block writes 2366 words");
+  dnd_stream_truncate(&stream, 183);
+  dnd_frame(geo, &stream, &framed);
+  check(framed.words_written == 12 && framed.word_written[11] && !framed.word_written[12],
+        "row 0 and one byte of row 1 write words 0 to 11");
+  dnd_stream_free(&stream);
+}
+
+/* Row 5 with six errors that pass 1 cannot fix and an errors-only pass 2 fixes one per column */
+static void row_five_block(dnd_stream_t *stream, dnd_config_t *config) {
+  dnd_stream_from_block(geo, &block, stream);
+  for (int hit = 0; hit < 6; hit++) dnd_stream_xor(stream, dnd_stream_index(geo, 5, 32 * hit), (uint8_t)(0x21 + hit));
+  dnd_frame(geo, stream, &framed);
+  dnd_config_default(config);
+  config->policy[1] = DND_ERASE_NONE;
+}
+
+static void test_memory_reads(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  dnd_upset_t upset[2];
+  uint64_t seed = 91;
+
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  printf("memory: single flip in word 58, read by the codeword of column 32 only\n");
+  row_five_block(&stream, &config);
+  upset[0] = (dnd_upset_t){58, 112};
+  run_memory(&config, upset, 1);
+  print_counts("corrected");
+  check(decoded.pass_failures[1] == 1 && decoded.pass_failures[2] == 0, "row 5 fails pass 1 and pass 2 fixes it");
+  check(decoded.errata_count[2][32] == 1 && decoded.errata_pos[2][32][0] == 5 && decoded.errata_count[2][33] == 0,
+        "errata of column 32 are row 5");
+  check(counts_are(1, 0, 1, 0) && counts.corrector_reads == 6 && !counts.invariants_off,
+        "corrected mode counts the flip once and scrubs it");
+  check(counts.drain_reads == drain_reads_by_bytes(), "drain reads every word of each data row");
+  check(bytes_changed(&config) == 0, "corrected word delivers the true bytes");
+  config.raw_mode = 1;
+  run_memory(&config, upset, 1);
+  print_counts("raw");
+  check(counts_are(2, 0, 1, 0) && counts.drain_reads == 2366, "raw mode counts the corrector read and the drain read");
+  check(bytes_changed(&config) == 0, "raw mode delivers the received bytes");
+
+  printf("memory: double flip in word 58, poisoned by the corrector\n");
+  row_five_block(&stream, &config);
+  upset[1] = (dnd_upset_t){58, 113};
+  run_memory(&config, upset, 2);
+  print_counts("corrected");
+  check(counts_are(0, 2, 0, 1) && counts.invariants_off && memory.poisoned[58],
+        "poisoned word counts at the drain too");
+  check(bytes_changed(&config) == 1 && flipped_out[5 * 172 + 32] == (plain_out[5 * 172 + 32] ^ 0x03),
+        "byte of row 5 column 32 delivered with both flips");
+  config.raw_mode = 1;
+  run_memory(&config, upset, 2);
+  check(counts_are(0, 2, 0, 1) && !memory.poisoned[58], "raw mode counts both reads without poisoning");
+  check(bytes_changed(&config) == 1 && flipped_out[942] == (plain_out[942] ^ 0x03), "raw byte 942 delivered flipped");
+
+  printf("memory: flips in word 100 of a clean block\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  dnd_frame(geo, &stream, &framed);
+  dnd_config_default(&config);
+  upset[0] = (dnd_upset_t){100, 3};
+  upset[1] = (dnd_upset_t){100, 17};
+  run_memory(&config, upset, 2);
+  print_counts("data bits 3 and 17");
+  check(counts_are(0, 1, 0, 0) && counts.corrector_reads == 0 && counts.invariants_off,
+        "double data flip found by the drain");
+  check(bytes_changed(&config) == 2 && flipped_out[8 * 172 + 144] == (plain_out[8 * 172 + 144] ^ 0x08) &&
+            flipped_out[8 * 172 + 146] == (plain_out[8 * 172 + 146] ^ 0x02),
+        "row 8 columns 144 and 146 delivered wrong");
+  config.raw_mode = 1;
+  run_memory(&config, upset, 2);
+  check(counts_are(0, 1, 0, 0) && flipped_out[1600] == (plain_out[1600] ^ 0x08) &&
+            flipped_out[1602] == (plain_out[1602] ^ 0x02) && bytes_changed(&config) == 2,
+        "raw bytes 1600 and 1602 delivered wrong");
+  config.raw_mode = 0;
+  upset[0] = (dnd_upset_t){100, 128};
+  upset[1] = (dnd_upset_t){100, 130};
+  run_memory(&config, upset, 2);
+  print_counts("check bits 0 and 2");
+  check(counts_are(0, 1, 0, 0) && !counts.invariants_off && bytes_changed(&config) == 0,
+        "double check-bit flip flags the block and delivers the true bytes");
+  upset[0] = (dnd_upset_t){100, 3};
+  upset[1] = (dnd_upset_t){100, 129};
+  run_memory(&config, upset, 2);
+  check(counts_are(0, 1, 0, 0) && counts.invariants_off && bytes_changed(&config) == 1 &&
+            flipped_out[8 * 172 + 144] == (plain_out[8 * 172 + 144] ^ 0x08),
+        "data and check flip changes the data bit alone");
+  upset[1] = (dnd_upset_t){100, 3};
+  run_memory(&config, upset, 2);
+  check(counts_are(0, 0, 0, 0) && bytes_changed(&config) == 0, "two upsets of one bit cancel");
+
+  printf("memory: word 22 holds data of rows 1 and 2\n");
+  upset[0] = (dnd_upset_t){22, 7};
+  run_memory(&config, upset, 1);
+  check(counts_are(2, 0, 0, 0) && bytes_changed(&config) == 0, "drain reads word 22 twice and corrects it each time");
+  config.raw_mode = 1;
+  run_memory(&config, upset, 1);
+  check(counts_are(1, 0, 0, 0), "raw drain reads word 22 once");
+  config.raw_mode = 0;
+  upset[1] = (dnd_upset_t){22, 14 * 8};
+  run_memory(&config, upset, 2);
+  check(counts_are(0, 2, 0, 0) && bytes_changed(&config) == 2 &&
+            flipped_out[1 * 172 + 170] == (plain_out[1 * 172 + 170] ^ 0x80) &&
+            flipped_out[2 * 172 + 2] == (plain_out[2 * 172 + 2] ^ 0x01),
+        "each row read of word 22 delivers its own flipped byte");
+
+  printf("memory: flip in word 2275 of parity row 200\n");
+  upset[0] = (dnd_upset_t){2275, 9};
+  run_memory(&config, upset, 1);
+  check(counts_are(0, 0, 0, 0) && counts.drain_reads == drain_reads_by_bytes(), "corrected drain skips parity rows");
+  config.raw_mode = 1;
+  run_memory(&config, upset, 1);
+  check(counts_are(1, 0, 0, 0), "raw drain reads the parity row");
+
+  printf("memory: injection into rows lost or missing after a cut in row 200\n");
+  dnd_stream_truncate(&stream, 200 * 182 + 2);
+  dnd_frame(geo, &stream, &framed);
+  dnd_config_default(&config);
+  check(framed.words_written == 2276 && framed.lost[200] && framed.lost[207], "cut block writes words 0 to 2275");
+  config.inject = (dnd_inject_t){1, 2276, 5, 6};
+  run_memory(&config, NULL, 0);
+  check(counts_are(0, 0, 0, 0) && memory.data_flip[2276][0] == 0, "word of a missing row is not flipped");
+  check(decoded.pass_erasure_lists[2] == 8 && decoded.errata_count[2][0] == 8 && decoded.errata_pos[2][0][0] == 200 &&
+            decoded.errata_pos[2][0][7] == 207,
+        "column 0 lists rows 200 to 207, a received byte among them");
+  config.inject = (dnd_inject_t){1, 2275, 9, 9};
+  run_memory(&config, NULL, 0);
+  print_counts("corrected");
+  check(counts_are(1, 0, 1, 0) && counts.corrector_reads == 8 * 182, "equal bits flip one, scrubbed at the first read");
+  config.raw_mode = 1;
+  run_memory(&config, NULL, 0);
+  print_counts("raw");
+  check(counts_are(17, 0, 16, 0), "raw mode counts 16 column reads and the drain read");
+  config.inject = (dnd_inject_t){0, 2275, 9, 9};
+  run_memory(&config, NULL, 0);
+  check(counts_are(0, 0, 0, 0), "disabled injection flips nothing");
+  config.inject = (dnd_inject_t){1, 2275, 137, 255};
+  run_memory(&config, NULL, 0);
+  check(counts_are(0, 0, 0, 0), "positions of 137 and above flip nothing");
+  config.inject = (dnd_inject_t){1, 2275, 136, 255};
+  run_memory(&config, NULL, 0);
+  check(counts_are(17, 0, 16, 0) && memory.check_flip[2275] == 0x100, "position 136 flips check bit 8");
+
+  dnd_stream_free(&stream);
+}
+
+/* Memory fields of the record and the two counters */
+static void test_memory_system(void) {
+  dnd_system_t *system = malloc(sizeof(*system));
+  uint32_t latency[DND_MAX_PASSES + 1] = {0, 20000, 20000, 20000, 20000, 20000, 20000};
+  dnd_stream_t stream;
+  dnd_config_t config;
+  dnd_expected_t expected;
+  dnd_record_t record;
+  dnd_record_t unpacked;
+  uint8_t bytes[DND_RECORD_BYTES];
+  uint64_t seed = 91;
+
+  printf("memory: record fields\n");
+  memset(&record, 0, sizeof(record));
+  record.memory_corrected = 0x1234;
+  record.memory_uncorrectable = 0xbeef;
+  record.flags = DND_FLAG_MEMORY_ERROR;
+  dnd_record_pack(&record, bytes);
+  int reserved_zero = 1;
+  for (int index = 116; index < DND_RECORD_BYTES; index++) reserved_zero &= bytes[index] == 0;
+  check(bytes[112] == 0x34 && bytes[113] == 0x12 && bytes[114] == 0xef && bytes[115] == 0xbe && bytes[108] == 0x00 &&
+            bytes[109] == 0x02 && reserved_zero,
+        "memory counts in bytes 112 to 115, flag bit 9");
+  dnd_record_unpack(bytes, &unpacked);
+  check(memcmp(&unpacked, &record, sizeof(record)) == 0, "memory fields round trip");
+
+  printf("memory: counters add at the output, a discarded block its corrector reads alone\n");
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+  row_five_block(&stream, &config);
+  dnd_system_init(system, geo, latency, 340);
+  config.enable = 1;
+  config.ring[0].base = 0x100000;
+  config.ring[0].slots = 2;
+  config.ring[0].stride = 0x9500;
+  dnd_system_config(system, &config);
+
+  // Poison word 58 by upsets, so the block counts the corrector read and the drain read
+  dnd_system_header(system, 100, 0);
+  dnd_system_start(system, 100, &expected);
+  expected.upset[0] = (dnd_upset_t){58, 112};
+  expected.upset[1] = (dnd_upset_t){58, 113};
+  expected.upset_count = 2;
+  dnd_system_end(system, &stream, 100 + 37855, &expected);
+  check(expected.record.memory_corrected == 0 && expected.record.memory_uncorrectable == 2 &&
+            (expected.record.flags & DND_FLAG_MEMORY_ERROR),
+        "record counts both reads and sets the flag");
+  check(dnd_system_reach(system, &expected, expected.ready + DND_OUTPUT_DELAY) == DND_REACH_RECORD &&
+            system->count_memory_uncorrectable == 0,
+        "nothing added before the output is done");
+  dnd_system_output(system, &expected);
+  dnd_system_output(system, &expected);
+  check(system->count_memory_corrected == 0 && system->count_memory_uncorrectable == 2 &&
+            system->memory_uncorrectable_raises == 1 && system->memory_corrected_raises == 0,
+        "counter adds the block once");
+  dnd_system_output_finished(system, expected.ready + 5000);
+  dnd_expected_free(&expected);
+
+  // Inject the same double flip, and discard the block at the full ring
+  config.inject = (dnd_inject_t){1, 58, 112, 113};
+  dnd_system_config(system, &config);
+  dnd_system_header(system, 60000, 0);
+  dnd_system_start(system, 60000, &expected);
+  dnd_system_end(system, &stream, 60000 + 37855, &expected);
+  check(expected.memory.uncorrectable == 2 && expected.memory.corrector_uncorrectable == 1,
+        "injected block counts two reads, one of the corrector");
+  check(dnd_system_reach(system, &expected, dnd_system_reach_cycle(system, &expected)) == DND_REACH_DISCARD,
+        "ring of two slots is full");
+  dnd_system_output(system, &expected);
+  check(system->count_memory_uncorrectable == 3 && system->memory_uncorrectable_raises == 2,
+        "discarded block adds its corrector read alone");
+  dnd_expected_free(&expected);
+
+  // Flip one bit, which the corrector scrubs
+  config.inject = (dnd_inject_t){1, 58, 112, 112};
+  dnd_system_config(system, &config);
+  dnd_system_consumer(system, 0, 1);
+  dnd_system_header(system, 120000, 0);
+  dnd_system_start(system, 120000, &expected);
+  dnd_system_end(system, &stream, 120000 + 37855, &expected);
+  check(dnd_system_reach(system, &expected, dnd_system_reach_cycle(system, &expected)) == DND_REACH_RECORD &&
+            expected.record.memory_corrected == 1 && !(expected.record.flags & DND_FLAG_MEMORY_ERROR),
+        "single flip counted once in the record");
+  dnd_system_output(system, &expected);
+  check(system->count_memory_corrected == 1 && system->count_memory_uncorrectable == 3 &&
+            system->memory_corrected_raises == 1 && system->memory_uncorrectable_raises == 2,
+        "corrected counter and its cause");
+  dnd_expected_free(&expected);
+
+  dnd_stream_free(&stream);
+  free(system);
+}
+
 /* Latency table of the default geometry */
 static void test_latency(void) {
   static const struct {
@@ -1742,6 +2071,9 @@ int main(int argc, char **argv) {
   test_refused_drop();
   test_commit_boundary();
   test_latency();
+  test_memory_code();
+  test_memory_reads();
+  test_memory_system();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
