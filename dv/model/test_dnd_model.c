@@ -1915,6 +1915,263 @@ static void test_memory_reads(void) {
   dnd_stream_free(&stream);
 }
 
+/* Word by word replay of the buffer with real check bits, for the cross-check */
+
+typedef struct {
+  uint8_t data[DND_MAX_WORDS][DND_WORD_BYTES];
+  uint16_t check[DND_MAX_WORDS];
+} concrete_buffer_t;
+
+static concrete_buffer_t concrete;
+static dnd_decoded_t pass_snapshot[DND_MAX_PASSES + 1];
+static uint8_t concrete_out[DND_MAX_DIM * DND_MAX_DIM];
+static uint16_t spec_column[DND_CODE_BITS];
+
+/* Columns as the interface specification lists them, weight counted by clearing the lowest bit */
+static void spec_columns(void) {
+  int bit = 0;
+  for (int weight = 3; weight <= 5; weight += 2) {
+    for (int value = 0; value < 512 && bit < DND_DATA_BITS; value++) {
+      int ones = 0;
+      for (int rest = value; rest; rest &= rest - 1) ones++;
+      if (ones == weight) spec_column[bit++] = (uint16_t)value;
+    }
+  }
+  for (int k = 0; k < DND_CHECK_BITS; k++) spec_column[DND_DATA_BITS + k] = (uint16_t)(1u << k);
+}
+
+static uint16_t spec_encode(const uint8_t *data) {
+  uint16_t check = 0;
+  for (int bit = 0; bit < DND_DATA_BITS; bit++) {
+    if (data[bit / 8] & (1u << (bit % 8))) check ^= spec_column[bit];
+  }
+  return check;
+}
+
+static void concrete_flip(int word, int bit) {
+  if (bit < DND_DATA_BITS) {
+    concrete.data[word][bit / 8] ^= (uint8_t)(1u << (bit % 8));
+  } else {
+    concrete.check[word] ^= (uint16_t)(1u << (bit - DND_DATA_BITS));
+  }
+}
+
+/* Read a word into data, correcting one flipped bit, and tell how the read came out */
+static int concrete_read(int word, uint8_t *data) {
+  const uint16_t syndrome = spec_encode(concrete.data[word]) ^ concrete.check[word];
+  memcpy(data, concrete.data[word], DND_WORD_BYTES);
+  if (syndrome == 0) return DND_READ_INTACT;
+  for (int bit = 0; bit < DND_CODE_BITS; bit++) {
+    if (spec_column[bit] != syndrome) continue;
+    if (bit < DND_DATA_BITS) data[bit / 8] ^= (uint8_t)(1u << (bit % 8));
+    return DND_READ_CORRECTED;
+  }
+  return DND_READ_UNCORRECTABLE;
+}
+
+static void concrete_count(int outcome, int corrector, dnd_memory_counts_t *tally) {
+  if (outcome == DND_READ_CORRECTED) {
+    tally->corrected++;
+    if (corrector) tally->corrector_corrected++;
+  } else if (outcome == DND_READ_UNCORRECTABLE) {
+    tally->uncorrectable++;
+    if (corrector) tally->corrector_uncorrectable++;
+  }
+}
+
+/* Store the framed block, flip, run the corrector with the fixes of each pass, and drain */
+static void concrete_block(const dnd_config_t *config, const dnd_upset_t *upset, int upset_count,
+                           dnd_memory_counts_t *tally) {
+  const int cols = geo->cols;
+  uint8_t data[DND_WORD_BYTES];
+
+  memset(&concrete, 0, sizeof(concrete));
+  memset(tally, 0, sizeof(*tally));
+
+  // Take each pass's fixes from the bytes before and after it
+  for (int pass = 1; pass <= config->passes; pass++) {
+    dnd_config_t partial = *config;
+    partial.passes = pass;
+    dnd_decode_block(geo, &partial, &framed, &pass_snapshot[pass]);
+  }
+
+  // Write the words that received a byte, with the fixes of pass 1 unless raw, then flip
+  const dnd_matrix_t *written = config->raw_mode ? &framed.stored : &pass_snapshot[1].corrected;
+  for (int word = 0; word < DND_MAX_WORDS; word++) {
+    if (!framed.word_written[word]) continue;
+    for (int lane = 0; lane < DND_WORD_BYTES; lane++) {
+      const int address = word * DND_WORD_BYTES + lane;
+      if (address < geo->rows * cols) concrete.data[word][lane] = written->byte[address / cols][address % cols];
+    }
+    concrete.check[word] = spec_encode(concrete.data[word]);
+  }
+  const dnd_inject_t *inject = &config->inject;
+  if (inject->enable && framed.word_written[inject->word]) {
+    if (inject->bit_a < DND_CODE_BITS) concrete_flip(inject->word, inject->bit_a);
+    if (inject->bit_b < DND_CODE_BITS && inject->bit_b != inject->bit_a) concrete_flip(inject->word, inject->bit_b);
+  }
+  for (int index = 0; index < upset_count; index++) concrete_flip(upset[index].word, upset[index].bit);
+
+  for (int pass = 2; pass <= config->passes; pass++) {
+    const int row_pass = pass % 2 == 1;
+    const dnd_matrix_t *before = &pass_snapshot[pass - 1].corrected;
+    const dnd_matrix_t *after = &pass_snapshot[pass].corrected;
+    for (int index = 0; index < (row_pass ? geo->rows : cols); index++) {
+      const int errata = decoded.errata_count[pass][index];
+      int done[DND_MAX_PARITY];
+      for (int entry = 0; entry < errata; entry++) {
+        const int position = decoded.errata_pos[pass][index][entry];
+        const int address = row_pass ? index * cols + position : position * cols + index;
+        const int word = address / DND_WORD_BYTES;
+        done[entry] = word;
+        int seen = 0;
+        for (int other = 0; other < entry; other++) seen |= done[other] == word;
+        if (seen) continue;
+
+        const int outcome = concrete_read(word, data);
+        concrete_count(outcome, 1, tally);
+        if (config->raw_mode) continue;
+
+        // Add every fix of the codeword that falls in this word
+        for (int lane = 0; lane < DND_WORD_BYTES; lane++) {
+          const int byte = word * DND_WORD_BYTES + lane;
+          const int row = byte / cols;
+          const int col = byte % cols;
+          if (row >= geo->rows || (row_pass ? row != index : col != index)) continue;
+          data[lane] ^= before->byte[row][col] ^ after->byte[row][col];
+        }
+        memcpy(concrete.data[word], data, DND_WORD_BYTES);
+        concrete.check[word] = spec_encode(data) ^ (outcome == DND_READ_UNCORRECTABLE ? DND_POISON : 0);
+      }
+    }
+  }
+
+  // Drain row by row, or every word once in raw mode
+  if (config->raw_mode) {
+    for (int word = 0; word < dnd_buffer_words(geo); word++) {
+      concrete_count(concrete_read(word, data), 0, tally);
+      for (int lane = 0; lane < DND_WORD_BYTES; lane++) {
+        if (word * DND_WORD_BYTES + lane < geo->rows * cols) concrete_out[word * DND_WORD_BYTES + lane] = data[lane];
+      }
+    }
+    return;
+  }
+  for (int row = 0; row < dnd_data_rows(geo); row++) {
+    for (int col = 0; col < dnd_data_cols(geo); col++) {
+      const int address = row * cols + col;
+      if (col == 0 || address % DND_WORD_BYTES == 0) {
+        concrete_count(concrete_read(address / DND_WORD_BYTES, data), 0, tally);
+      }
+      concrete_out[row * dnd_data_cols(geo) + col] = data[address % DND_WORD_BYTES];
+    }
+  }
+}
+
+/* Random blocks with errors, lost rows and upsets on words that the corrector reads */
+static void test_memory_replay(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  dnd_upset_t upset[DND_MAX_UPSETS];
+  dnd_memory_counts_t tally;
+  uint64_t seed = 2024;
+  int trials = 0;
+  int agree = 0;
+  long reads = 0;
+  long flagged = 0;
+
+  printf("memory: replay of random blocks word by word with real check bits\n");
+  spec_columns();
+  dnd_stream_init(&stream);
+  for (int trial = 0; trial < 12; trial++) {
+    dnd_block_random(geo, &seed, &block);
+    dnd_stream_from_block(geo, &block, &stream);
+    const int errors = 100 + (int)(dnd_random(&seed) % 600);
+    for (int index = 0; index < errors; index++) {
+      const int beat = (int)(dnd_random(&seed) % (uint32_t)stream.count);
+      dnd_stream_xor(&stream, beat, (uint8_t)(1 + dnd_random(&seed) % 255));
+    }
+    for (int lost = 0; lost < trial % 4; lost++) {
+      dnd_stream_mark(&stream, dnd_stream_index(geo, (int)(dnd_random(&seed) % 200) + 1, 0), 0);
+    }
+    dnd_frame(geo, &stream, &framed);
+    dnd_config_default(&config);
+    config.raw_mode = trial % 2;
+    config.passes = 2 + trial % 5;
+
+    // Flip one or two bits in words that the corrector reads, one bit only in every third block
+    const int double_flips = trial % 3 != 0;
+    dnd_decode_block(geo, &config, &framed, &decoded);
+    int count = 0;
+    for (int attempt = 0; attempt < 200 && count < DND_MAX_UPSETS - 1; attempt++) {
+      const int pass = 2 + (int)(dnd_random(&seed) % (uint32_t)(config.passes - 1));
+      const int index = (int)(dnd_random(&seed) % (uint32_t)(pass % 2 ? geo->rows : geo->cols));
+      if (!decoded.errata_count[pass][index]) continue;
+      const int position = decoded.errata_pos[pass][index][0];
+      const int address = pass % 2 ? index * geo->cols + position : position * geo->cols + index;
+      const int word = address / DND_WORD_BYTES;
+      int used = 0;
+      for (int other = 0; other < count; other++) used |= upset[other].word == word;
+      if (used) continue;
+      const int bit = (int)(dnd_random(&seed) % DND_CODE_BITS);
+      upset[count++] = (dnd_upset_t){word, bit};
+      if (double_flips && dnd_random(&seed) % 2) upset[count++] = (dnd_upset_t){word, (bit + 1) % DND_CODE_BITS};
+    }
+    config.inject = (dnd_inject_t){1, (int)(dnd_random(&seed) % 2400), (int)(dnd_random(&seed) % 140),
+                                   (int)(dnd_random(&seed) % 140)};
+    if (!double_flips) config.inject.bit_b = config.inject.bit_a;
+    for (int other = 0; other < count; other++) {
+      if (upset[other].word == config.inject.word) config.inject.enable = 0;
+    }
+
+    run_memory(&config, upset, count);
+    concrete_block(&config, upset, count, &tally);
+    const size_t size = dnd_delivered_bytes(geo, config.raw_mode);
+    const int same = tally.corrected == counts.corrected && tally.uncorrectable == counts.uncorrectable &&
+                     tally.corrector_corrected == counts.corrector_corrected &&
+                     tally.corrector_uncorrectable == counts.corrector_uncorrectable &&
+                     memcmp(concrete_out, flipped_out, size) == 0;
+    if (!same) {
+      printf("  trial %d, %s, %d passes, %d upsets: model %u corrected %u uncorrectable, replay %u and %u\n", trial,
+             config.raw_mode ? "raw" : "corrected", config.passes, count, counts.corrected, counts.uncorrectable,
+             tally.corrected, tally.uncorrectable);
+    }
+    trials++;
+    agree += same;
+    reads += counts.corrector_reads + counts.drain_reads;
+    flagged += counts.memory_error;
+  }
+  printf("  %d blocks, %ld reads, %ld with memory_error, %d agree\n", trials, reads, flagged, agree);
+  check(agree == trials, "model agrees with the word by word replay");
+  check(flagged > 0 && flagged < trials, "replay covers blocks with and without memory_error");
+  dnd_stream_free(&stream);
+}
+
+/* Small geometry, where data rows 1 and 2 share word 2 */
+static void test_memory_small(void) {
+  const dnd_geometry_t small = {24, 20, 4, 6, 2};
+  static uint8_t out[DND_MAX_DIM * DND_MAX_DIM];
+  dnd_stream_t stream;
+  dnd_config_t config;
+  dnd_upset_t upset = {2, 20};
+  uint64_t seed = 12;
+
+  printf("memory: small geometry\n");
+  dnd_stream_init(&stream);
+  dnd_block_random(&small, &seed, &block);
+  dnd_stream_from_block(&small, &block, &stream);
+  dnd_frame(&small, &stream, &framed);
+  dnd_config_default(&config);
+  dnd_decode_block(&small, &config, &framed, &decoded);
+  dnd_delivered(&small, 0, &framed, &decoded, out);
+  dnd_memory_block(&small, &config, &framed, &decoded, &upset, 1, &memory, &counts, out);
+  check(dnd_buffer_words(&small) == 30 && framed.words_written == 30, "small block writes 30 words");
+  check(counts.drain_reads == 31 && counts_are(2, 0, 0, 0), "corrected drain reads 31 words, word 2 twice");
+  config.raw_mode = 1;
+  dnd_memory_block(&small, &config, &framed, &decoded, &upset, 1, &memory, &counts, NULL);
+  check(counts.drain_reads == 30 && counts_are(1, 0, 0, 0), "raw drain reads 30 words");
+  dnd_stream_free(&stream);
+}
+
 /* Memory fields of the record and the two counters */
 static void test_memory_system(void) {
   dnd_system_t *system = malloc(sizeof(*system));
@@ -2073,6 +2330,8 @@ int main(int argc, char **argv) {
   test_latency();
   test_memory_code();
   test_memory_reads();
+  test_memory_replay();
+  test_memory_small();
   test_memory_system();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
