@@ -900,6 +900,13 @@ void dnd_memory_block(const dnd_geometry_t *geometry, const dnd_config_t *config
   dnd_memory_init(memory, framed, &config->inject);
   for (int index = 0; index < upset_count; index++) dnd_memory_flip(memory, upset[index].word, upset[index].bit);
 
+  // A stored word whose data flips the code cannot undo breaks the invariants, read or not
+  for (int word = 0; word < dnd_buffer_words(geometry); word++) {
+    if (any_set(memory->data_flip[word]) && dnd_memory_read(memory, word, NULL) == DND_READ_UNCORRECTABLE) {
+      counts->invariants_off = 1;
+    }
+  }
+
   corrector_reads(geometry, config, decoded, memory, counts);
   drain_reads(geometry, config, memory, counts, delivered);
   counts->memory_error = counts->uncorrectable != 0;

@@ -1882,6 +1882,10 @@ static void test_memory_reads(void) {
   config.raw_mode = 1;
   run_memory(&config, upset, 1);
   check(counts_are(1, 0, 0, 0), "raw drain reads the parity row");
+  config.raw_mode = 0;
+  upset[1] = (dnd_upset_t){2275, 12};
+  run_memory(&config, upset, 2);
+  check(counts_are(0, 0, 0, 0) && counts.invariants_off, "unread double data flip still turns the invariants off");
 
   printf("memory: injection into rows lost or missing after a cut in row 200\n");
   dnd_stream_truncate(&stream, 200 * 182 + 2);
