@@ -602,8 +602,9 @@ A flip of two data bits leaves wrong data that the Reed-Solomon decode never see
 syndromes were computed from the bytes as received, so the bytes of the word may be delivered wrong in
 rows and columns that the record reports good. The ``memory_error`` flag is what reports such a block,
 and the rule of section Delivered bytes is stated only for blocks without it. The syndrome invariants
-(section Syndrome invariants) hold for the buffer as the code corrects it, except in a block in which a
-word with an uncorrectable flip of a data bit is read. A flip of two check bits, or of one data bit and
+(section Syndrome invariants) hold for the buffer as the code corrects it, except in a block whose buffer
+holds, after the ingest writes and before the decode starts, a word with two flipped bits of which at
+least one is a data bit. Such a word breaks them whether or not it is read. A flip of two check bits, or of one data bit and
 one check bit found by the corrector, poisons the word but changes no delivered byte other than the data
 bit itself.
 
