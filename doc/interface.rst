@@ -604,9 +604,9 @@ rows and columns that the record reports good. The ``memory_error`` flag is what
 and the rule of section Delivered bytes is stated only for blocks without it. The syndrome invariants
 (section Syndrome invariants) hold for the buffer as the code corrects it, except in a block whose buffer
 holds, after the ingest writes and before the decode starts, a word with two flipped bits of which at
-least one is a data bit. Such a word breaks them whether or not it is read. A flip of two check bits, or of one data bit and
-one check bit found by the corrector, poisons the word but changes no delivered byte other than the data
-bit itself.
+least one is a data bit. Such a word breaks them whether or not it is read. A flip of two check bits leaves the data intact, so
+every byte is delivered right although the reads count as uncorrectable. A flip of one data bit and one
+check bit changes only the byte that holds the data bit.
 
 Test flips
 ~~~~~~~~~~
