@@ -16,7 +16,7 @@ module dnd_corrector #(
     input  result_t                               result_i,
     output logic                                  buf_valid_o,
     output buf_access_t                           buf_o,
-    input  logic        [dnd_pkg::BUF_WORD_W-1:0] buf_rdata_i,        // 2 cycles after a read
+    input  logic        [dnd_pkg::BUF_CODE_W-1:0] buf_rdata_i,        // 2 cycles after a read
     output logic                                  col_rd_valid_o,
     output logic        [   dnd_pkg::INDEX_W-1:0] col_rd_index_o,
     input  syndromes_t                            col_rd_data_i,      // next cycle
@@ -259,25 +259,50 @@ module dnd_corrector #(
     end
   end
 
+  // Form the check bits of each fix value in its lane. They are formed two stages ahead of the
+  // write so that the write cycle holds only the word check and an XOR.
+  typedef logic [BUF_CHECK_W-1:0] check_bits_t;
+
+  logic        [BUF_WORD_W-1:0][BUF_CHECK_W-1:0] code_column;
+  check_bits_t [MAX_PARITY-1:0]                  s2_fix_check;
+
+  for (genvar data_bit = 0; data_bit < BUF_WORD_W; data_bit++) begin : g_column
+    localparam logic [BUF_CHECK_W-1:0] COLUMN = secded_column(data_bit);
+
+    assign code_column[data_bit] = COLUMN;
+  end
+
+  always_comb begin
+    for (int fix = 0; fix < MAX_PARITY; fix++) begin
+      s2_fix_check[fix] = '0;
+      for (int bit_index = 0; bit_index < SYM_W; bit_index++) begin
+        if (s2_value_q[fix][bit_index]) begin
+          s2_fix_check[fix] = s2_fix_check[fix] ^ code_column[{s2_lane[fix], 3'(bit_index)}];
+        end
+      end
+    end
+  end
+
   // Hold the active codeword for two cycles per parity symbol
-  logic                        active_q;
-  slot_t                       slot_q;
-  slot_t                       last_slot_q;
-  cw_kind_e                    active_kind_q;
-  logic       [   INDEX_W-1:0] active_index_q;
-  logic                        active_accept_q;
-  logic       [   COUNT_W-1:0] active_erasures_q;
-  logic                        active_raw_q;
-  logic       [  BUF_ID_W-1:0] active_buffer_q;
-  fix_mask_t                   active_fix_valid_q;
-  fix_mask_t                   active_leader_q;
-  word_addr_t [MAX_PARITY-1:0] active_word_q;
-  lane_t      [MAX_PARITY-1:0] active_lane_q;
-  symbols_t                    active_value_q;
-  positions_t                  active_pos_q;
-  symbols_t                    active_multiplier_q;
-  logic       [   COUNT_W-1:0] active_corrected_q;
-  logic                        active_last;
+  logic                         active_q;
+  slot_t                        slot_q;
+  slot_t                        last_slot_q;
+  cw_kind_e                     active_kind_q;
+  logic        [   INDEX_W-1:0] active_index_q;
+  logic                         active_accept_q;
+  logic        [   COUNT_W-1:0] active_erasures_q;
+  logic                         active_raw_q;
+  logic        [  BUF_ID_W-1:0] active_buffer_q;
+  fix_mask_t                    active_fix_valid_q;
+  fix_mask_t                    active_leader_q;
+  word_addr_t  [MAX_PARITY-1:0] active_word_q;
+  lane_t       [MAX_PARITY-1:0] active_lane_q;
+  symbols_t                     active_value_q;
+  check_bits_t [MAX_PARITY-1:0] active_fix_check_q;
+  positions_t                   active_pos_q;
+  symbols_t                     active_multiplier_q;
+  logic        [   COUNT_W-1:0] active_corrected_q;
+  logic                         active_last;
 
   assign active_last = active_q && slot_q == last_slot_q;
 
@@ -309,6 +334,7 @@ module dnd_corrector #(
       active_word_q       <= s2_word;
       active_lane_q       <= s2_lane;
       active_value_q      <= s2_value_q;
+      active_fix_check_q  <= s2_fix_check;
       active_pos_q        <= s2_pos_q;
       active_multiplier_q <= s2_multiplier;
       active_corrected_q  <= s2_corrected_q;
@@ -359,18 +385,75 @@ module dnd_corrector #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    mask_q <= mask_next;
+  // Merge the check bits of the same fixes, which the linear code allows
+  check_bits_t mask_check_next;
+  check_bits_t mask_check_q;
+
+  always_comb begin
+    mask_check_next = '0;
+    for (int fix = 0; fix < MAX_PARITY; fix++) begin
+      if (active_fix_valid_q[fix] && active_word_q[fix] == active_word_q[mask_fix]) begin
+        mask_check_next = mask_check_next ^ active_fix_check_q[fix];
+      end
+    end
   end
 
-  // Take the write data straight from the registered read data to keep two cycles per fix
+  always_ff @(posedge clk_i) begin
+    mask_q       <= mask_next;
+    mask_check_q <= mask_check_next;
+  end
+
+  // Check the word as read
+  logic        [BUF_WORD_W-1:0] read_data;
+  check_bits_t                  read_check;
+  logic                         read_corrected;
+  logic                         read_uncorrectable;
+  check_bits_t                  write_check;
+
+  dnd_secded_check u_check (
+      .word_i         (buf_rdata_i),
+      .data_o         (read_data),
+      .check_o        (read_check),
+      .corrected_o    (read_corrected),
+      .uncorrectable_o(read_uncorrectable)
+  );
+
+  // Poison an uncorrectable word so that every later read finds it uncorrectable again
+  assign write_check = read_check ^ mask_check_q ^ (read_uncorrectable ? BUF_POISON : '0);
+
+  // Check and fix the registered read data in the write cycle itself to keep two cycles per fix
   always_comb begin
     buf_valid_o = active_q && active_leader_q[access_fix] && !(access_write && active_raw_q);
     buf_o = '0;
     buf_o.buffer = active_buffer_q;
     buf_o.write = access_write;
     buf_o.addr = active_word_q[access_fix];
-    buf_o.data = access_write ? buf_rdata_i ^ mask_q : '0;
+    buf_o.data = access_write ? {write_check, read_data ^ mask_q} : '0;
+  end
+
+  // Count the checked reads of the codeword, raw mode included
+  logic               read_returned;
+  logic [COUNT_W-1:0] memory_corrected_q;
+  logic [COUNT_W-1:0] memory_uncorrectable_q;
+  logic [COUNT_W-1:0] memory_corrected_next;
+  logic [COUNT_W-1:0] memory_uncorrectable_next;
+
+  assign read_returned = active_q && access_write && active_leader_q[access_fix];
+  assign memory_corrected_next = memory_corrected_q + COUNT_W'(read_returned && read_corrected);
+  assign memory_uncorrectable_next = memory_uncorrectable_q
+                                     + COUNT_W'(read_returned && read_uncorrectable);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      memory_corrected_q     <= '0;
+      memory_uncorrectable_q <= '0;
+    end else if (s2_valid_q) begin
+      memory_corrected_q     <= '0;
+      memory_uncorrectable_q <= '0;
+    end else begin
+      memory_corrected_q     <= memory_corrected_next;
+      memory_uncorrectable_q <= memory_uncorrectable_next;
+    end
   end
 
   // Read a cross entry on every even slot and write it back two cycles later
@@ -469,11 +552,13 @@ module dnd_corrector #(
 
   always_ff @(posedge clk_i) begin
     if (active_last) begin
-      done_o.kind              <= active_kind_q;
-      done_o.index             <= active_index_q;
-      done_o.accept            <= active_accept_q;
-      done_o.erasure_count     <= active_erasures_q;
-      done_o.symbols_corrected <= active_corrected_q;
+      done_o.kind                 <= active_kind_q;
+      done_o.index                <= active_index_q;
+      done_o.accept               <= active_accept_q;
+      done_o.erasure_count        <= active_erasures_q;
+      done_o.symbols_corrected    <= active_corrected_q;
+      done_o.memory_corrected     <= memory_corrected_next;
+      done_o.memory_uncorrectable <= memory_uncorrectable_next;
     end
   end
 
@@ -596,6 +681,20 @@ module dnd_corrector #(
 
   a_ready_low_in_reset :
   assert property (@(posedge clk_i) in_reset |-> !result_ready_o);
+
+  a_write_two_cycles_after_read :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    buf_valid_o && buf_o.write |->
+      $past(buf_valid_o && !buf_o.write, 2) && $past(buf_o.addr, 2) == buf_o.addr);
+
+  a_no_write_in_raw_mode :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    buf_valid_o && buf_o.write |-> !active_raw_q);
+
+  a_memory_counts_within_reads :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    active_last |->
+      int'(memory_corrected_next) + int'(memory_uncorrectable_next) <= $countones(active_leader_q));
   // verilog_format: on
 `endif
 

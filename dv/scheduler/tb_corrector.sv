@@ -3,6 +3,7 @@
 module tb_corrector;
 
   import dnd_pkg::*;
+  import tb_buffer_code_pkg::*;
 
   localparam build_t BUILD = BUILD_DEFAULT;
   localparam int ROWS = BUILD.rows;
@@ -31,7 +32,7 @@ module tb_corrector;
   result_t               result;
   logic                  buf_valid;
   buf_access_t           buf_access;
-  logic [BUF_WORD_W-1:0] buf_rdata;
+  logic [BUF_CODE_W-1:0] buf_rdata;
   logic                  col_rd_valid;
   logic [INDEX_W-1:0]    col_rd_index;
   syndromes_t            col_rd_data;
@@ -79,9 +80,10 @@ module tb_corrector;
   );
 
   // Buffer model, read data two cycles after the request
-  logic [BUF_WORD_W-1:0] memory[WORDS];
-  logic [BUF_WORD_W-1:0] read_stage;
+  logic [BUF_CODE_W-1:0] memory[WORDS];
+  logic [BUF_CODE_W-1:0] read_stage;
   int                    buffer_writes = 0;
+  int                    buffer_reads = 0;
   int                    wrong_buffer = 0;
 
   always @(posedge clk) begin
@@ -92,9 +94,34 @@ module tb_corrector;
         buffer_writes <= buffer_writes + 1;
       end else begin
         read_stage <= memory[buf_access.addr];
+        buffer_reads <= buffer_reads + 1;
       end
     end
     buf_rdata <= read_stage;
+  end
+
+  // Every write must follow the read of its word by two cycles, and in corrected mode every read
+  // must be written back then
+  logic                  read_valid_d1 = 1'b0;
+  logic                  read_valid_d2 = 1'b0;
+  logic [BUF_ADDR_W-1:0] read_addr_d1;
+  logic [BUF_ADDR_W-1:0] read_addr_d2;
+  int                    slot_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (buf_valid && buf_access.write && !(read_valid_d2 && read_addr_d2 == buf_access.addr)) begin
+        slot_errors++;
+      end
+      if (read_valid_d2 && !raw_mode
+          && !(buf_valid && buf_access.write && buf_access.addr == read_addr_d2)) begin
+        slot_errors++;
+      end
+    end
+    read_valid_d1 <= rst_n && buf_valid && !buf_access.write;
+    read_addr_d1  <= buf_access.addr;
+    read_valid_d2 <= read_valid_d1;
+    read_addr_d2  <= read_addr_d1;
   end
 
   // Store model, a read of the entry being written returns the old data
@@ -130,9 +157,11 @@ module tb_corrector;
     return exp_table[log_table[a]+log_table[b]];
   endfunction
 
-  // Reference state
+  // Reference state, the buffer as stored words with their check bits
   matrix_t    logical;
-  matrix_t    stored;
+  code_word_t expect_memory[WORDS];
+  int         expect_corrected[MAX_DIM];
+  int         expect_uncorrectable[MAX_DIM];
   syndromes_t expect_col[COLS];
   syndromes_t expect_row[ROWS];
   int         passed = 0;
@@ -161,9 +190,13 @@ module tb_corrector;
     return syndromes;
   endfunction
 
-  function automatic byte unsigned memory_byte(int row, int col);
-    int address = row * COLS + col;
-    return memory[address/WORD_BYTES][(address%WORD_BYTES)*8+:8];
+  function automatic int word_of(int row, int col);
+    return (row * COLS + col) / WORD_BYTES;
+  endfunction
+
+  // Stored bit of bit_index in the byte at row, col
+  function automatic int code_bit_of(int row, int col, int bit_index);
+    return ((row * COLS + col) % WORD_BYTES) * 8 + bit_index;
   endfunction
 
   task automatic check(bit condition, string what);
@@ -279,6 +312,11 @@ module tb_corrector;
     bit touched[256] = '{default: 0};
     cw_kind_e kind = results[0].kind;
     int write_count = buffer_writes;
+    int read_count = buffer_reads;
+    int slot_errors_before = slot_errors;
+    int expect_reads = 0;
+    int pass_corrected = 0;
+    int pass_uncorrectable = 0;
     int spacing_errors = 0;
     int latency_errors = 0;
 
@@ -294,16 +332,44 @@ module tb_corrector;
     end
     foreach (results[entry]) begin
       result_t value = results[entry];
-      expected_done.push_back(done_of(value));
+      cw_done_t expect_value = done_of(value);
+      int words[$];
+      logic [BUF_WORD_W-1:0] masks[$];
       if (value.accept) begin
         touched[value.index] = 1'b1;
         for (int fix = 0; fix < int'(value.fix_count); fix++) begin
           int row = kind == CW_ROW ? int'(value.index) : int'(value.fix_pos[fix]);
           int col = kind == CW_ROW ? int'(value.fix_pos[fix]) : int'(value.index);
+          int found[$] = words.find_first_index(item) with (item == word_of(row, col));
           logical[row][col] ^= value.fix_value[fix];
-          if (!raw) stored[row][col] ^= value.fix_value[fix];
+          if (found.size() == 0) begin
+            words.push_back(word_of(row, col));
+            masks.push_back('0);
+            found.push_back(words.size() - 1);
+          end
+          masks[found[0]][code_bit_of(row, col, 0)+:8] ^= value.fix_value[fix];
         end
       end
+
+      // Read each word once, count what the code finds and write back unless raw
+      foreach (words[entry_word]) begin
+        code_word_t word = expect_memory[words[entry_word]];
+        outcome_e outcome;
+        outcome = decode(word);
+        if (outcome == WORD_CORRECTED) expect_value.memory_corrected++;
+        if (outcome == WORD_UNCORRECTABLE) expect_value.memory_uncorrectable++;
+        if (!raw) begin
+          word = encode(word[BUF_WORD_W-1:0] ^ masks[entry_word]);
+          if (outcome == WORD_UNCORRECTABLE) word[BUF_CODE_W-1:BUF_WORD_W] ^= POISON;
+          expect_memory[words[entry_word]] = word;
+        end
+      end
+      expect_reads += words.size();
+      pass_corrected += int'(expect_value.memory_corrected);
+      pass_uncorrectable += int'(expect_value.memory_uncorrectable);
+      expect_corrected[value.index] = int'(expect_value.memory_corrected);
+      expect_uncorrectable[value.index] = int'(expect_value.memory_uncorrectable);
+      expected_done.push_back(expect_value);
     end
 
     // Drive
@@ -326,7 +392,7 @@ module tb_corrector;
     begin
       automatic int row_errors = 0;
       automatic int col_errors = 0;
-      automatic int byte_errors = 0;
+      automatic int word_errors = 0;
       for (int row = 0; row < ROWS; row++) begin
         if (row_store[row] != expect_row[row]) begin
           if (row_errors == 0) begin
@@ -337,16 +403,26 @@ module tb_corrector;
         end
       end
       for (int col = 0; col < COLS; col++) if (col_store[col] != expect_col[col]) col_errors++;
-      for (int row = 0; row < ROWS; row++) begin
-        for (int col = 0; col < COLS; col++) begin
-          if (memory_byte(row, col) != stored[row][col]) byte_errors++;
+      for (int word = 0; word < WORDS; word++) begin
+        if (memory[word] !== expect_memory[word]) begin
+          if (word_errors == 0) begin
+            $display("%s: word %0d holds %h, expected %h", name, word, memory[word],
+                     expect_memory[word]);
+          end
+          word_errors++;
         end
       end
       check(row_errors == 0, $sformatf("%s: %0d row syndrome entries differ", name, row_errors));
       check(col_errors == 0, $sformatf("%s: %0d column syndrome entries differ", name,
                                        col_errors));
-      check(byte_errors == 0, $sformatf("%s: %0d buffer bytes differ", name, byte_errors));
+      check(word_errors == 0, $sformatf("%s: %0d buffer words differ", name, word_errors));
       if (raw) check(buffer_writes == write_count, $sformatf("%s: buffer written in raw mode", name));
+      check(buffer_reads - read_count == expect_reads,
+            $sformatf("%s: %0d buffer reads, expected %0d", name, buffer_reads - read_count,
+                      expect_reads));
+      check(slot_errors == slot_errors_before,
+            $sformatf("%s: %0d writes off the slot two cycles after their read", name,
+                      slot_errors - slot_errors_before));
       check(expected_done.size() == 0, $sformatf("%s: %0d codewords not done", name,
                                                  expected_done.size()));
     end
@@ -366,15 +442,51 @@ module tb_corrector;
                                          spacing_errors));
     check(latency_errors == 0, $sformatf("%s: %0d codewords with another latency", name,
                                          latency_errors));
-    $display("%s: %0d codewords, latency %0d cycles, %0d passed, %0d failed so far", name,
-             results.size(), done_cycles.size() > 0 ? done_cycles[0] - accept_cycles[0] : 0,
-             passed, failed);
+    $display("%s: %0d codewords, latency %0d cycles, %0d reads, %0d corrected, %0d uncorrectable",
+             name, results.size(), done_cycles.size() > 0 ? done_cycles[0] - accept_cycles[0] : 0,
+             expect_reads, pass_corrected, pass_uncorrectable);
+    $display("%s: %0d passed, %0d failed so far", name, passed, failed);
   endtask
 
   // Forwarding events seen inside the corrector
   int forwards = 0;
 
   always @(posedge clk) if (rst_n && dut.forward_q) forwards++;
+
+  // Flip stored bits between passes, in the model of the buffer and in the reference
+  task automatic flip(int word, int code_bit);
+    memory[word][code_bit] = ~memory[word][code_bit];
+    expect_memory[word][code_bit] = ~expect_memory[word][code_bit];
+  endtask
+
+  // Flip one or two bits in words that the code finds intact, so no word ever holds three
+  task automatic flip_random_words(int count);
+    int flipped = 0;
+    while (flipped < count) begin
+      int word = $urandom_range(0, WORDS - 1);
+      int first = $urandom_range(0, BUF_CODE_W - 1);
+      int second = $urandom_range(0, BUF_CODE_W - 1);
+      if (syndrome(expect_memory[word]) == '0) begin
+        flip(word, first);
+        if (second != first && $urandom_range(0, 1) == 1) flip(word, second);
+        flipped++;
+      end
+    end
+  endtask
+
+  // Check what the code finds in a word after a pass
+  task automatic check_word(string name, int word, check_t expect_syndrome);
+    check(syndrome(memory[word]) == expect_syndrome,
+          $sformatf("%s: word %0d has syndrome %h, expected %h", name, word, syndrome(memory[word]),
+                    expect_syndrome));
+  endtask
+
+  task automatic check_counts(string name, int index, int corrected, int uncorrectable);
+    check(expect_corrected[index] == corrected && expect_uncorrectable[index] == uncorrectable,
+          $sformatf("%s: codeword %0d counts %0d corrected and %0d uncorrectable reads, expected %0d and %0d",
+                    name, index, expect_corrected[index], expect_uncorrectable[index], corrected,
+                    uncorrectable));
+  endtask
 
   // Watchdog
   initial begin
@@ -394,6 +506,17 @@ module tb_corrector;
     result_valid = 1'b0;
     result = '0;
 
+    // Check the testbench code against the columns that the code's description lists
+    $display("checking the testbench code");
+    build_columns();
+    check(columns[0] == 9'd7 && columns[1] == 9'd11 && columns[2] == 9'd13 && columns[3] == 9'd14
+          && columns[4] == 9'd19, "first weight-3 columns");
+    check(columns[83] == 9'd448 && columns[84] == 9'd31 && columns[85] == 9'd47
+          && columns[86] == 9'd55, "last weight-3 and first weight-5 columns");
+    check(columns[128] == 9'd1 && columns[136] == 9'd256, "check bit columns");
+    check(syndrome(encode(128'h0123_4567_89ab_cdef_fedc_ba98_7654_3210)) == '0,
+          "syndrome of an encoded word");
+
     // Random block, buffer and syndromes that match it
     $display("loading a random block");
     for (int row = 0; row < ROWS; row++) begin
@@ -401,13 +524,15 @@ module tb_corrector;
         logical[row][col] = byte'($urandom_range(0, 255));
       end
     end
-    stored = logical;
-    for (int word = 0; word < WORDS; word++) memory[word] = '0;
+    for (int word = 0; word < WORDS; word++) expect_memory[word] = '0;
     for (int row = 0; row < ROWS; row++) begin
       for (int col = 0; col < COLS; col++) begin
-        automatic int address = row * COLS + col;
-        memory[address/WORD_BYTES][(address%WORD_BYTES)*8+:8] = stored[row][col];
+        expect_memory[word_of(row, col)][code_bit_of(row, col, 0)+:8] = logical[row][col];
       end
+    end
+    for (int word = 0; word < WORDS; word++) begin
+      expect_memory[word] = encode(expect_memory[word][BUF_WORD_W-1:0]);
+      memory[word] = expect_memory[word];
     end
     for (int row = 0; row < ROWS; row++) begin
       expect_row[row] = row_syndromes(row);
@@ -462,25 +587,155 @@ module tb_corrector;
       check(forwards > forwards_before, "column pass: no forwarded cross update");
     end
 
+    // Row pass over words with single and double flips, at a row boundary and two fixes in one word
+    begin
+      automatic string name = "row pass with flipped words";
+      automatic int two_fixes = word_of(10, 64);
+      automatic int check_flip = word_of(11, 100);
+      automatic int data_pair = word_of(12, 100);
+      automatic int mixed_pair = word_of(13, 100);
+      automatic int check_pair = word_of(14, 100);
+      automatic int second_fix = word_of(15, 40);
+      automatic int boundary_single = word_of(20, COLS - 1);
+      automatic int boundary_double = word_of(22, COLS - 1);
+      automatic int failed_row = word_of(30, 100);
+      automatic int no_fix_row = word_of(31, 100);
+      automatic code_word_t failed_before;
+      automatic code_word_t no_fix_before;
+      check(word_of(10, 65) == two_fixes && word_of(21, 0) == boundary_single
+            && word_of(23, 0) == boundary_double, "flip words chosen as shared");
+      flip(two_fixes, code_bit_of(10, 64, 3));
+      flip(check_flip, BUF_WORD_W + 5);
+      flip(data_pair, code_bit_of(12, 100, 0));
+      flip(data_pair, 77);
+      flip(mixed_pair, 5);
+      flip(mixed_pair, BUF_WORD_W + 2);
+      flip(check_pair, BUF_WORD_W);
+      flip(check_pair, BUF_CODE_W - 1);
+      flip(second_fix, code_bit_of(15, 40, 6));
+      flip(boundary_single, code_bit_of(21, 0, 1));
+      flip(boundary_double, code_bit_of(22, COLS - 1, 2));
+      flip(boundary_double, code_bit_of(23, 0, 7));
+      flip(failed_row, code_bit_of(30, 100, 4));
+      flip(no_fix_row, BUF_WORD_W + 8);
+      failed_before = memory[failed_row];
+      no_fix_before = memory[no_fix_row];
+      results.delete();
+      for (int row = 0; row < ROWS; row++) begin
+        case (row)
+          10: results.push_back(make_result(CW_ROW, row, 1'b1, '{64, 65}));
+          11, 12, 13, 14: results.push_back(make_result(CW_ROW, row, 1'b1, '{100}));
+          15: results.push_back(make_result(CW_ROW, row, 1'b1, '{40, 100}));
+          20, 22: results.push_back(make_result(CW_ROW, row, 1'b1, '{90, COLS - 1}));
+          21, 23: results.push_back(make_result(CW_ROW, row, 1'b1, '{0, 90}));
+          30: results.push_back(make_result(CW_ROW, row, 1'b0, '{}));
+          31: results.push_back(make_result(CW_ROW, row, 1'b1, '{}));
+          default: results.push_back(random_result(CW_ROW, row));
+        endcase
+      end
+      run_pass(name, 1'b0, 0, results);
+      check_counts(name, 10, 1, 0);
+      check_counts(name, 11, 1, 0);
+      check_counts(name, 12, 0, 1);
+      check_counts(name, 13, 0, 1);
+      check_counts(name, 14, 0, 1);
+      check_counts(name, 15, 1, 0);
+      check_counts(name, 20, 1, 0);
+      check_counts(name, 21, 0, 0);
+      check_counts(name, 22, 0, 1);
+      check_counts(name, 23, 0, 1);
+      check_counts(name, 30, 0, 0);
+      check_counts(name, 31, 0, 0);
+      check_word(name, two_fixes, '0);
+      check_word(name, check_flip, '0);
+      check_word(name, data_pair, POISON);
+      check_word(name, mixed_pair, POISON);
+      check_word(name, check_pair, POISON);
+      check_word(name, second_fix, '0);
+      check_word(name, boundary_single, '0);
+      check_word(name, boundary_double, POISON);
+      check(memory[failed_row] == failed_before && memory[no_fix_row] == no_fix_before,
+            $sformatf("%s: a word without a read was written", name));
+    end
+
+    // Raw row pass over flipped words, where every read of a flipped word counts
+    begin
+      automatic string name = "raw row pass with flipped words";
+      automatic int single = word_of(40, 100);
+      automatic int pair = word_of(41, 100);
+      automatic int boundary = word_of(42, COLS - 1);
+      automatic code_word_t single_before;
+      automatic code_word_t pair_before;
+      automatic code_word_t boundary_before;
+      check(word_of(43, 0) == boundary, "raw flip word chosen as shared");
+      flip(single, code_bit_of(40, 100, 5));
+      flip(pair, code_bit_of(41, 100, 1));
+      flip(pair, BUF_WORD_W + 4);
+      flip(boundary, code_bit_of(42, COLS - 1, 0));
+      single_before = memory[single];
+      pair_before = memory[pair];
+      boundary_before = memory[boundary];
+      results.delete();
+      for (int row = 0; row < ROWS; row++) begin
+        case (row)
+          40, 41: results.push_back(make_result(CW_ROW, row, 1'b1, '{100, 101}));
+          42: results.push_back(make_result(CW_ROW, row, 1'b1, '{COLS - 1}));
+          43: results.push_back(make_result(CW_ROW, row, 1'b1, '{0}));
+          default: results.push_back(random_result(CW_ROW, row));
+        endcase
+      end
+      run_pass(name, 1'b1, 0, results);
+      check_counts(name, 40, 1, 0);
+      check_counts(name, 41, 0, 1);
+      check_counts(name, 42, 1, 0);
+      check_counts(name, 43, 1, 0);
+      check(memory[single] == single_before && memory[pair] == pair_before
+            && memory[boundary] == boundary_before, $sformatf("%s: a flipped word changed", name));
+    end
+
+    // Column pass over a single and a double flip
+    begin
+      automatic string name = "column pass with flipped words";
+      automatic int single = word_of(60, 50);
+      automatic int pair = word_of(120, 50);
+      flip(single, code_bit_of(60, 50, 2));
+      flip(pair, code_bit_of(120, 50, 3));
+      flip(pair, code_bit_of(120, 50, 4));
+      results.delete();
+      for (int col = 0; col < COLS; col++) begin
+        if (col == 50) results.push_back(make_result(CW_COL, col, 1'b1, '{10, 60, 120}));
+        else results.push_back(random_result(CW_COL, col));
+      end
+      run_pass(name, 1'b0, 0, results);
+      check_counts(name, 50, 1, 1);
+      check_word(name, single, '0);
+      check_word(name, pair, POISON);
+    end
+
     // Raw mode row pass
+    flip_random_words(40);
     results.delete();
     for (int row = 0; row < ROWS; row++) results.push_back(random_result(CW_ROW, row));
     run_pass("raw row pass", 1'b1, 0, results);
 
     // Raw mode column pass
+    flip_random_words(40);
     results.delete();
     for (int col = 0; col < COLS; col++) results.push_back(random_result(CW_COL, col));
     run_pass("raw column pass", 1'b1, 0, results);
 
     // Passes with gaps between results
+    flip_random_words(40);
     results.delete();
     for (int row = 0; row < ROWS; row++) results.push_back(random_result(CW_ROW, row));
     run_pass("row pass with gaps", 1'b0, 40, results);
+    flip_random_words(40);
     results.delete();
     for (int col = 0; col < COLS; col++) results.push_back(random_result(CW_COL, col));
     run_pass("column pass with gaps", 1'b0, 40, results);
 
     check(wrong_buffer == 0, "accesses named another buffer");
+    check(slot_errors == 0, $sformatf("%0d writes off their slot", slot_errors));
     $display("%0d forwarded cross updates", forwards);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
