@@ -375,6 +375,8 @@ module dnd_pass_scheduler #(
   end
 
   // Capture the hand-off and add up the statistics
+  memory_counts_t memory_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       passes_q   <= PASS_W'(1);
@@ -383,6 +385,7 @@ module dnd_pass_scheduler #(
       raw_q      <= 1'b0;
       symbols_q  <= '0;
       erasures_q <= '0;
+      memory_q   <= '0;
     end else if (state_q == SCHED_IDLE && start) begin
       passes_q   <= passes;
       buffer_q   <= handoff_i.buffer;
@@ -390,9 +393,12 @@ module dnd_pass_scheduler #(
       raw_q      <= handoff_i.raw_mode;
       symbols_q  <= handoff_i.symbols_corrected;
       erasures_q <= handoff_i.erasures_used;
+      memory_q   <= '0;
     end else if (state_q == SCHED_PASS && done_valid_i) begin
-      symbols_q  <= symbols_q + STAT_W'(done_i.symbols_corrected);
-      erasures_q <= erasures_q + STAT_W'(done_i.erasure_count);
+      symbols_q              <= symbols_q + STAT_W'(done_i.symbols_corrected);
+      erasures_q             <= erasures_q + STAT_W'(done_i.erasure_count);
+      memory_q.corrected     <= memory_q.corrected + STAT_W'(done_i.memory_corrected);
+      memory_q.uncorrectable <= memory_q.uncorrectable + STAT_W'(done_i.memory_uncorrectable);
     end
   end
 
@@ -520,6 +526,7 @@ module dnd_pass_scheduler #(
     completion_o.stats.cols_uncorrectable     = STAT_W'(col_total_q);
     completion_o.stats.symbols_corrected      = symbols_q;
     completion_o.stats.erasures_used          = erasures_q;
+    completion_o.memory                       = memory_q;
     completion_o.rows_received                = rows_received_q;
     completion_o.over_length                  = over_length_q;
     completion_o.lost_rows                    = lost_rows_q;
@@ -638,6 +645,12 @@ module dnd_pass_scheduler #(
     completion_valid_o && lost_at_settle |->
       (completion_o.col_failed & COL_MASK) == COL_MASK
       && int'(completion_o.stats.cols_uncorrectable) == BUILD.cols);
+
+  a_memory_counts_no_wrap :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    state_q == SCHED_PASS && done_valid_i |->
+      int'(memory_q.corrected) + int'(done_i.memory_corrected) < 2 ** STAT_W
+      && int'(memory_q.uncorrectable) + int'(done_i.memory_uncorrectable) < 2 ** STAT_W);
   // verilog_format: on
 `endif
 

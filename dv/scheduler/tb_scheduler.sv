@@ -3,6 +3,7 @@
 module tb_scheduler;
 
   import dnd_pkg::*;
+  import tb_buffer_code_pkg::*;
 
   parameter int CHIEN_LANES = 8;
   parameter int BLOCKS = 32;
@@ -101,7 +102,7 @@ module tb_scheduler;
   result_t               result;
   logic                  buf_valid;
   buf_access_t           buf_access;
-  logic [BUF_WORD_W-1:0] buf_rdata;
+  logic [BUF_CODE_W-1:0] buf_rdata;
   logic                  corr_col_rd_valid;
   logic [INDEX_W-1:0]    corr_col_rd_index;
   syndromes_t            corr_col_rd_data;
@@ -213,8 +214,8 @@ module tb_scheduler;
   endtask
 
   // Buffer model, read data two cycles after the request
-  logic [BUF_WORD_W-1:0] memory[WORDS];
-  logic [BUF_WORD_W-1:0] read_stage;
+  logic [BUF_CODE_W-1:0] memory[WORDS];
+  logic [BUF_CODE_W-1:0] read_stage;
   logic [BUF_ID_W-1:0]   expect_buffer = '0;
   int                    buffer_faults = 0;
 
@@ -225,6 +226,22 @@ module tb_scheduler;
       else read_stage <= memory[buf_access.addr];
     end
     buf_rdata <= read_stage;
+  end
+
+  // Classify every corrector read with the testbench code
+  int block_corrected = 0;
+  int block_uncorrectable = 0;
+  int total_corrected = 0;
+  int total_uncorrectable = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && buf_valid && !buf_access.write) begin
+      automatic code_word_t word = memory[buf_access.addr];
+      automatic outcome_e outcome;
+      outcome = decode(word);
+      if (outcome == WORD_CORRECTED) block_corrected++;
+      if (outcome == WORD_UNCORRECTABLE) block_uncorrectable++;
+    end
   end
 
   // Store model of the decoding bank, a read of the entry being written returns the old data
@@ -354,6 +371,20 @@ module tb_scheduler;
                                                                                            col));
       end
     end
+
+    // Store check bits, one flipped in a quarter of the words and two in a sixteenth, which
+    // leaves every data byte as the model has it
+    for (int word = 0; word < WORDS; word++) begin
+      automatic int draw = $urandom_range(0, 15);
+      automatic int first = BUF_WORD_W + $urandom_range(0, BUF_CHECK_W - 1);
+      automatic int second = BUF_WORD_W + (first - BUF_WORD_W + $urandom_range(1, BUF_CHECK_W - 1))
+                             % BUF_CHECK_W;
+      memory[word] = encode(memory[word][BUF_WORD_W-1:0]);
+      if (draw <= 4) memory[word][first] = ~memory[word][first];
+      if (draw == 4) memory[word][second] = ~memory[word][second];
+    end
+    block_corrected = 0;
+    block_uncorrectable = 0;
     row_nonzero = '0;
     col_nonzero = '0;
     row_lost = '0;
@@ -480,6 +511,13 @@ module tb_scheduler;
     check(int'(seen.stats.erasures_used) == sched_ref_final_stat(4),
           $sformatf("%s: erasures used %0d, expected %0d", name, seen.stats.erasures_used,
                     sched_ref_final_stat(4)));
+    check(int'(seen.memory.corrected) == block_corrected
+          && int'(seen.memory.uncorrectable) == block_uncorrectable,
+          $sformatf("%s: memory counts %0d corrected and %0d uncorrectable, reads found %0d and %0d",
+                    name, seen.memory.corrected, seen.memory.uncorrectable, block_corrected,
+                    block_uncorrectable));
+    total_corrected += block_corrected;
+    total_uncorrectable += block_uncorrectable;
     check(int'(seen.rows_received) == sched_ref_rows_received()
           && seen.lost_rows == (sched_ref_any_lost() != 0) && !seen.over_length,
           $sformatf("%s: hand-off fields", name));
@@ -517,6 +555,8 @@ module tb_scheduler;
              name, longint'(cycle) - handoff_cycle + D0,
              ready_cycle < 0 ? 0 : int'(longint'(cycle) - ready_cycle),
              seen.stats.rows_uncorrectable, seen.stats.cols_uncorrectable);
+    $display("%s: %0d corrected and %0d uncorrectable buffer reads", name, block_corrected,
+             block_uncorrectable);
     if (block_raw) begin
       automatic int marked_rows = $countones(seen.row_failed);
       automatic int marked_cols = $countones(seen.col_failed);
@@ -673,6 +713,9 @@ module tb_scheduler;
     check(first_returned == first_offered, $sformatf("%0d pass-1 rows offered, %0d returned",
                                                      first_offered, first_returned));
     $display("%0d raw blocks with bitmaps beyond the final flags", raw_marked_blocks);
+    $display("%0d corrected and %0d uncorrectable buffer reads", total_corrected,
+             total_uncorrectable);
+    check(total_corrected > 0 && total_uncorrectable > 0, "no flipped word was read");
     for (int passes = 1; passes <= MAX_PASSES; passes++) begin
       if (worst_margin[passes] < (1 << 30)) begin
         $display("worst completion margin with %0d passes: %0d cycles", passes,
