@@ -14,7 +14,7 @@ module dnd_formal_bound_bmc (
     input dnd_pkg::bitmap_t                              row_lost_i,
     input logic                                          first_job_valid_i,
     input dnd_pkg::job_t                                 first_job_i,
-    input logic                [dnd_pkg::BUF_WORD_W-1:0] buf_rdata_i,
+    input logic                [dnd_pkg::BUF_CODE_W-1:0] buf_rdata_i,
     input dnd_pkg::syndromes_t                           corr_col_rd_data_i,
     input dnd_pkg::syndromes_t                           corr_row_rd_syndrome_i
 );

@@ -7,7 +7,7 @@ module dnd_formal_corrector_dut (
     input  logic                                          raw_mode_i,
     input  logic                                          result_valid_i,
     input  dnd_pkg::result_t                              result_i,
-    input  logic                [dnd_pkg::BUF_WORD_W-1:0] buf_rdata_i,
+    input  logic                [dnd_pkg::BUF_CODE_W-1:0] buf_rdata_i,
     input  dnd_pkg::syndromes_t                           col_rd_data_i,
     input  dnd_pkg::syndromes_t                           row_rd_syndrome_i,
     output logic                                          result_ready_o,
