@@ -24,7 +24,7 @@ module dnd_dma #(
     // Buffer reads and release
     output logic buf_valid_o,
     output buf_access_t buf_o,
-    input logic [dnd_pkg::BUF_WORD_W-1:0] buf_rdata_i,  // 2 cycles after a read
+    input logic [dnd_pkg::BUF_CODE_W-1:0] buf_rdata_i,  // 2 cycles after a read
     output logic drain_done_o,
     output logic [dnd_pkg::BUF_ID_W-1:0] drain_buffer_o,
     // AXI4 write master
@@ -43,7 +43,10 @@ module dnd_dma #(
     // Each record as it is issued, for the statistics
     output logic record_valid_o,
     output record_t record_o,
-    output dnd_pkg::dma_events_t events_o
+    output dnd_pkg::dma_events_t events_o,
+    // Memory counts of each block that the output is done with
+    output logic memory_valid_o,
+    output dnd_pkg::memory_counts_t memory_o
 );
 
   import dnd_pkg::*;
@@ -66,74 +69,78 @@ module dnd_dma #(
     STATE_RECORD = 3'd5
   } state_e;
 
-  state_e                                  state_q;
-  state_e                                  state_d;
-  logic                                    head_valid;
+  state_e                                    state_q;
+  state_e                                    state_d;
+  logic                                      head_valid;
   // The bank and pass policies of a block, and the completion's own tags, are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  block_ctx_t                              head;
-  completion_t                             head_completion;
+  block_ctx_t                                head;
+  completion_t                               head_completion;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    head_fill_dropped;
-  logic                                    head_dropped;
-  logic                                    head_has_buffer;
-  drop_reason_e                            head_reason;
-  logic                                    overflow;
-  logic                                    finish;
-  logic                                    discard;
-  logic                                    ring_switch;
-  logic                                    ring_advance;
-  logic                                    data_start;
-  logic                                    record_start;
-  ring_cfg_t                               current_ring;
-  logic         [                    15:0] current_producer;
-  logic         [                    15:0] current_consumer_next;
-  logic         [          AXI_ADDR_W-1:0] current_slot;
-  logic                                    head_stream_built;
-  logic                                    ring_changed_q;
-  logic                                    head_change_q;
-  logic                                    head_epoch_q;
-  logic                                    ring_reach;
-  logic         [         MAX_STREAMS-1:0] stream_select_q;
-  ring_cfg_t                               service_ring_q;
-  logic         [                    15:0] service_producer_q;
-  logic         [                    15:0] service_consumer_q;
-  logic         [          AXI_ADDR_W-1:0] service_slot_q;
-  logic                                    wraps;
-  logic         [                    15:0] next_producer;
-  logic                                    ring_full;
-  logic         [                    15:0] next_producer_q;
-  logic                                    wraps_q;
-  logic         [               LOW_W-1:0] next_low_q;
-  logic                                    next_carry_q;
-  logic         [          AXI_ADDR_W-1:0] next_slot;
-  logic         [               LOW_W-1:0] record_low_q;
-  logic                                    record_carry_q;
-  logic         [          AXI_ADDR_W-1:0] record_addr;
-  logic                                    switched_q;
-  time_t                                   drain_time_q;
-  logic                                    write_error_q;
-  record_t                                 record_d;
-  record_t                                 record_q;
-  logic                                    record_valid_q;
-  logic                                    drain_done_q;
-  logic         [            BUF_ID_W-1:0] drain_buffer_q;
-  dma_events_t                             events_q;
-  logic                                    word_valid;
-  logic                                    word_ready;
-  logic         [          BUF_WORD_W-1:0] word_data;
-  logic         [$clog2(WORD_BYTES+1)-1:0] word_count;
-  logic                                    word_last;
-  logic                                    beat_valid;
-  logic                                    beat_ready;
-  logic         [      AXI_DATA_WIDTH-1:0] beat_data;
-  logic         [    AXI_DATA_WIDTH/8-1:0] beat_strb;
-  logic                                    beat_last;
-  logic                                    data_done;
-  logic                                    data_error;
-  logic                                    record_done;
-  logic                                    write_error;
-  logic                                    fetch_busy;
+  logic                                      head_fill_dropped;
+  logic                                      head_dropped;
+  logic                                      head_has_buffer;
+  drop_reason_e                              head_reason;
+  logic                                      overflow;
+  logic                                      finish;
+  logic                                      discard;
+  logic                                      ring_switch;
+  logic                                      ring_advance;
+  logic                                      data_start;
+  logic                                      record_start;
+  ring_cfg_t                                 current_ring;
+  logic           [                    15:0] current_producer;
+  logic           [                    15:0] current_consumer_next;
+  logic           [          AXI_ADDR_W-1:0] current_slot;
+  logic                                      head_stream_built;
+  logic                                      ring_changed_q;
+  logic                                      head_change_q;
+  logic                                      head_epoch_q;
+  logic                                      ring_reach;
+  logic           [         MAX_STREAMS-1:0] stream_select_q;
+  ring_cfg_t                                 service_ring_q;
+  logic           [                    15:0] service_producer_q;
+  logic           [                    15:0] service_consumer_q;
+  logic           [          AXI_ADDR_W-1:0] service_slot_q;
+  logic                                      wraps;
+  logic           [                    15:0] next_producer;
+  logic                                      ring_full;
+  logic           [                    15:0] next_producer_q;
+  logic                                      wraps_q;
+  logic           [               LOW_W-1:0] next_low_q;
+  logic                                      next_carry_q;
+  logic           [          AXI_ADDR_W-1:0] next_slot;
+  logic           [               LOW_W-1:0] record_low_q;
+  logic                                      record_carry_q;
+  logic           [          AXI_ADDR_W-1:0] record_addr;
+  logic                                      switched_q;
+  time_t                                     drain_time_q;
+  logic                                      write_error_q;
+  record_t                                   record_d;
+  record_t                                   record_q;
+  logic                                      record_valid_q;
+  logic                                      drain_done_q;
+  logic           [            BUF_ID_W-1:0] drain_buffer_q;
+  dma_events_t                               events_q;
+  logic                                      word_valid;
+  logic                                      word_ready;
+  logic           [          BUF_WORD_W-1:0] word_data;
+  logic           [$clog2(WORD_BYTES+1)-1:0] word_count;
+  logic                                      word_last;
+  logic                                      beat_valid;
+  logic                                      beat_ready;
+  logic           [      AXI_DATA_WIDTH-1:0] beat_data;
+  logic           [    AXI_DATA_WIDTH/8-1:0] beat_strb;
+  logic                                      beat_last;
+  logic                                      data_done;
+  logic                                      data_error;
+  logic                                      record_done;
+  logic                                      write_error;
+  logic                                      fetch_busy;
+  memory_counts_t                            drain_memory;
+  memory_counts_t                            block_memory;
+  logic                                      memory_valid_q;
+  memory_counts_t                            memory_q;
 
   // Arrival queue and completions
   dnd_dma_queue #(
@@ -360,7 +367,8 @@ module dnd_dma #(
       .word_ready_i(word_ready),
       .word_data_o (word_data),
       .word_count_o(word_count),
-      .word_last_o (word_last)
+      .word_last_o (word_last),
+      .memory_o    (drain_memory)
   );
 
   dnd_dma_packer #(
@@ -407,6 +415,12 @@ module dnd_dma #(
       .axi_rsp_i     (axi_rsp_i)
   );
 
+  // Add the drain's reads to the corrector's
+  // Neither count can wrap, because a block makes far fewer than 65,536 buffer reads.
+  assign block_memory.corrected = head_completion.memory.corrected + drain_memory.corrected;
+  assign block_memory.uncorrectable = head_completion.memory.uncorrectable
+      + drain_memory.uncorrectable;
+
   // Assemble the record
   always_comb begin
     record_d                    = '0;
@@ -421,15 +435,17 @@ module dnd_dma #(
       record_d.flags.dropped     = 1'b1;
       record_d.flags.drop_reason = head_reason;
     end else begin
-      record_d.decode_time       = head_completion.decode_time;
-      record_d.drain_time        = drain_time_q;
-      record_d.row_failed        = head_completion.row_failed;
-      record_d.col_failed        = head_completion.col_failed;
-      record_d.stats             = head_completion.stats;
-      record_d.rows_received     = 8'(head_completion.rows_received);
-      record_d.flags.over_length = head_completion.over_length;
-      record_d.flags.lost_rows   = head_completion.lost_rows;
-      record_d.flags.write_error = write_error_q;
+      record_d.decode_time        = head_completion.decode_time;
+      record_d.drain_time         = drain_time_q;
+      record_d.row_failed         = head_completion.row_failed;
+      record_d.col_failed         = head_completion.col_failed;
+      record_d.stats              = head_completion.stats;
+      record_d.rows_received      = 8'(head_completion.rows_received);
+      record_d.flags.over_length  = head_completion.over_length;
+      record_d.flags.lost_rows    = head_completion.lost_rows;
+      record_d.flags.write_error  = write_error_q;
+      record_d.memory             = block_memory;
+      record_d.flags.memory_error = block_memory.uncorrectable != '0;
     end
   end
 
@@ -446,6 +462,8 @@ module dnd_dma #(
       drain_done_q   <= 1'b0;
       drain_buffer_q <= '0;
       events_q       <= '0;
+      memory_valid_q <= 1'b0;
+      memory_q       <= '0;
     end else begin
       record_valid_q               <= record_start;
       drain_done_q                 <= finish && head_has_buffer;
@@ -453,6 +471,8 @@ module dnd_dma #(
       events_q.dropped_queue_full  <= overflow;
       events_q.discarded_ring_full <= discard;
       events_q.write_error         <= write_error;
+      memory_valid_q               <= finish && !head_dropped;
+      memory_q                     <= discard ? head_completion.memory : record_q.memory;
     end
   end
 
@@ -461,6 +481,8 @@ module dnd_dma #(
   assign drain_done_o   = drain_done_q;
   assign drain_buffer_o = drain_buffer_q;
   assign events_o       = events_q;
+  assign memory_valid_o = memory_valid_q;
+  assign memory_o       = memory_q;
 
 `ifndef SYNTHESIS
   a_read_own_buffer :
@@ -487,6 +509,11 @@ module dnd_dma #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_reach |-> head_stream_built);
   a_drain_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_done_o |=> !drain_done_o);
+  a_memory_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) memory_valid_o |=> !memory_valid_o);
+  a_memory_after_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish && !discard && !head_dropped |-> record_q.memory == block_memory);
 
   // One outcome per block: a ring-full discard or exactly one record
   a_finish_one_outcome :
