@@ -76,10 +76,10 @@ module dnd_top #(
   buf_write_t                                       ingest_write;
   logic                                             corr_buf_valid;
   buf_access_t                                      corr_buf;
-  logic           [ BUF_WORD_W-1:0]                 corr_buf_rdata;
+  logic           [ BUF_CODE_W-1:0]                 corr_buf_rdata;
   logic                                             dma_buf_valid;
   buf_access_t                                      dma_buf;
-  logic           [ BUF_WORD_W-1:0]                 dma_buf_rdata;
+  logic           [ BUF_CODE_W-1:0]                 dma_buf_rdata;
 
   // Store, filling side
   logic                                             bind_valid;
@@ -175,6 +175,8 @@ module dnd_top #(
   record_t                                          record;
   ingest_events_t                                   ingest_events;
   dma_events_t                                      dma_events;
+  logic                                             memory_valid;
+  memory_counts_t                                   memory_counts;
 
   // Statistics read side
   logic           [   STREAM_W-1:0]                 stats_stream;
@@ -451,7 +453,9 @@ module dnd_top #(
       .old_producer_o      (old_producer),
       .record_valid_o      (record_valid),
       .record_o            (record),
-      .events_o            (dma_events)
+      .events_o            (dma_events),
+      .memory_valid_o      (memory_valid),
+      .memory_o            (memory_counts)
   );
 
   // Time
@@ -500,6 +504,8 @@ module dnd_top #(
       .timebase_load_o      (timebase_load),
       .ingest_events_i      (ingest_events),
       .dma_events_i         (dma_events),
+      .memory_valid_i       (memory_valid),
+      .memory_i             (memory_counts),
       .consumer_write_o     (consumer_write),
       .consumer_data_o      (consumer_data),
       .switch_clear_o       (switch_clear),
