@@ -30,7 +30,9 @@ module dnd_secded_check (
 
   // Match the syndrome against every column
   for (genvar data_bit = 0; data_bit < BUF_WORD_W; data_bit++) begin : g_data
-    assign data_flip[data_bit] = syndrome == secded_column(data_bit);
+    localparam logic [BUF_CHECK_W-1:0] COLUMN = secded_column(data_bit);
+
+    assign data_flip[data_bit] = syndrome == COLUMN;
   end
 
   for (genvar check_bit = 0; check_bit < BUF_CHECK_W; check_bit++) begin : g_check
