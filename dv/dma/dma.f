@@ -1,6 +1,8 @@
 +incdir+rtl
 rtl/dnd_pkg.sv
 rtl/dnd_fifo.sv
+rtl/dnd_secded_encode.sv
+rtl/dnd_secded_check.sv
 rtl/dnd_dma_skid.sv
 rtl/dnd_dma_queue.sv
 rtl/dnd_dma_ring.sv

@@ -53,6 +53,15 @@ module tb_dma #(
     END_COMPLETION_DROP
   } block_end_e;
 
+  localparam int MAX_FLIPS = 3;
+
+  // Bits of one stored word inverted after the block is loaded, one bit when the two are equal
+  typedef struct {
+    int word;
+    int bit_a;
+    int bit_b;
+  } flip_t;
+
   typedef struct {
     block_ctx_t   ctx;
     completion_t  completion;
@@ -62,7 +71,15 @@ module tb_dma #(
     bit           refused;
     bit           arrived;
     bit           finished;
+    flip_t        flips[MAX_FLIPS];
+    int           flip_count;
   } block_t;
+
+  typedef struct {
+    memory_counts_t counts;
+    bit             discard;
+    int             due;
+  } memory_event_t;
 
   typedef struct {
     logic [AXI_ADDR_W-1:0] addr;
@@ -102,33 +119,35 @@ module tb_dma #(
   end
 
   // Device under test
-  logic                                arrival_valid;
-  block_ctx_t                          arrival;
-  logic                                completion_valid;
-  completion_t                         completion;
-  logic                                fill_drop;
-  logic        [   BUF_ID_W-1:0]       fill_buffer;
-  logic                                drop_room;
-  logic                                drop_room_last;
-  logic                                buf_valid;
-  buf_access_t                         buf_access;
-  logic        [ BUF_WORD_W-1:0]       buf_rdata;
-  logic                                drain_done;
-  logic        [   BUF_ID_W-1:0]       drain_buffer;
-  tb_axi_req_t                         axi_req;
-  tb_axi_rsp_t                         axi_rsp;
-  logic        [MAX_STREAMS-1:0]       consumer_write;
-  logic        [           15:0]       consumer_data;
-  logic        [MAX_STREAMS-1:0]       switch_clear;
-  logic        [MAX_STREAMS-1:0][15:0] producer;
-  logic        [MAX_STREAMS-1:0][15:0] consumer;
-  logic        [MAX_STREAMS-1:0]       ring_switch;
-  logic        [MAX_STREAMS-1:0]       ring_reached;
-  logic                                ring_reached_epoch;
-  logic        [MAX_STREAMS-1:0][15:0] old_producer;
-  logic                                record_valid;
-  record_t                             record;
-  dma_events_t                         events;
+  logic                                   arrival_valid;
+  block_ctx_t                             arrival;
+  logic                                   completion_valid;
+  completion_t                            completion;
+  logic                                   fill_drop;
+  logic           [   BUF_ID_W-1:0]       fill_buffer;
+  logic                                   drop_room;
+  logic                                   drop_room_last;
+  logic                                   buf_valid;
+  buf_access_t                            buf_access;
+  logic           [ BUF_CODE_W-1:0]       buf_rdata;
+  logic                                   drain_done;
+  logic           [   BUF_ID_W-1:0]       drain_buffer;
+  tb_axi_req_t                            axi_req;
+  tb_axi_rsp_t                            axi_rsp;
+  logic           [MAX_STREAMS-1:0]       consumer_write;
+  logic           [           15:0]       consumer_data;
+  logic           [MAX_STREAMS-1:0]       switch_clear;
+  logic           [MAX_STREAMS-1:0][15:0] producer;
+  logic           [MAX_STREAMS-1:0][15:0] consumer;
+  logic           [MAX_STREAMS-1:0]       ring_switch;
+  logic           [MAX_STREAMS-1:0]       ring_reached;
+  logic                                   ring_reached_epoch;
+  logic           [MAX_STREAMS-1:0][15:0] old_producer;
+  logic                                   record_valid;
+  record_t                                record;
+  dma_events_t                            events;
+  logic                                   memory_valid;
+  memory_counts_t                         memory_counts;
 
   dnd_dma #(
       .BUILD         (BUILD),
@@ -164,7 +183,9 @@ module tb_dma #(
       .old_producer_o      (old_producer),
       .record_valid_o      (record_valid),
       .record_o            (record),
-      .events_o            (events)
+      .events_o            (events),
+      .memory_valid_o      (memory_valid),
+      .memory_o            (memory_counts)
   );
 
   // Run-time loop bounds keep the checkers from being unrolled
@@ -234,11 +255,11 @@ module tb_dma #(
   block_t                                blocks                [           $];
 
   // Buffer pool stand-in
-  logic          [       BUF_WORD_W-1:0] memory                [   BUF_COUNT] [WORDS];
+  logic          [       BUF_CODE_W-1:0] memory                [   BUF_COUNT] [WORDS];
   buffer_state_e                         buffer_state          [   BUF_COUNT];
   int                                    buffer_block          [   BUF_COUNT];
   int                                    buffer_due            [   BUF_COUNT];
-  logic          [       BUF_WORD_W-1:0] read_stage;
+  logic          [       BUF_CODE_W-1:0] read_stage;
   bit                                    read_stage_valid;
 
   // Reference ring state
@@ -297,6 +318,15 @@ module tb_dma #(
   int                                    records_written;
   int                                    records_seen;
 
+  // Buffer word code and memory counts
+  logic          [      BUF_CHECK_W-1:0] code_column           [  BUF_WORD_W];
+  int                                    word_reads            [          ];
+  memory_event_t                         memory_events         [           $];
+  int                                    memory_events_seen;
+  int                                    memory_discards_seen;
+  flip_t                                 plan_flips            [           $];
+  int                                    plan_memory;
+
   // Pattern held in the buffers
   function automatic logic [7:0] pattern(int id, int address);
     logic [31:0] mixed;
@@ -304,9 +334,72 @@ module tb_dma #(
     return mixed[23:16] ^ mixed[31:24] ^ 8'(id);
   endfunction
 
+  // Columns of the data bits as the interface specification lists them: the values with three bits
+  // set in ascending order, then those with five. A check bit's column is its own unit value.
+  function automatic void build_code_columns();
+    int data_bit;
+    data_bit = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < 2 ** BUF_CHECK_W; value++) begin
+        if ($countones(value) == weight && data_bit < BUF_WORD_W) begin
+          code_column[data_bit] = BUF_CHECK_W'(value);
+          data_bit++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [BUF_CHECK_W-1:0] code_check(logic [BUF_WORD_W-1:0] data);
+    logic [BUF_CHECK_W-1:0] check;
+    check = '0;
+    for (int data_bit = 0; data_bit < BUF_WORD_W; data_bit++) begin
+      if (data[data_bit]) check ^= code_column[data_bit];
+    end
+    return check;
+  endfunction
+
+  // Times the output reads a word of the block, from the read order of the interface specification
+  function automatic int drain_reads(bit raw, int word);
+    int reads;
+    if (raw) return word < WORDS ? 1 : 0;
+    reads = 0;
+    for (int row = 0; row < DATA_ROWS; row++) begin
+      if (word >= row * COLS / WORD_BYTES && word <= (row * COLS + DATA_COLS - 1) / WORD_BYTES)
+        reads++;
+    end
+    return reads;
+  endfunction
+
+  // A single flip is delivered corrected and a double flip as read
   function automatic logic [7:0] expected_data(int id, bit raw, int offset);
-    if (raw) return pattern(id, offset);
-    return pattern(id, (offset / DATA_COLS) * COLS + offset % DATA_COLS);
+    int address;
+    logic [7:0] value;
+    address = raw ? offset : (offset / DATA_COLS) * COLS + offset % DATA_COLS;
+    value   = pattern(id, address);
+    for (int index = 0; index < blocks[id].flip_count; index++) begin
+      flip_t flip;
+      flip = blocks[id].flips[index];
+      if (flip.word == address / WORD_BYTES && flip.bit_a != flip.bit_b) begin
+        if (flip.bit_a / 8 == address % WORD_BYTES) value[flip.bit_a%8] = !value[flip.bit_a%8];
+        if (flip.bit_b / 8 == address % WORD_BYTES) value[flip.bit_b%8] = !value[flip.bit_b%8];
+      end
+    end
+    return value;
+  endfunction
+
+  // Corrector counts of the completion plus the output's reads of flipped words
+  function automatic memory_counts_t expected_memory(int id);
+    memory_counts_t counts;
+    counts = blocks[id].completion.memory;
+    for (int index = 0; index < blocks[id].flip_count; index++) begin
+      flip_t flip;
+      int    reads;
+      flip  = blocks[id].flips[index];
+      reads = drain_reads(blocks[id].ctx.raw_mode, flip.word);
+      if (flip.bit_a == flip.bit_b) counts.corrected += STAT_W'(reads);
+      else counts.uncorrectable += STAT_W'(reads);
+    end
+    return counts;
   endfunction
 
   function automatic bitmap_t low_mask(int width);
@@ -360,15 +453,17 @@ module tb_dma #(
       expected.flags.dropped     = 1'b1;
       expected.flags.drop_reason = block.reason;
     end else begin
-      expected.decode_time       = block.completion.decode_time;
-      expected.drain_time        = drain_time;
-      expected.row_failed        = block.completion.row_failed & low_mask(ROWS);
-      expected.col_failed        = block.completion.col_failed & low_mask(COLS);
-      expected.stats             = block.completion.stats;
-      expected.rows_received     = 8'(block.completion.rows_received);
-      expected.flags.over_length = block.completion.over_length;
-      expected.flags.lost_rows   = block.completion.lost_rows;
-      expected.flags.write_error = data_error;
+      expected.decode_time        = block.completion.decode_time;
+      expected.drain_time         = drain_time;
+      expected.row_failed         = block.completion.row_failed & low_mask(ROWS);
+      expected.col_failed         = block.completion.col_failed & low_mask(COLS);
+      expected.stats              = block.completion.stats;
+      expected.rows_received      = 8'(block.completion.rows_received);
+      expected.flags.over_length  = block.completion.over_length;
+      expected.flags.lost_rows    = block.completion.lost_rows;
+      expected.flags.write_error  = data_error;
+      expected.memory             = expected_memory(index);
+      expected.flags.memory_error = expected.memory.uncorrectable != '0;
     end
     return expected;
   endfunction
@@ -399,6 +494,9 @@ module tb_dma #(
       if (next == model_consumer[stream]) begin
         blocks[index].finished = 1'b1;
         expected_discards++;
+        if (!blocks[index].dropped) begin
+          memory_events.push_back('{blocks[index].completion.memory, 1'b1, -1});
+        end
         continue;
       end
       current = index;
@@ -417,7 +515,41 @@ module tb_dma #(
       drain_time = '0;
       record_announced = 1'b0;
       service_start = -1;
+      word_reads = new[WORDS];
     end
+  endfunction
+
+  // Compare the reads of every word with the read order of the interface specification
+  function automatic void check_word_reads();
+    int expected[];
+    int wrong;
+    int first;
+    expected = new[WORDS];
+    if (blocks[current].ctx.raw_mode) begin
+      foreach (expected[word]) expected[word] = 1;
+    end else begin
+      for (int row = 0; row < DATA_ROWS; row++) begin
+        int last;
+        last = (row * COLS + DATA_COLS - 1) / WORD_BYTES;
+        for (int word = row * COLS / WORD_BYTES; word <= last; word++) expected[word]++;
+      end
+    end
+    wrong = 0;
+    first = -1;
+    foreach (expected[word]) begin
+      if (word_reads[word] != expected[word]) begin
+        wrong++;
+        if (first < 0) first = word;
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "block %0d: %0d words read a wrong number of times, first word %0d read %0d times, expected %0d",
+          current,
+          wrong,
+          first,
+          first < 0 ? 0 : word_reads[first],
+          first < 0 ? 0 : expected[first]
+          ));
   endfunction
 
   // The block's record has landed
@@ -431,6 +563,10 @@ module tb_dma #(
     check(record_announced, $sformatf("block %0d: record_valid_o never pulsed", current));
     if (!blocks[current].dropped && service_start >= 0 && cycle - service_start > service_max) begin
       service_max = cycle - service_start;
+    end
+    if (!blocks[current].dropped) begin
+      check_word_reads();
+      memory_events.push_back('{expected_memory(current), 1'b0, cycle + 1});
     end
     model_producer[stream] = current_next_producer;
     if (follow[stream]) begin
@@ -524,10 +660,11 @@ module tb_dma #(
     aw_hold = 1'b0;
     w_hold = 1'b0;
     read_stage_valid = 1'b0;
+    memory_events.delete();
     expected_discards = seen_discards;
     expected_refusals = seen_refusals;
-    expected_errors = seen_errors;
-    records_written = records_seen;
+    expected_errors   = seen_errors;
+    records_written   = records_seen;
   endfunction
 
   // Memory, buffers, completions and monitors, in one clocked process
@@ -543,7 +680,7 @@ module tb_dma #(
       consumer_write <= '0;
       switch_clear <= '0;
       if (axi_req.aw_valid || axi_req.w_valid || axi_req.b_ready || buf_valid || drain_done
-          || record_valid || events != '0) begin
+          || record_valid || events != '0 || memory_valid) begin
         fail("DMA is active in reset");
       end
     end else begin
@@ -669,7 +806,8 @@ module tb_dma #(
       axi_rsp.w_ready <= random_range(0, 99) >= w_stall_pct;
 
       // Serve buffer reads with two cycles of latency
-      buf_rdata <= read_stage_valid ? read_stage : {$urandom(), $urandom(), $urandom(), $urandom()};
+      buf_rdata <= read_stage_valid ? read_stage
+          : {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
       read_stage_valid = 1'b0;
       if (buf_valid) begin
         int buffer;
@@ -685,6 +823,11 @@ module tb_dma #(
         end else begin
           read_stage = memory[buffer][int'(buf_access.addr)];
           read_stage_valid = 1'b1;
+          if (current >= 0 && buffer_block[buffer] == current) begin
+            int word;
+            word = int'(buf_access.addr);
+            word_reads[word] = word_reads[word] + 1;
+          end
         end
         if (current >= 0 && service_start < 0) service_start = cycle;
       end
@@ -721,6 +864,31 @@ module tb_dma #(
       for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
         if (buffer_state[buffer] == BUFFER_CLEARING && cycle >= buffer_due[buffer]) begin
           buffer_state[buffer] = BUFFER_FREE;
+        end
+      end
+
+      // Memory counts of each block the output is done with, in block order
+      if (memory_valid) begin
+        memory_event_t expected;
+        memory_events_seen++;
+        if (memory_events.size() == 0) begin
+          fail("memory event with no block due");
+        end else begin
+          expected = memory_events.pop_front();
+          check(memory_counts == expected.counts, $sformatf(
+                "memory event %0d corrected, %0d uncorrectable, expected %0d and %0d",
+                memory_counts.corrected,
+                memory_counts.uncorrectable,
+                expected.counts.corrected,
+                expected.counts.uncorrectable
+                ));
+          if (expected.discard) begin
+            memory_discards_seen++;
+            check(events.discarded_ring_full, "memory event of a discard away from its discard");
+          end else begin
+            check(cycle == expected.due, $sformatf(
+                  "memory event in cycle %0d, expected in cycle %0d", cycle, expected.due));
+          end
         end
       end
 
@@ -772,7 +940,7 @@ module tb_dma #(
         // Queue the armed software write at its offset from the arrival
         if (meet_delay >= 0) begin
           software.push_back('{cycle + meet_delay, meet_stream, meet_value, meet_clear,
-                               meet_keep_switch});
+                             meet_keep_switch});
           meet_delay = -1;
         end
       end
@@ -845,6 +1013,9 @@ module tb_dma #(
     bit           held;
     bit           refused;
     bit           carried;
+    flip_t        flips[MAX_FLIPS];
+    int           flip_count;
+    int           memory;
   } request_t;
 
   request_t requests      [$];
@@ -855,10 +1026,55 @@ module tb_dma #(
     @(negedge clk);
   endtask
 
+  // The flips and corrector counts planned last go with the request
   function automatic void request(int gap, int stream, bit has_buffer, drop_reason_e reason,
                                   block_end_e ending, bit raw, bit held, bit refused,
                                   bit carried = 1'b0);
-    requests.push_back('{gap, stream, has_buffer, reason, ending, raw, held, refused, carried});
+    request_t planned;
+    planned.gap        = gap;
+    planned.stream     = stream;
+    planned.has_buffer = has_buffer;
+    planned.reason     = reason;
+    planned.ending     = ending;
+    planned.raw        = raw;
+    planned.held       = held;
+    planned.refused    = refused;
+    planned.carried    = carried;
+    planned.flip_count = 0;
+    foreach (plan_flips[index]) begin
+      if (planned.flip_count < MAX_FLIPS) begin
+        planned.flips[planned.flip_count] = plan_flips[index];
+        planned.flip_count++;
+      end
+    end
+    planned.memory = plan_memory;
+    plan_flips.delete();
+    plan_memory = -1;
+    requests.push_back(planned);
+  endfunction
+
+  // Plan a flip of one or two bits of a word for the next request
+  function automatic void plan_flip(int word, int bit_a, int bit_b);
+    plan_flips.push_back('{word, bit_a, bit_b});
+  endfunction
+
+  // Flip up to three distinct words, each in one bit or two
+  function automatic void random_flips();
+    int count;
+    int words [$];
+    count = random_range(0, 99) < 40 ? random_range(1, MAX_FLIPS) : 0;
+    while (words.size() < count) begin
+      int word;
+      word = random_range(0, WORDS - 1);
+      if (!(word inside {words})) words.push_back(word);
+    end
+    foreach (words[index]) begin
+      int bit_a;
+      int bit_b;
+      bit_a = random_range(0, BUF_CODE_W - 1);
+      bit_b = random_range(0, 1) != 0 ? bit_a : random_range(0, BUF_CODE_W - 1);
+      plan_flip(words[index], bit_a, bit_b);
+    end
   endfunction
 
   // Describe a block
@@ -879,6 +1095,16 @@ module tb_dma #(
     block.ctx.drop_reason = planned.has_buffer ? DROP_NONE : planned.reason;
     block.completion = random_completion();
     block.completion.dropped = planned.ending == END_COMPLETION_DROP;
+    if (planned.memory >= 0) begin
+      block.completion.memory = '{STAT_W'(planned.memory), STAT_W'(planned.memory)};
+    end else begin
+      block.completion.memory.corrected =
+          STAT_W'(random_range(0, 1) != 0 ? 0 : random_range(1, 4095));
+      block.completion.memory.uncorrectable =
+          STAT_W'(random_range(0, 1) != 0 ? 0 : random_range(1, 4095));
+    end
+    block.flips = planned.flips;
+    block.flip_count = planned.flip_count;
     block.ending = planned.ending;
     block.dropped = !planned.has_buffer || planned.ending != END_COMPLETION;
     block.reason = planned.has_buffer ? DROP_ENGINE_BUSY : planned.reason;
@@ -888,9 +1114,22 @@ module tb_dma #(
     return block;
   endfunction
 
-  function automatic void load_pattern(int buffer, int id);
-    for (int address = 0; address < WORDS * WORD_BYTES; address++) begin
-      memory[buffer][address/WORD_BYTES][(address%WORD_BYTES)*8+:8] = pattern(id, address);
+  // Load the pattern with its check bits, then flip the planned bits
+  function automatic void load_pattern(int buffer, int id, block_t block);
+    for (int word = 0; word < WORDS; word++) begin
+      logic [BUF_WORD_W-1:0] data;
+      for (int lane = 0; lane < WORD_BYTES; lane++) begin
+        data[lane*8+:8] = pattern(id, word * WORD_BYTES + lane);
+      end
+      memory[buffer][word] = {code_check(data), data};
+    end
+    for (int index = 0; index < block.flip_count; index++) begin
+      flip_t flip;
+      flip = block.flips[index];
+      memory[buffer][flip.word][flip.bit_a] = !memory[buffer][flip.word][flip.bit_a];
+      if (flip.bit_b != flip.bit_a) begin
+        memory[buffer][flip.word][flip.bit_b] = !memory[buffer][flip.word][flip.bit_b];
+      end
     end
   endfunction
 
@@ -924,7 +1163,7 @@ module tb_dma #(
           end
           block.ctx.buffer = BUF_ID_W'(buffer);
           block.completion.buffer = BUF_ID_W'(buffer);
-          load_pattern(buffer, blocks.size());
+          load_pattern(buffer, blocks.size(), block);
           buffer_state[buffer] = BUFFER_FILLED;
           buffer_block[buffer] = blocks.size();
           buffer_due[buffer] = planned.held ? NEVER : cycle + random_range(1, completion_delay_max);
@@ -962,10 +1201,12 @@ module tb_dma #(
         request(gap, stream, 1'b0, random_range(0, 1) != 0 ? DROP_NO_BUFFER : DROP_NO_BANK,
                 END_COMPLETION, 1'b0, 1'b0, 1'b0);
       end else if (kind < drop_pct) begin
+        random_flips();
         request(gap, stream, 1'b1, DROP_NONE, random_range(0, 1
                 ) != 0 ? END_FILL_DROP : END_COMPLETION_DROP, random_range(0, 99) < raw_pct, 1'b0,
                 1'b0);
       end else begin
+        random_flips();
         request(gap, stream, 1'b1, DROP_NONE, END_COMPLETION, random_range(0, 99) < raw_pct, 1'b0,
                 1'b0);
       end
@@ -1054,10 +1295,12 @@ module tb_dma #(
               "%s: %0d ring changes never reached", settle_name, reach_order.size()));
         check(records_seen == records_written, $sformatf(
               "%s: %0d record pulses for %0d records", settle_name, records_seen, records_written));
+        check(memory_events.size() == 0, $sformatf(
+              "%s: %0d memory events never seen", settle_name, memory_events.size()));
         $display(
-            "[%0d] %s done: %0d records, %0d discards, %0d refusals, %0d errors, %0d ring changes reached, %0d passed, %0d failed",
+            "[%0d] %s done: %0d records, %0d discards, %0d refusals, %0d errors, %0d ring changes reached, %0d memory events, %0d passed, %0d failed",
             cycle, settle_name, records_written, seen_discards, seen_refusals, seen_errors,
-            seen_reaches.sum(), passed, failed);
+            seen_reaches.sum(), memory_events_seen, passed, failed);
         settle_pending = 1'b0;
       end
     end
@@ -1216,7 +1459,7 @@ module tb_dma #(
     meet_keep_switch = 1'b0;
 
     // Show the alignment that was reached
-    switch_cycle = watch_reached;
+    switch_cycle     = watch_reached;
     $display("[%0d] %s: arrival in cycle %0d, clear in cycle %0d, switch in cycle %0d (offset %0d)",
              cycle, name, watch_arrival, watch_clear, switch_cycle, watch_clear - switch_cycle);
     check(watch_arrival >= 0 && watch_clear >= 0 && switch_cycle >= 0, $sformatf(
@@ -1279,6 +1522,114 @@ module tb_dma #(
     completion_delay_max = completion_delay;
   endtask
 
+  // Find the nth word that the output reads a given number of times in corrected mode
+  function automatic int find_word(int reads, int nth);
+    int seen;
+    seen = 0;
+    for (int word = 0; word < WORDS; word++) begin
+      if (drain_reads(1'b0, word) == reads) begin
+        if (seen == nth) return word;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Flipped words in corrected and raw blocks, drops, and a discard for a full ring
+  task automatic memory_flips();
+    int inner;
+    int inner_next;
+    int shared;
+    int unread;
+    int first;
+    int discards;
+    memory_counts_t expected;
+
+    inner      = find_word(1, 0);
+    inner_next = find_word(1, 1);
+    shared     = find_word(2, 0);
+    unread     = find_word(0, 0);
+    $display(
+        "[%0d] memory flips: words %0d and %0d read once, %0d twice, %0d never in corrected mode",
+        cycle, inner, inner_next, shared, unread);
+    check(inner >= 0 && inner_next >= 0 && shared >= 0 && unread >= 0,
+          "memory flips: a word of every read count must exist");
+    if (inner < 0 || inner_next < 0 || shared < 0 || unread < 0) return;
+
+    // Decoded blocks on a ring that software follows
+    first = blocks.size();
+    service_max = 0;
+    plan_flip(inner, 5, 5);
+    plan_flip(inner_next, 130, 130);
+    plan_flip(shared, 77, 77);
+    plan_memory = 100;
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    plan_flip(inner, 3, 77);
+    plan_flip(inner_next, 9, 133);
+    plan_flip(shared, 128, 136);
+    plan_memory = 100;
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    plan_flip(shared, 40, 40);
+    plan_flip(unread, 0, 1);
+    plan_flip(inner, 136, 136);
+    plan_memory = 100;
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b1, 1'b0, 1'b0);
+    plan_memory = 0;
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+
+    // Drops keep zero counts and make no memory event
+    plan_flip(inner, 5, 5);
+    plan_flip(shared, 3, 77);
+    plan_memory = 100;
+    request(0, 0, 1'b1, DROP_NONE, END_FILL_DROP, 1'b0, 1'b0, 1'b0);
+    plan_memory = 100;
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION_DROP, 1'b0, 1'b0, 1'b0);
+    request(0, 0, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    settle("memory flips");
+    $display("[%0d] memory flips: longest decoded block took %0d cycles without stalls", cycle,
+             service_max);
+
+    // Check the counts the reference gave the decoded blocks
+    expected = expected_memory(first);
+    check(expected.corrected == 16'd104 && expected.uncorrectable == 16'd100, $sformatf(
+          "memory flips: single flips give %0d and %0d, expected 104 and 100",
+          expected.corrected,
+          expected.uncorrectable
+          ));
+    expected = expected_memory(first + 1);
+    check(expected.corrected == 16'd100 && expected.uncorrectable == 16'd104, $sformatf(
+          "memory flips: double flips give %0d and %0d, expected 100 and 104",
+          expected.corrected,
+          expected.uncorrectable
+          ));
+    expected = expected_memory(first + 2);
+    check(expected.corrected == 16'd102 && expected.uncorrectable == 16'd101, $sformatf(
+          "memory flips: raw block gives %0d and %0d, expected 102 and 101",
+          expected.corrected,
+          expected.uncorrectable
+          ));
+    for (int index = first; index < first + 7; index++) begin
+      check(blocks[index].finished, $sformatf("memory flips: block %0d not finished", index));
+    end
+
+    // Leave the consumer behind so that the third block finds the three-slot ring full
+    follow[0] = 1'b0;
+    discards  = memory_discards_seen;
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    plan_flip(inner, 5, 5);
+    plan_flip(shared, 3, 77);
+    plan_memory = 300;
+    request(0, 0, 1'b1, DROP_NONE, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+    settle("memory event of a discard");
+    check(memory_discards_seen == discards + 1, $sformatf(
+          "memory flips: %0d memory events of discards, expected 1", memory_discards_seen - discards
+          ));
+    software_write(0, model_producer[0], 1'b0);
+    follow[0] = 1'b1;
+    $display("[%0d] memory flips: done, %0d passed, %0d failed", cycle, passed, failed);
+  endtask
+
   // Reset, then restart with a block in the first cycle after it
   task automatic reset_and_restart(int block_count, string name);
     rst_n = 1'b0;
@@ -1321,6 +1672,15 @@ module tb_dma #(
     for (int stream = 0; stream < MAX_STREAMS; stream++) seen_reaches[stream] = 0;
     seen_errors = 0;
     records_seen = 0;
+    memory_events_seen = 0;
+    memory_discards_seen = 0;
+    plan_memory = -1;
+    build_code_columns();
+    check(
+        code_column[0] == 9'd7 && code_column[1] == 9'd11 && code_column[2] == 9'd13
+              && code_column[3] == 9'd14 && code_column[4] == 9'd19 && code_column[84] == 9'd31
+              && code_column[85] == 9'd47 && code_column[86] == 9'd55,
+        "code columns differ from the values the specification lists");
     rst_n = 1'b0;
     stray_responses = 1'b1;
     for (int index = 0; index < MAX_STREAMS; index++) begin
@@ -1366,6 +1726,10 @@ module tb_dma #(
     knobs(20, 40, 32, 0, 100);
     traffic(block_count, 10, 100, 50);
     settle("raw");
+
+    $display("[%0d] phase memory flips", cycle);
+    knobs(0, 0, 0, 0, 20);
+    memory_flips();
 
     // Two blocks on the old ring, then six on a four-slot ring that nobody consumes
     $display("[%0d] phase ring switch and ring full", cycle);
