@@ -10,7 +10,7 @@ module dnd_formal_dma (
     input dnd_pkg::completion_t                            completion_i,
     input logic                                            fill_drop_i,
     input logic                 [   dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
-    input logic                 [ dnd_pkg::BUF_WORD_W-1:0] buf_rdata_i,
+    input logic                 [ dnd_pkg::BUF_CODE_W-1:0] buf_rdata_i,
     input dnd_pkg::axi_rsp_t                               axi_rsp_i,
     input logic                 [dnd_pkg::MAX_STREAMS-1:0] consumer_write_i,
     input logic                 [                    15:0] consumer_data_i,
@@ -31,6 +31,8 @@ module dnd_formal_dma (
   logic              pop;
   logic              overflow;
   logic              push;
+  logic              memory_valid;
+  logic              dropped;
 
   dnd_formal_dma_dut u_dut (
       .clk_i             (clk_i),
@@ -55,7 +57,9 @@ module dnd_formal_dma (
       .record_start_o    (record_start),
       .pop_o             (pop),
       .overflow_o        (overflow),
-      .arrival_push_o    (push)
+      .arrival_push_o    (push),
+      .memory_valid_o    (memory_valid),
+      .dropped_o         (dropped)
   );
 
   // Start in reset
@@ -76,24 +80,27 @@ module dnd_formal_dma (
   logic discard_q;
   logic record_start_q;
   logic overflow_q;
+  logic decoded_finish_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      built_q        <= 1'b0;
-      finish_q       <= 1'b0;
-      discard_q      <= 1'b0;
-      record_start_q <= 1'b0;
-      overflow_q     <= 1'b0;
+      built_q          <= 1'b0;
+      finish_q         <= 1'b0;
+      discard_q        <= 1'b0;
+      record_start_q   <= 1'b0;
+      overflow_q       <= 1'b0;
+      decoded_finish_q <= 1'b0;
     end else begin
       if (record_start) begin
         built_q <= 1'b1;
       end else if (finish) begin
         built_q <= 1'b0;
       end
-      finish_q       <= finish;
-      discard_q      <= discard;
-      record_start_q <= record_start;
-      overflow_q     <= overflow;
+      finish_q         <= finish;
+      discard_q        <= discard;
+      record_start_q   <= record_start;
+      overflow_q       <= overflow;
+      decoded_finish_q <= finish && !dropped;
     end
   end
 
@@ -111,6 +118,7 @@ module dnd_formal_dma (
       a_record_counted : assert (record_valid == record_start_q);
       a_discard_counted : assert (events.discarded_ring_full == discard_q);
       a_refusal_counted : assert (events.dropped_queue_full == overflow_q);
+      a_memory_counted : assert (memory_valid == decoded_finish_q);
     end
   end
 

@@ -10,7 +10,7 @@ module dnd_formal_dma_dut (
     input  dnd_pkg::completion_t                            completion_i,
     input  logic                                            fill_drop_i,
     input  logic                 [   dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
-    input  logic                 [ dnd_pkg::BUF_WORD_W-1:0] buf_rdata_i,
+    input  logic                 [ dnd_pkg::BUF_CODE_W-1:0] buf_rdata_i,
     input  dnd_pkg::axi_rsp_t                               axi_rsp_i,
     input  logic                 [dnd_pkg::MAX_STREAMS-1:0] consumer_write_i,
     input  logic                 [                    15:0] consumer_data_i,
@@ -23,7 +23,9 @@ module dnd_formal_dma_dut (
     output logic                                            record_start_o,
     output logic                                            pop_o,
     output logic                                            overflow_o,
-    output logic                                            arrival_push_o
+    output logic                                            arrival_push_o,
+    output logic                                            memory_valid_o,
+    output logic                                            dropped_o
 );
 
   dnd_dma #(
@@ -56,7 +58,9 @@ module dnd_formal_dma_dut (
       .old_producer_o      (),
       .record_valid_o      (record_valid_o),
       .record_o            (),
-      .events_o            (events_o)
+      .events_o            (events_o),
+      .memory_valid_o      (memory_valid_o),
+      .memory_o            ()
   );
 
   // Tap the service state and the queue
@@ -67,5 +71,6 @@ module dnd_formal_dma_dut (
   assign pop_o          = u_dma.u_queue.pop_i;
   assign overflow_o     = u_dma.u_queue.overflow_o;
   assign arrival_push_o = u_dma.u_queue.push;
+  assign dropped_o      = u_dma.head_dropped;
 
 endmodule
