@@ -36,6 +36,7 @@ module tb_dma #(
   localparam int RECORD_AT = ((ROWS * COLS + 255) / 256) * 256;
   localparam int STRIDE = RECORD_AT + 256;
   localparam int MAX_CYCLES = 4_000_000;
+  localparam int HANG_CYCLES = 100_000;
   localparam int NEVER = 32'h7fff_ffff;
 
   `DND_AXI_TYPEDEF(tb_axi, AXI_DATA_WIDTH)
@@ -326,6 +327,7 @@ module tb_dma #(
   int                                    memory_discards_seen;
   flip_t                                 plan_flips            [           $];
   int                                    plan_memory;
+  int                                    last_progress;
 
   // Pattern held in the buffers
   function automatic logic [7:0] pattern(int id, int address);
@@ -661,10 +663,11 @@ module tb_dma #(
     w_hold = 1'b0;
     read_stage_valid = 1'b0;
     memory_events.delete();
+    last_progress = cycle;
     expected_discards = seen_discards;
     expected_refusals = seen_refusals;
-    expected_errors   = seen_errors;
-    records_written   = records_seen;
+    expected_errors = seen_errors;
+    records_written = records_seen;
   endfunction
 
   // Memory, buffers, completions and monitors, in one clocked process
@@ -992,6 +995,16 @@ module tb_dma #(
             model_consumer[write.stream] = write.value;
           end
         end
+      end
+
+      // Stop a DMA that stalls with a block due long before the watchdog would
+      if (current < 0 || axi_req.aw_valid && axi_rsp.aw_ready || axi_req.w_valid && axi_rsp.w_ready
+          || axi_rsp.b_valid || buf_valid || record_valid || drain_done) begin
+        last_progress = cycle;
+      end else if (cycle - last_progress > HANG_CYCLES) begin
+        fail($sformatf("block %0d: no progress for %0d cycles", current, HANG_CYCLES));
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "tb_dma: DMA stalled");
       end
 
       if (cycle > MAX_CYCLES) begin
