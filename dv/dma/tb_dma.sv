@@ -322,7 +322,6 @@ module tb_dma #(
   // Buffer word code and memory counts
   logic          [      BUF_CHECK_W-1:0] code_column           [  BUF_WORD_W];
   int                                    word_reads            [          ];
-  flip_t                                 current_flips         [           $];
   memory_event_t                         memory_events         [           $];
   int                                    memory_events_seen;
   int                                    memory_discards_seen;
@@ -373,16 +372,15 @@ module tb_dma #(
     return reads;
   endfunction
 
-  // A single flip is delivered corrected and a double flip as read. The flips are those of the block
-  // in service, copied out of the block list, which is slow to index for every byte.
+  // A single flip is delivered corrected and a double flip as read
   function automatic logic [7:0] expected_data(int id, bit raw, int offset);
     int address;
     logic [7:0] value;
     address = raw ? offset : (offset / DATA_COLS) * COLS + offset % DATA_COLS;
     value   = pattern(id, address);
-    foreach (current_flips[index]) begin
+    for (int index = 0; index < blocks[id].flip_count; index++) begin
       flip_t flip;
-      flip = current_flips[index];
+      flip = blocks[id].flips[index];
       if (flip.word == address / WORD_BYTES && flip.bit_a != flip.bit_b) begin
         if (flip.bit_a / 8 == address % WORD_BYTES) value[flip.bit_a%8] = !value[flip.bit_a%8];
         if (flip.bit_b / 8 == address % WORD_BYTES) value[flip.bit_b%8] = !value[flip.bit_b%8];
@@ -520,10 +518,6 @@ module tb_dma #(
       record_announced = 1'b0;
       service_start = -1;
       word_reads = new[WORDS];
-      current_flips.delete();
-      for (int flip = 0; flip < blocks[index].flip_count; flip++) begin
-        current_flips.push_back(blocks[index].flips[flip]);
-      end
     end
   endfunction
 
