@@ -6,10 +6,11 @@ module tb_buffer_pool;
 
   localparam build_t BUILD = BUILD_DEFAULT;
   localparam int unsigned WORDS = buffer_words(BUILD);
+  localparam int unsigned MACROS = buffer_macros(BUILD);
   localparam int unsigned RANDOM_CYCLES = 200_000;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
 
-  typedef logic [BUF_WORD_W-1:0] word_t;
+  typedef logic [BUF_CODE_W-1:0] word_t;
   typedef logic [BUF_ID_W-1:0] buffer_id_t;
 
   logic clk = 1'b0;
@@ -82,11 +83,11 @@ module tb_buffer_pool;
   string       illegal = "";
 
   function automatic word_t random_word();
-    word_t word;
-    for (int part = 0; part < BUF_WORD_W / 32; part++) begin
-      word[part*32+:32] = $urandom();
+    logic [BUF_CODE_W+31:0] bits;
+    for (int part = 0; part < BUF_CODE_W / 32 + 1; part++) begin
+      bits[part*32+:32] = $urandom();
     end
-    return word;
+    return word_t'(bits);
   endfunction
 
   function automatic word_t model_read(int buffer, int unsigned addr);
@@ -373,6 +374,7 @@ module tb_buffer_pool;
       corr.data   = random_word() | word_t'(1);
       finish_cycle();
     end
+    check_stored(buffer, 1'b0, "written words");
     release_buffer(buffer);
   endtask
 
@@ -416,6 +418,52 @@ module tb_buffer_pool;
       watched_state = state[0];
     end
   end
+
+  // Read one row of every macro of every buffer
+  // The data bits sit in the wide macro and the check bits in bits 8:0 of the narrow one. A row is
+  // sampled at every falling edge, so it is valid two steps after it is chosen.
+  int unsigned probe_row = 0;
+  word_t       probe_word [BUF_COUNT][MACROS];
+
+  for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_probe_buffer
+    for (genvar macro = 0; macro < MACROS; macro++) begin : g_probe_macro
+      always @(negedge clk) begin
+        probe_word[buffer][macro] <= {
+          dut.g_buffer[buffer].g_macro[macro].u_ram.g_macro.g_row[0].g_narrow.u_macro
+              .memory[probe_row][BUF_CHECK_W-1:0],
+          dut.g_buffer[buffer].g_macro[macro].u_ram.g_macro.g_row[0].g_column[0].u_macro
+              .memory[probe_row]
+        };
+      end
+    end
+  end
+
+  // Compare every macro row of a buffer with the model, or with the zero word
+  task automatic check_stored(int buffer, bit zero, string label);
+    int unsigned failed_before;
+    int unsigned compared;
+    word_t expected;
+    failed_before = failed;
+    compared = 0;
+    for (int unsigned row = 0; row < MACRO_WORDS; row++) begin
+      probe_row = row;
+      repeat (2) begin
+        step();
+        idle_inputs();
+        finish_cycle();
+      end
+      for (int unsigned macro = 0; macro < MACROS; macro++) begin
+        if (!zero && macro * MACRO_WORDS + row >= WORDS) continue;
+        expected = zero ? '0 : model_read(buffer, macro * MACRO_WORDS + row);
+        compared++;
+        check(probe_word[buffer][macro] == expected, $sformatf(
+              "%s: buffer %0d macro %0d row %0d holds %h, expected %h",
+              label, buffer, macro, row, probe_word[buffer][macro], expected));
+      end
+    end
+    $display("[tb_buffer_pool] %s: buffer %0d, %0d stored words compared, %0d mismatches", label,
+             buffer, compared, failed - failed_before);
+  endtask
 
   // Drop and release one filling buffer
   task automatic drop_and_release(int buffer);
@@ -656,6 +704,9 @@ module tb_buffer_pool;
       finish_cycle();
     end
     check(free_valid && free_buffer == '0, "all buffers free after the reset clear");
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      check_stored(index, 1'b1, "after reset, macros");
+    end
 
     // Every word of every buffer reads zero after the reset clear
     for (int index = 0; index < BUF_COUNT; index++) begin
@@ -666,6 +717,10 @@ module tb_buffer_pool;
     $display("[tb_buffer_pool] clear after drain");
     for (int index = 0; index < BUF_COUNT; index++) begin
       dirty_and_release(index);
+    end
+    wait_all_free(4 * CLEAR_CYCLES);
+    for (int index = 0; index < BUF_COUNT; index++) begin
+      check_stored(index, 1'b1, "after drain, macros");
     end
     for (int index = 0; index < BUF_COUNT; index++) begin
       read_back_all($sformatf("after drain, pass %0d", index));

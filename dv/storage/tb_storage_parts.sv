@@ -5,11 +5,14 @@ module tb_storage_parts;
   localparam int unsigned CYCLES = 50_000;
   localparam int unsigned WATCHDOG_CYCLES = 60_000;
 
-  // Shapes: macro rows with a padded word, flops, and macro tiles
+  // Shapes: macro rows with a padded word, flops, buffer words with check bits, and macro tiles
   localparam int unsigned WIDE_WORDS = 600;
   localparam int unsigned WIDE_WIDTH = 80;
   localparam int unsigned SMALL_WORDS = 64;
   localparam int unsigned SMALL_WIDTH = 16;
+  localparam int unsigned CODE_WORDS = 512;
+  localparam int unsigned CODE_WIDTH = dnd_pkg::BUF_CODE_W;
+  localparam int unsigned MACRO_WORDS = 256;
   localparam int unsigned FILE_WORDS = 182;
   localparam int unsigned FILE_WIDTH = 128;
   localparam int unsigned FLOP_FILE_WORDS = 100;
@@ -34,6 +37,11 @@ module tb_storage_parts;
   logic [$clog2(SMALL_WORDS)-1:0] small_addr;
   logic [        SMALL_WIDTH-1:0] small_wdata;
   logic [        SMALL_WIDTH-1:0] small_rdata;
+  logic                           code_req;
+  logic                           code_write;
+  logic [ $clog2(CODE_WORDS)-1:0] code_addr;
+  logic [         CODE_WIDTH-1:0] code_wdata;
+  logic [         CODE_WIDTH-1:0] code_rdata;
 
   dnd_ram_1rw #(
       .WORDS(WIDE_WORDS),
@@ -58,6 +66,34 @@ module tb_storage_parts;
       .wdata_i(small_wdata),
       .rdata_o(small_rdata)
   );
+
+  // Buffer words with check bits, two macro rows deep
+  dnd_ram_1rw #(
+      .WORDS(CODE_WORDS),
+      .WIDTH(CODE_WIDTH)
+  ) u_code (
+      .clk_i  (clk),
+      .req_i  (code_req),
+      .write_i(code_write),
+      .addr_i (code_addr),
+      .wdata_i(code_wdata),
+      .rdata_o(code_rdata)
+  );
+
+  // Read a buffer word back from its data and check-bit macros
+  function automatic logic [CODE_WIDTH-1:0] stored_code(int unsigned addr);
+    int unsigned row = addr % MACRO_WORDS;
+    if (addr < MACRO_WORDS) begin
+      return {
+        u_code.g_macro.g_row[0].g_narrow.u_macro.memory[row][dnd_pkg::BUF_CHECK_W-1:0],
+        u_code.g_macro.g_row[0].g_column[0].u_macro.memory[row]
+      };
+    end
+    return {
+      u_code.g_macro.g_row[1].g_narrow.u_macro.memory[row][dnd_pkg::BUF_CHECK_W-1:0],
+      u_code.g_macro.g_row[1].g_column[0].u_macro.memory[row]
+    };
+  endfunction
 
   // Two-port RAMs
   logic                               file_read;
@@ -148,6 +184,7 @@ module tb_storage_parts;
   // Reference state
   logic        [     WIDE_WIDTH-1:0] wide_model        [int unsigned];
   logic        [    SMALL_WIDTH-1:0] small_model       [int unsigned];
+  logic        [     CODE_WIDTH-1:0] code_model        [int unsigned];
   logic        [     FILE_WIDTH-1:0] file_model        [int unsigned];
   logic        [FLOP_FILE_WIDTH-1:0] flop_model        [int unsigned];
   fifo_data_t                        fifo_model        [$];
@@ -156,12 +193,18 @@ module tb_storage_parts;
 
   logic        [     WIDE_WIDTH-1:0] wide_expected;
   logic        [    SMALL_WIDTH-1:0] small_expected;
+  logic        [     CODE_WIDTH-1:0] code_expected;
+  logic        [     CODE_WIDTH-1:0] code_stored;
+  int unsigned                       code_stored_addr;
   logic        [     FILE_WIDTH-1:0] file_expected;
   logic        [FLOP_FILE_WIDTH-1:0] flop_expected;
   logic        [     FILE_WIDTH-1:0] file_written;
   bit                                wide_known;
   bit                                wide_spoilt;
   bit                                small_known;
+  bit                                code_known;
+  bit                                code_spoilt;
+  bit                                code_check_stored;
   bit                                file_expect;
   bit                                file_spoilt;
   bit                                file_collision;
@@ -174,6 +217,7 @@ module tb_storage_parts;
   int unsigned                       collisions = 0;
   int unsigned                       spoilt_checks = 0;
   int unsigned                       reset_pulses = 0;
+  int unsigned                       code_macro_checks [2];
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -186,8 +230,8 @@ module tb_storage_parts;
     end
   endfunction
 
-  function automatic logic [127:0] random_bits();
-    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  function automatic logic [159:0] random_bits();
+    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
   // Compare the outputs of this cycle
@@ -204,6 +248,21 @@ module tb_storage_parts;
     if (small_known) begin
       check(small_rdata == small_expected, $sformatf(
             "small read %h, expected %h", small_rdata, small_expected));
+    end
+    if (code_known) begin
+      check(code_rdata == code_expected, $sformatf(
+            "buffer word read %h, expected %h", code_rdata, code_expected));
+    end
+    if (code_spoilt) begin
+      spoilt_checks++;
+      check(code_rdata !== code_expected, $sformatf(
+            "buffer word read data %h kept after a write or idle cycle", code_rdata));
+    end
+    if (code_check_stored) begin
+      code_macro_checks[code_stored_addr/MACRO_WORDS]++;
+      check(stored_code(code_stored_addr) == code_stored, $sformatf(
+            "buffer word %0d stored as %h in its macros, written %h",
+            code_stored_addr, stored_code(code_stored_addr), code_stored));
     end
     if (file_expect) begin
       check(file_read_data == file_expected, $sformatf(
@@ -251,11 +310,15 @@ module tb_storage_parts;
     small_write = $urandom_range(1);
     small_addr = $urandom_range(SMALL_WORDS - 1);
     small_wdata = SMALL_WIDTH'(random_bits());
+    code_req = $urandom_range(1);
+    code_write = $urandom_range(1);
+    code_addr = $urandom_range(CODE_WORDS - 1);
+    code_wdata = CODE_WIDTH'(random_bits());
     file_read = $urandom_range(1);
     file_read_addr = $urandom_range(FILE_WORDS - 1);
     file_write = $urandom_range(1);
     file_write_addr = $urandom_range(3) == 0 ? file_read_addr : $urandom_range(FILE_WORDS - 1);
-    file_write_data = random_bits();
+    file_write_data = FILE_WIDTH'(random_bits());
     flop_read = $urandom_range(1);
     flop_read_addr = $urandom_range(FLOP_FILE_WORDS - 1);
     flop_write = $urandom_range(1);
@@ -290,6 +353,20 @@ module tb_storage_parts;
       small_expected = small_known ? small_model[small_addr] : '0;
     end
     if (small_req && small_write) small_model[small_addr] = small_wdata;
+    if (code_req && !code_write) begin
+      code_known    = code_model.exists(code_addr);
+      code_expected = code_known ? code_model[code_addr] : '0;
+      code_spoilt   = 1'b0;
+    end else begin
+      code_spoilt = code_known || code_spoilt;
+      code_known  = 1'b0;
+    end
+    code_check_stored = code_req && code_write;
+    if (code_check_stored) begin
+      code_model[code_addr] = code_wdata;
+      code_stored = code_wdata;
+      code_stored_addr = code_addr;
+    end
 
     file_collision = file_read && file_write && file_read_addr == file_write_addr;
     if (file_collision) collisions++;
@@ -329,6 +406,9 @@ module tb_storage_parts;
     wide_known = 1'b0;
     wide_spoilt = 1'b0;
     small_known = 1'b0;
+    code_known = 1'b0;
+    code_spoilt = 1'b0;
+    code_check_stored = 1'b0;
     file_expect = 1'b0;
     file_spoilt = 1'b0;
     file_collision = 1'b0;
@@ -358,6 +438,9 @@ module tb_storage_parts;
     check(collisions > 100, $sformatf("%0d register file collisions", collisions));
     check(spoilt_checks > 1000, $sformatf("%0d checks of undefined read data", spoilt_checks));
     check(reset_pulses > 100, $sformatf("%0d reset pulses", reset_pulses));
+    check(code_macro_checks[0] > 1000 && code_macro_checks[1] > 1000, $sformatf(
+          "buffer words checked in their macros %0d and %0d times", code_macro_checks[0],
+          code_macro_checks[1]));
 
     $display("[tb_storage_parts] %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
