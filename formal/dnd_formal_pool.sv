@@ -31,7 +31,7 @@ module dnd_formal_pool (
   logic       [BUF_COUNT-1:0]                 ram_req_all;
   logic       [BUF_COUNT-1:0]                 ram_write_all;
   logic       [BUF_COUNT-1:0][           7:0] ram_row_all;
-  logic       [BUF_COUNT-1:0][BUF_WORD_W-1:0] ram_wdata_all;
+  logic       [BUF_COUNT-1:0][BUF_CODE_W-1:0] ram_wdata_all;
 
   dnd_formal_pool_dut u_dut (
       .clk_i          (clk_i),
@@ -101,7 +101,7 @@ module dnd_formal_pool (
     logic ram_req;
     logic ram_write;
     logic [7:0] ram_row;
-    logic [BUF_WORD_W-1:0] ram_wdata;
+    logic [BUF_CODE_W-1:0] ram_wdata;
     logic ingest_owns;
     logic corr_owns;
     logic dma_owns;

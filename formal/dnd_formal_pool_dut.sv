@@ -25,7 +25,7 @@ module dnd_formal_pool_dut (
     output logic                 [dnd_pkg::BUF_COUNT-1:0]                          ram_req_o,
     output logic                 [dnd_pkg::BUF_COUNT-1:0]                          ram_write_o,
     output logic                 [dnd_pkg::BUF_COUNT-1:0][                    7:0] ram_row_o,
-    output logic                 [dnd_pkg::BUF_COUNT-1:0][dnd_pkg::BUF_WORD_W-1:0] ram_wdata_o
+    output logic                 [dnd_pkg::BUF_COUNT-1:0][dnd_pkg::BUF_CODE_W-1:0] ram_wdata_o
 );
 
   dnd_buffer_pool #(
