@@ -423,7 +423,7 @@ module tb_buffer_pool;
   // The data bits sit in the wide macro and the check bits in bits 8:0 of the narrow one. A row is
   // sampled at every falling edge, so it is valid two steps after it is chosen.
   int unsigned probe_row = 0;
-  word_t       probe_word [BUF_COUNT][MACROS];
+  word_t       probe_word    [BUF_COUNT][MACROS];
 
   for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_probe_buffer
     for (genvar macro = 0; macro < MACROS; macro++) begin : g_probe_macro
@@ -458,7 +458,13 @@ module tb_buffer_pool;
         compared++;
         check(probe_word[buffer][macro] == expected, $sformatf(
               "%s: buffer %0d macro %0d row %0d holds %h, expected %h",
-              label, buffer, macro, row, probe_word[buffer][macro], expected));
+              label,
+              buffer,
+              macro,
+              row,
+              probe_word[buffer][macro],
+              expected
+              ));
       end
     end
     $display("[tb_buffer_pool] %s: buffer %0d, %0d stored words compared, %0d mismatches", label,

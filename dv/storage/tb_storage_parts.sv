@@ -262,7 +262,12 @@ module tb_storage_parts;
       code_macro_checks[code_stored_addr/MACRO_WORDS]++;
       check(stored_code(code_stored_addr) == code_stored, $sformatf(
             "buffer word %0d stored as %h in its macros, written %h",
-            code_stored_addr, stored_code(code_stored_addr), code_stored));
+            code_stored_addr,
+            stored_code(
+                code_stored_addr
+            ),
+            code_stored
+            ));
     end
     if (file_expect) begin
       check(file_read_data == file_expected, $sformatf(
@@ -439,8 +444,10 @@ module tb_storage_parts;
     check(spoilt_checks > 1000, $sformatf("%0d checks of undefined read data", spoilt_checks));
     check(reset_pulses > 100, $sformatf("%0d reset pulses", reset_pulses));
     check(code_macro_checks[0] > 1000 && code_macro_checks[1] > 1000, $sformatf(
-          "buffer words checked in their macros %0d and %0d times", code_macro_checks[0],
-          code_macro_checks[1]));
+          "buffer words checked in their macros %0d and %0d times",
+          code_macro_checks[0],
+          code_macro_checks[1]
+          ));
 
     $display("[tb_storage_parts] %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
