@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 1
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang --ignore-assertions dnd_pkg.sv dnd_secded_encode.sv dnd_secded_check.sv --top dnd_secded_encode --top dnd_secded_check
+read_slang -G DOUBLE=1 dnd_pkg.sv tb_secded_pkg.sv dnd_formal_secded.sv --top dnd_formal_secded
+prep -top dnd_formal_secded
+
+[files]
+../rtl/dnd_pkg.sv
+../rtl/dnd_gf_tables.svh
+../rtl/dnd_secded_encode.sv
+../rtl/dnd_secded_check.sv
+../dv/secded/tb_secded_pkg.sv
+dnd_formal_secded.sv
