@@ -16,6 +16,11 @@ test-sim_engine_p%:
 	$(SIM_RUN) -Irtl -f dv/engine/engine.f dv/engine/engine_dpi.c $(CODEC_C) --top tb_engine \
 	  -G CHIEN_LANES=$* $(SIM_START)
 
+# Buffer word code properties in the simulator, as test-sim_secded
+test-sim_secded:
+	@echo "[sim] buffer word code properties"
+	$(SIM_RUN) -Irtl -f dv/secded/secded.f dv/secded/tb_secded_props.sv --top tb_secded_props $(SIM_START)
+
 # Elaboration check: no latch, loop, undriven or multiply driven net
 MACROS := fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 ELAB_RUN = gatesyn lint --rules chip --no-latches --top dnd_top --ours syn/asap7_macros.sv \
