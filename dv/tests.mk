@@ -94,6 +94,9 @@ run-storage:
 test-storage: build-storage
 	@$(MAKE) --no-print-directory run-storage
 
+# Buffer word code: check bits against the reference, every single and double flip of ten words
+$(eval $(call VL_TEST,secded,tb_secded,dv/secded/secded.f,dv/secded/tb_secded.sv,,+seed=$(SEED)))
+
 MODEL_C := dv/model/dnd_model.c $(CODEC_C)
 $(eval $(call VL_TEST,corrector,tb_corrector,dv/scheduler/corrector.f,,,))
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,scheduler_p$(lanes),tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GCHIEN_LANES=$(lanes),)))
