@@ -2,6 +2,7 @@
 +incdir+dv/top
 rtl/dnd_pkg.sv
 rtl/dnd_fakeram_256x128.sv
+rtl/dnd_fakeram_256x32.sv
 rtl/dnd_fakeregfile.sv
 dv/gates/gate_macros.sv
 dv/top/tb_top_pkg.sv
