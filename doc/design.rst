@@ -109,11 +109,30 @@ whose clear ends in cycle ``t`` can be allocated from ``t + 1``.
 Read data of the corrector and the DMA is taken from the macro outputs through the buffer and macro
 select and registered in the pool, so reads have a latency of two cycles (``BUF_READ_LATENCY``).
 
+Word protection
+~~~~~~~~~~~~~~~
+
+Every buffer word is stored with nine check bits of a Hsiao (137,128) code, and the pool's ports carry the
+137-bit word. ``dnd_ram_1rw`` places the check bits in a ``fakeram7_256x32`` beside each data macro, at the
+same address and enable, so the pool and its clients never see the split. The code's columns are given in
+the interface specification, section Memory protection. ``dnd_pkg`` builds them with the constant
+functions ``secded_column`` and ``secded_row``, which the encoder (``dnd_secded_encode``) and the checker
+(``dnd_secded_check``) use as fixed XOR networks.
+
+Every writer encodes. The ingest word writer computes the check bits of each word in the cycle before its
+write register, and applies the block's test flip there, so the write leaves at the same cycle as before.
+The clear writes the zero word, whose check bits are zero. The corrector writes back the word it read with
+fresh check bits, and the two readers check every word. The checker gives the corrected data, a corrected
+and an uncorrectable flag, and the check bits of its data output. Those are the stored check bits when a
+data bit was corrected and the stored bits XOR the syndrome otherwise, so a read-modify-write never needs
+to encode the read data again.
+
 RAM wrappers
 ~~~~~~~~~~~~
 
 Each array sits behind ``dnd_ram_1rw`` or ``dnd_ram_1r1w``. An array of 4,096 bits or fewer is built from
-flops, and a larger one from ASAP7 macros. ``dnd_ram_1rw`` tiles ``fakeram_256x128``. ``dnd_ram_1r1w``
+flops, and a larger one from ASAP7 macros. ``dnd_ram_1rw`` tiles ``fakeram_256x128``, and a remainder of
+up to 32 bits, such as the check bits of a buffer word, takes a ``fakeram7_256x32``. ``dnd_ram_1r1w``
 chooses among ``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46`` the tiling with the
 least total macro area. Simulation uses the behavioural models ``dnd_fake*`` and synthesis the macro
 names, selected by ``SYNTHESIS``.
@@ -128,9 +147,9 @@ names, selected by ``SYNTHESIS``.
      - Mapping
    * - Block buffer
      - 4
-     - 2,366 x 128 (10 x 256 x 128)
+     - 2,366 x 137 (10 x 256 x 128 data, 10 x 256 x 9 check bits)
      - 1RW
-     - 40 x ``fakeram_256x128``
+     - 40 x ``fakeram_256x128``, 40 x ``fakeram7_256x32``
    * - Column syndromes
      - 2 banks
      - 182 x 128
@@ -157,7 +176,7 @@ names, selected by ``SYNTHESIS``.
      - 1R1W
      - 4 x ``fakeregfile_32x46``
 
-The default build therefore has 68 macros. In the one-stream build the history (640 bits) is in flops,
+The default build therefore has 108 macros. In the one-stream build the history (640 bits) is in flops,
 and in the small geometry all arrays except the buffers is in flops. The row FIFO depth follows
 ``D0`` and is 512 bytes in all three Chien builds.
 
@@ -664,6 +683,16 @@ fix those of its row. The cross entry is read on even slots and written back two
 that meets the previous codeword's write of the same entry takes the forwarded value. An accepted word
 writes zero to its own entry in the first cycle of its window. A failed word changes nothing. In
 raw mode the buffer writes are suppressed and everything else is performed.
+
+The corrector checks every word it reads with the buffer word code in the write cycle itself, between the
+pool's read register and the write, so the slots, the rate and ``L`` are unchanged. A word with one flipped
+bit is written back corrected, with the codeword's fixes and fresh check bits, so the flip is scrubbed. An
+uncorrectable word is written back poisoned: its data as read with the fixes added, and the check bits of
+that data XOR 0x003, so every later read finds it uncorrectable again. Because the code is linear, the new
+check bits are the checker's check bits XOR those of the fix mask. The check bits of each fix value in its
+lane are formed in stage 2 and merged per word beside the data mask, which leaves only the check and one
+XOR on the write path. Each codeword reports its corrected and uncorrectable reads when it is done, raw
+mode included, and the scheduler adds them over passes 2 to 6 into the block's memory counts.
 
 Output DMA
 ----------
