@@ -3,7 +3,7 @@ Design review findings
 
 The microarchitecture was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through the plan and reported only faults they could show with a failing
-case. A second review of the plan added six more cases (S1 to S6). An independent review of the design as
+case. A second review of the plan added six more cases (S1 to S6), and the plan of the buffer SECDED feature had its own review (E1 to E5, at the end). An independent review of the design as
 built reported four cases (B1 to B4), of which two were found to hold. Every finding below was checked against
 the plan, and the plan was fixed as the table says. The last column names the tests that cover the case,
 by their names in ``make test`` (for example ``top_header_pairing`` is the top-level test
@@ -348,3 +348,74 @@ accumulator and the corrector never use read data that the macros leave undefine
      - low
      - The design description states the bound in bytes.
      - ``a_bytes_no_collision``
+
+Review of the buffer SECDED plan
+--------------------------------
+
+Before the memory protection of the block buffers was built, its plan was reviewed in the same way. The
+reviewer had the requirements, the plan and the interface specification's record, latency, counter and
+raw-mode sections, and worked cases through the plan. All five findings were taken into the plan before
+the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - E1
+     - A register after the word check on the corrector's read path gives the corrected word one slot
+       after the pair's first write slot. Read, read, idle, write, write costs 40 cycles per column
+       codeword and a four-pass ``L`` of about 20,690, over 20,000. Letting the writes trail into the next
+       pair's slots instead fails at row boundaries: row 1 reads word 11 before row 0's write of byte 181
+       lands, and writes the stale byte back.
+     - high
+     - No stage is added to the corrector. The check, the correction, the fix XOR and the new check bits
+       sit in the cycle between the pool's read register and the write. The check bits of the fix mask
+       are prepared in the earlier stages, because the code is linear. Only the drain adds a register.
+     - ``corrector`` (every write two cycles after its read, a flipped word shared by the last fix of one
+       row and the first of the next, unchanged latency), ``top_latency``, ``top_p16`` and ``top_small``
+       (``L`` against the formula), ``top_memory_injection_corrected`` (a flipped word at a row boundary)
+   * - E2
+     - Bits 3 and 70 of word 11 flip bytes of rows 0 and 1, both accepted in pass 1. The buffer no longer
+       matches the stored syndromes at the hand-off, and row 1 is delivered with a wrong byte while it is
+       reported correct.
+     - medium
+     - The ``memory_error`` flag reports such a block. The testbench checks its delivered bytes against
+       the model, and leaves the two syndrome invariants off for every block whose buffer holds an
+       uncorrectable data flip, read or not, as the test plan states.
+     - ``top_memory_injection_corrected``, ``top_memory_injection_raw`` (double flips in data bits and in
+       check bits at 1, 4 and 6 passes), ``top_memory_double_flip_in_unread_parity_word``,
+       ``top_memory_upsets_back_to_back``, ``model``
+   * - E3
+     - One flip in a word that a pass-2 and a pass-3 fix both touch counts once in corrected mode, where it
+       is scrubbed, and three times in raw mode. A double flip in a parity-row word sets ``memory_error``
+       only in raw mode, where the drain reads the parity rows.
+     - low
+     - The specification exempts the two counts and the flag from the rule that raw mode reports the same
+       counts, and states which reads each mode makes.
+     - ``top_memory_injection_corrected`` and ``top_memory_injection_raw`` (the same flips in both modes,
+       counts against the model), ``dma_dvd_128``, ``model``
+   * - E4
+     - Rows 201 to 207 are missing and the injection names a word of row 205. The ingest never writes the
+       word, so nothing is flipped, while later passes read it as an erasure.
+     - low
+     - The flip applies only when the ingest writes the word, and the model follows the same rule.
+     - ``ingest`` (a word of missing row 205 and of skipped row 207), ``top_memory_injection_corrected``
+       and ``top_memory_injection_raw`` (a word of a missing row and of a row skipped by framing),
+       ``model``
+   * - E5
+     - With six passes, raw mode, 64-bit AXI and a stalled write channel, block k still drains when block
+       k + 1's pass 2 starts, and a corrector read and a drain read find a flip in the same cycle. A
+       counter per read event would lose one, and a sum taken from the records misses blocks discarded
+       for a full ring.
+     - low
+     - The output adds each block's two counts into the 32-bit saturating counters when it is done with
+       the block, after its record or at its discard, so one source updates the counters.
+     - ``top_memory_upsets_back_to_back`` (40 blocks back to back over eight streams with flips, write
+       stalls, slow responses and a full ring, counters against the model), ``dma_dvd_128`` (one memory
+       event per finished block, a discard with the corrector's counts only), ``regs`` (an add meeting a
+       counter read and a cause clear)
