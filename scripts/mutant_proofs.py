@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Equivalence proofs of surviving planted faults"""
 import argparse
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -47,16 +49,20 @@ def prove(row, build, timeout):
     number = stage(row, tree)
     print(f"[mutant-proof] {row['id']} {row['file']}:{number}: {row['old']} -> {row['new']}", flush=True)
     start = time.monotonic()
+    # Run the proof in a process group of its own, so a time-out also stops the solvers it started
+    process = subprocess.Popen(["sby", "-f", f"{name}.sby", "-d", str(build / "run")], cwd=tree / "formal",
+                               stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True, start_new_session=True)
     try:
-        result = subprocess.run(["sby", "-f", f"{name}.sby", "-d", str(build / "run")], cwd=tree / "formal",
-                                capture_output=True, text=True, timeout=timeout)
+        stdout, stderr = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return "timed out", time.monotonic() - start
     elapsed = time.monotonic() - start
     # Accept only a finished proof
-    (build / "sby.log").write_text(result.stdout + result.stderr)
-    status = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else "no output"
-    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", status):
+    (build / "sby.log").write_text(stdout + stderr)
+    status = stdout.strip().splitlines()[-1] if stdout.strip() else "no output"
+    if process.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", status):
         return "proved equivalent", elapsed
     return f"not proved: {status}", elapsed
 
