@@ -130,8 +130,14 @@ def read_table(table=TABLE):
 
 
 def write_table(rows):
+    # Keep the notes on rows that left the table below the standard note
+    notes = []
+    if TABLE.exists():
+        notes = [line for line in TABLE.read_text().splitlines(keepends=True)
+                 if line.startswith("#") and line not in TABLE_NOTE.splitlines(keepends=True)]
     with TABLE.open("w", newline="") as handle:
         handle.write(TABLE_NOTE)
+        handle.writelines(notes)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
