@@ -78,6 +78,8 @@ package tb_top_pkg;
   import "DPI-C" function void tb_cfg_ring(input int stream, input longint base, input int slots,
                                            input int stride);
   import "DPI-C" function void tb_cfg_threshold(input int count, input int value);
+  import "DPI-C" function void tb_cfg_inject(input int enable, input int word, input int bit_a, input int bit_b);
+  import "DPI-C" function int tb_cfg_inject_value();
   import "DPI-C" function int tb_cfg_write_count();
   import "DPI-C" function void tb_cfg_write(input int index, output int address, output int data);
   import "DPI-C" function int tb_cfg_ctrl_value();
@@ -127,6 +129,14 @@ package tb_top_pkg;
   import "DPI-C" function int tb_delivered_differ();
   import "DPI-C" function void tb_finish();
 
+  // Memory protection
+  import "DPI-C" function void tb_block_upset(input int id, input int word, input int bit_index);
+  import "DPI-C" function int tb_upset_count(input int buffer);
+  import "DPI-C" function int tb_upset(input int buffer, input int index);
+  import "DPI-C" function void tb_upset_applied();
+  import "DPI-C" function int tb_upsets(input int which);
+  import "DPI-C" function int tb_block_memory(input int id, input int which);
+
   // Register selectors, in the order the model glue lists them
   typedef enum int {
     REG_COMMIT,
@@ -161,7 +171,10 @@ package tb_top_pkg;
     REG_INT_ENABLE,
     REG_COUNT_QUEUE_FULL,
     REG_CTRL,
-    REG_ACTIVE_POLICY
+    REG_ACTIVE_POLICY,
+    REG_INJECT,
+    REG_COUNT_MEMORY_CORRECTED,
+    REG_COUNT_MEMORY_UNCORRECTABLE
   } reg_select_e;
 
   // Model outcomes
@@ -181,6 +194,8 @@ package tb_top_pkg;
   localparam int INT_THRESHOLD = 4;
   localparam int INT_WRITE_ERROR = 5;
   localparam int INT_DROP = 6;
+  localparam int INT_MEMORY_CORRECTED = 7;
+  localparam int INT_MEMORY_UNCORRECTABLE = 8;
 
   // COMMIT_STATUS fields
   localparam int COMMIT_STATUS_PASSES = 0;

@@ -115,6 +115,24 @@ static long long timed_cycle;
 static int timed_due;
 static int timed_status;
 
+/* Memory upsets that the testbench makes in the buffer of a block at its hand-off */
+#define MAX_UPSETS 8
+
+typedef struct {
+  int count;
+  int word[MAX_UPSETS];
+  int bit[MAX_UPSETS];
+} upset_list_t;
+
+static upset_list_t upsets[MAX_BLOCKS];
+static int inject_written;
+static long upsets_planned;
+static long upsets_applied;
+static int memory_counts[MAX_BLOCKS][2];
+static uint8_t memory_marked[MAX_BLOCKS];
+static int memory_error_blocks;
+static int memory_error_failed;
+
 static int pending_consumer_stream = -1;
 static uint32_t pending_consumer_value;
 static int consumer_follow = 1;
@@ -715,7 +733,28 @@ static uint32_t policy_value(const dnd_config_t *value) {
 
 /* Register writes that program the shadow copy */
 int tb_cfg_write_count(void) {
-  return 2 + DND_MODEL_STAT_COUNT + 4 * geometry->streams;
+  return 2 + DND_MODEL_STAT_COUNT + 4 * geometry->streams + (inject_written ? 1 : 0);
+}
+
+static uint32_t inject_value(const dnd_config_t *value) {
+  return (uint32_t)(value->inject.enable ? DND_INJECT_ENABLE_MASK : 0) |
+         ((uint32_t)value->inject.word << DND_INJECT_WORD_SHIFT & DND_INJECT_WORD_MASK) |
+         ((uint32_t)value->inject.bit_a << DND_INJECT_BIT_A_SHIFT & DND_INJECT_BIT_A_MASK) |
+         ((uint32_t)value->inject.bit_b << DND_INJECT_BIT_B_SHIFT & DND_INJECT_BIT_B_MASK);
+}
+
+/* Test flip of the shadow copy. INJECT joins the shadow writes from its first use on, so that the
+   tests without it keep their bus timing. */
+void tb_cfg_inject(int enable, int word, int bit_a, int bit_b) {
+  config.inject.enable = enable;
+  config.inject.word = word;
+  config.inject.bit_a = bit_a;
+  config.inject.bit_b = bit_b;
+  inject_written = 1;
+}
+
+int tb_cfg_inject_value(void) {
+  return (int)inject_value(&config);
 }
 
 void tb_cfg_write(int index, int *address, int *data) {
@@ -736,6 +775,11 @@ void tb_cfg_write(int index, int *address, int *data) {
     return;
   }
   index -= DND_MODEL_STAT_COUNT;
+  if (index == 4 * geometry->streams) {
+    *address = DND_INJECT_OFFSET;
+    *data = (int)inject_value(&config);
+    return;
+  }
   int stream = index / 4;
   const dnd_ring_t *ring = &config.ring[stream];
   switch (index % 4) {
@@ -849,7 +893,10 @@ enum {
   REG_INT_ENABLE,
   REG_COUNT_QUEUE_FULL,
   REG_CTRL,
-  REG_ACTIVE_POLICY
+  REG_ACTIVE_POLICY,
+  REG_INJECT,
+  REG_COUNT_MEMORY_CORRECTED,
+  REG_COUNT_MEMORY_UNCORRECTABLE
 };
 
 int tb_reg(int which, int stream, int count) {
@@ -887,6 +934,9 @@ int tb_reg(int which, int stream, int count) {
     case REG_COUNT_QUEUE_FULL: return DND_COUNT_DROPPED_QUEUE_FULL_OFFSET;
     case REG_CTRL: return DND_CTRL_OFFSET;
     case REG_ACTIVE_POLICY: return DND_ACTIVE_POLICY_OFFSET;
+    case REG_INJECT: return DND_INJECT_OFFSET;
+    case REG_COUNT_MEMORY_CORRECTED: return DND_COUNT_MEMORY_CORRECTED_OFFSET;
+    case REG_COUNT_MEMORY_UNCORRECTABLE: return DND_COUNT_MEMORY_UNCORRECTABLE_OFFSET;
     default: return -1;
   }
 }
@@ -954,6 +1004,8 @@ long long tb_reg_expected(int which, int stream, int count) {
     case REG_COUNT_WRITE_ERROR: return write_errors_seen;
     case REG_RECORD_OFFSET: return (long long)dnd_record_offset(geometry);
     case REG_MIN_SLOT_STRIDE: return (long long)dnd_min_slot_stride(geometry);
+    case REG_COUNT_MEMORY_CORRECTED: return model->count_memory_corrected;
+    case REG_COUNT_MEMORY_UNCORRECTABLE: return model->count_memory_uncorrectable;
     default: return -1;
   }
 }
@@ -985,6 +1037,10 @@ static void report(const dnd_expected_t *item, const char *when, long long cycle
     printf(", rows failed %d, columns failed %d, corrected %d, erasures %d",
            item->record.stats.rows_uncorrectable, item->record.stats.cols_uncorrectable,
            item->record.stats.symbols_corrected, item->record.stats.erasures_used);
+    if (item->record.memory_corrected || item->record.memory_uncorrectable) {
+      printf(", memory reads corrected %d, uncorrectable %d", item->record.memory_corrected,
+             item->record.memory_uncorrectable);
+    }
   }
   printf("\n");
 }
@@ -1017,6 +1073,99 @@ int tb_block_start(int id, long long arrival) {
   return open_block ? DND_OUTCOME_DECODED : -1;
 }
 
+/* Memory protection */
+
+/* Hand the block's planned upsets to the model before it predicts the block */
+static void model_upsets(dnd_expected_t *item, int id) {
+  const upset_list_t *list = &upsets[id];
+  item->upset_count = 0;
+  for (int index = 0; index < list->count && index < DND_MAX_UPSETS; index++) {
+    item->upset[index].word = list->word[index];
+    item->upset[index].bit = list->bit[index];
+    item->upset_count++;
+  }
+}
+
+/* Plan a flip of one stored bit of a word of the block, made at its hand-off */
+void tb_block_upset(int id, int word, int bit) {
+  upset_list_t *list = &upsets[id];
+  block_at(id);
+  if (list->count == MAX_UPSETS) {
+    fprintf(stderr, "top_dpi: too many upsets in block %d\n", id);
+    exit(2);
+  }
+  list->word[list->count] = word;
+  list->bit[list->count] = bit;
+  list->count++;
+  upsets_planned++;
+}
+
+/* Decoded block that holds a buffer, or NULL */
+static const dnd_expected_t *block_in_buffer(int buffer) {
+  for (int index = 0; index < output_count; index++) {
+    const dnd_expected_t *item = output_queue[(output_head + index) % OUTPUT_QUEUE];
+    if (item->buffer == buffer && item->outcome == DND_OUTCOME_DECODED) return item;
+  }
+  for (int stream = 0; stream < DND_MODEL_STREAMS; stream++) {
+    for (int index = 0; index < expected[stream].count; index++) {
+      const dnd_expected_t *item = expected[stream].item[(expected[stream].head + index) % DND_MAX_EXPECTED];
+      if (item->buffer == buffer && item->outcome == DND_OUTCOME_DECODED) return item;
+    }
+  }
+  return NULL;
+}
+
+static int buffer_block_id(int buffer) {
+  const dnd_expected_t *item = block_in_buffer(buffer);
+  return item && item->id >= 0 && item->id < MAX_BLOCKS ? item->id : -1;
+}
+
+int tb_upset_count(int buffer) {
+  const int id = buffer_block_id(buffer);
+  return id < 0 ? 0 : upsets[id].count;
+}
+
+/* Word times 256 plus the stored bit of one planned upset */
+int tb_upset(int buffer, int index) {
+  const int id = buffer_block_id(buffer);
+  if (id < 0 || index >= upsets[id].count) return -1;
+  return upsets[id].word[index] * 256 + upsets[id].bit[index];
+}
+
+void tb_upset_applied(void) {
+  upsets_applied++;
+}
+
+/* Planned upsets (0) and those made (1) over the run */
+int tb_upsets(int which) {
+  return (int)(which ? upsets_applied : upsets_planned);
+}
+
+/* Whether the test flipped a bit of a word of the block in a buffer, by INJECT or by an upset */
+int tb_buffer_word_flipped(int buffer, int word) {
+  const dnd_expected_t *item = block_in_buffer(buffer);
+  if (!item) return 0;
+  if (item->config.inject.enable && (int)item->config.inject.word == word) return 1;
+  if (item->id >= 0 && item->id < MAX_BLOCKS) {
+    for (int index = 0; index < upsets[item->id].count; index++) {
+      if (upsets[item->id].word[index] == word) return 1;
+    }
+  }
+  return 0;
+}
+
+/* Whether the model reads a word of the block with an uncorrectable flip of a data bit */
+int tb_buffer_invariants_off(int buffer) {
+  const dnd_expected_t *item = block_in_buffer(buffer);
+  return item ? item->memory.invariants_off : 0;
+}
+
+/* The model's memory counts of a block (0 corrected, 1 uncorrectable, 2 invariants off), known from its T */
+int tb_block_memory(int id, int which) {
+  block_at(id);
+  return which < 2 ? memory_counts[id][which] : memory_marked[id];
+}
+
 /* Complete a block at its last beat */
 int tb_block_sent(int id, long long tlast) {
   dnd_expected_t *item = open_block;
@@ -1036,7 +1185,13 @@ int tb_block_sent(int id, long long tlast) {
     return -1;
   }
   item->id = id;
+  model_upsets(item, id);
   dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, item);
+  if (id >= 0 && id < MAX_BLOCKS) {
+    memory_counts[id][0] = item->record.memory_corrected;
+    memory_counts[id][1] = item->record.memory_uncorrectable;
+    memory_marked[id] = (uint8_t)item->memory.invariants_off;
+  }
   report(item, "T", tlast);
   if (exact_data[id]) {
     if (item->outcome != DND_OUTCOME_DECODED || item->config.raw_mode ||
@@ -1301,6 +1456,7 @@ static int bitmap_equal(const uint8_t *a, const uint8_t *b) {
 /* Delivered bytes against the block as sent, with the record as read back */
 
 static uint8_t delivered_data[DND_MAX_DIM * DND_MAX_DIM];
+static const dnd_expected_t *delivered_item;
 
 static void bitmap_unpack(const uint8_t *bitmap, uint8_t *flags) {
   for (int index = 0; index < DND_MAX_DIM; index++) flags[index] = (uint8_t)((bitmap[index / 8] >> (index % 8)) & 1);
@@ -1382,6 +1538,29 @@ static void check_delivered(int id, uint64_t slot_address, const dnd_record_t *g
   if (id < 0 || id >= block_count) {
     delivered_failed++;
     fail("[delivered] record at 0x%" PRIx64 " belongs to no block the testbench sent", slot_address);
+    return;
+  }
+
+  // The rule is stated only for blocks without memory_error, which must match the model's prediction
+  if (!(got->flags & DND_FLAG_DROPPED) && (got->flags & DND_FLAG_MEMORY_ERROR)) {
+    const dnd_expected_t *item = delivered_item;
+    int wrong = 0;
+    memory_error_blocks++;
+    if (!item || item->id != id || !item->data) {
+      delivered_failed++;
+      memory_error_failed++;
+      fail("[delivered] block %d: memory_error set, and the model has no prediction of its bytes", id);
+      return;
+    }
+    for (size_t index = 0; index < item->data_bytes; index++) wrong += memory_read(slot_address + index) != item->data[index];
+    if (wrong) {
+      delivered_failed++;
+      memory_error_failed++;
+      fail("[delivered] block %d: memory_error set, %d bytes differ from the model's prediction", id, wrong);
+    } else {
+      checks_passed++;
+      if (verbose) printf("[delivered] block %d: memory_error set, every byte as the model predicts\n", id);
+    }
     return;
   }
 
@@ -1493,7 +1672,11 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
          got.stats.erasures_used, want_now.stats.rows_first_pass_errors, want_now.stats.rows_uncorrectable,
          want_now.stats.cols_uncorrectable, want_now.stats.symbols_corrected, want_now.stats.erasures_used);
   }
-  for (int index = 112; index < DND_RECORD_BYTES; index++) {
+  if (got.memory_corrected != want_now.memory_corrected || got.memory_uncorrectable != want_now.memory_uncorrectable) {
+    fail("block %d: memory reads corrected %u, uncorrectable %u, expected %u and %u", item->id, got.memory_corrected,
+         got.memory_uncorrectable, want_now.memory_corrected, want_now.memory_uncorrectable);
+  }
+  for (int index = 116; index < DND_RECORD_BYTES; index++) {
     if (bytes[index] != 0) {
       fail("block %d: reserved record byte %d is 0x%02x", item->id, index, bytes[index]);
       break;
@@ -1549,7 +1732,9 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
   }
 
   // Delivered bytes, kept apart from the comparison with the model
+  delivered_item = item;
   check_delivered(item->id, slot_address, &got, slot);
+  delivered_item = NULL;
 
   // The output has passed the block and applied its ring change, and is finished with it in this cycle
   dnd_system_output(&system_model, item);
@@ -1629,6 +1814,11 @@ void tb_finish(void) {
     }
   }
   dnd_delivered_summary(delivered_blocks, delivered_failed, delivered_differ, delivered_unreported);
+  if (memory_error_blocks || upsets_planned) {
+    printf("[delivered] %d blocks with memory_error checked against the model's prediction, %d failed\n",
+           memory_error_blocks, memory_error_failed);
+    printf("[memory] %ld upsets planned, %ld made at the hand-off\n", upsets_planned, upsets_applied);
+  }
   for (int id = 0; id < block_count; id++) {
     dnd_stream_free(&blocks[id]);
     free(exact_data[id]);
