@@ -12,9 +12,12 @@
 #define INV_WORD_BYTES 16
 #define INV_BANKS 2
 #define INV_MAX_REPORTS 8
+#define INV_MAX_WORDS ((INV_MAX_DIM * INV_MAX_DIM + INV_WORD_BYTES - 1) / INV_WORD_BYTES)
+#define INV_DATA_BITS 128
+#define INV_CHECK_BITS 9
 
 enum { KIND_ROW = 0, KIND_COL = 1 };
-enum { ENTRY_BUFFER = 0, ENTRY_ROW = 1, ENTRY_COL = 2 };
+enum { ENTRY_BUFFER = 0, ENTRY_ROW = 1, ENTRY_COL = 2, ENTRY_CHECK = 3 };
 
 typedef struct {
   uint8_t accepted[INV_MAX_DIM];
@@ -34,6 +37,8 @@ static bank_state_t banks[INV_BANKS];
 static uint8_t pass_accepted[2][INV_MAX_DIM];
 
 static uint8_t buffer_bytes[INV_MAX_DIM * INV_MAX_DIM + INV_WORD_BYTES];
+static uint8_t decoded_bytes[INV_MAX_DIM * INV_MAX_DIM + INV_WORD_BYTES];
+static uint16_t check_bits[INV_MAX_WORDS];
 static uint8_t row_entry[INV_MAX_DIM][INV_MAX_PARITY];
 static uint8_t col_entry[INV_MAX_DIM][INV_MAX_PARITY];
 static uint8_t row_valid[INV_MAX_DIM];
@@ -50,6 +55,24 @@ static long accepted_checked;
 static long lost_marks_seen;
 static long raw_barriers;
 static long failures;
+static long buffer_words_checked;
+static long words_corrected;
+static long words_uncorrectable;
+static long barriers_off;
+static long blocks_off;
+
+/* Column of every stored bit: data bits, then the check bits */
+static uint16_t code_column[INV_DATA_BITS + INV_CHECK_BITS];
+
+/* Supplied by the model glue: what the test flipped in the block a buffer holds */
+#ifdef __cplusplus
+extern "C" {
+#endif
+int tb_buffer_word_flipped(int buffer, int word);
+int tb_buffer_invariants_off(int buffer);
+#ifdef __cplusplus
+}
+#endif
 
 static void build_field(void) {
   int value = 1;
@@ -77,6 +100,40 @@ static void syndromes_of(const uint8_t *word, int stride, int length, int parity
       if (power >= 255) power -= 255;
     }
   }
+}
+
+static int bit_count(int value) {
+  int count = 0;
+  for (; value; value >>= 1) count += value & 1;
+  return count;
+}
+
+/* Data bits 0 to 83 take the weight-3 columns in ascending order, data bits 84 to 127 the first
+   weight-5 columns */
+static void build_code(void) {
+  int next = 0;
+  for (int weight = 3; weight <= 5; weight += 2) {
+    for (int value = 0; value < (1 << INV_CHECK_BITS) && next < INV_DATA_BITS; value++) {
+      if (bit_count(value) == weight) code_column[next++] = (uint16_t)value;
+    }
+  }
+  for (int bit = 0; bit < INV_CHECK_BITS; bit++) code_column[INV_DATA_BITS + bit] = (uint16_t)(1u << bit);
+}
+
+static uint16_t encode_word(const uint8_t *data) {
+  uint16_t check = 0;
+  for (int bit = 0; bit < INV_DATA_BITS; bit++) {
+    if ((data[bit / 8] >> (bit % 8)) & 1) check ^= code_column[bit];
+  }
+  return check;
+}
+
+/* Stored bit whose column is the syndrome, or -1 */
+static int flipped_bit(uint16_t syndrome) {
+  for (int bit = 0; bit < INV_DATA_BITS + INV_CHECK_BITS; bit++) {
+    if (code_column[bit] == syndrome) return bit;
+  }
+  return -1;
 }
 
 static int any_nonzero(const uint8_t *syndromes, int parity) {
@@ -116,9 +173,11 @@ void tb_inv_init(int geometry_rows, int geometry_cols, int geometry_row_parity, 
   row_parity = geometry_row_parity;
   col_parity = geometry_col_parity;
   build_field();
+  build_code();
   memset(banks, 0, sizeof(banks));
   memset(pass_accepted, 0, sizeof(pass_accepted));
   barriers = words_checked = accepted_checked = lost_marks_seen = raw_barriers = failures = 0;
+  buffer_words_checked = words_corrected = words_uncorrectable = barriers_off = blocks_off = 0;
 }
 
 /* Drop the lists of a block cut short by reset */
@@ -169,6 +228,12 @@ void tb_inv_entry(int which, int index, int lsb, int width, const svBitVecVal *b
     int target = lsb + bit;
     int value = (int)((bits[bit / 32] >> (bit % 32)) & 1u);
     uint8_t *byte;
+    if (which == ENTRY_CHECK) {
+      if (target >= INV_CHECK_BITS || index >= INV_MAX_WORDS) continue;
+      if (value) check_bits[index] = (uint16_t)(check_bits[index] | (1u << target));
+      else check_bits[index] = (uint16_t)(check_bits[index] & ~(1u << target));
+      continue;
+    }
     if (which == ENTRY_BUFFER) {
       byte = &buffer_bytes[index * INV_WORD_BYTES + target / 8];
     } else if (target / 8 >= INV_MAX_PARITY) {
@@ -205,13 +270,42 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
   int checked = 0;
   int lost_count = 0;
   uint8_t syndromes[INV_MAX_PARITY];
+  const int words = (rows * cols + INV_WORD_BYTES - 1) / INV_WORD_BYTES;
+  const int off = tb_buffer_invariants_off(buffer);
+
+  // Decode every word, correcting one flip, and find the words whose check bits are wrong
+  memcpy(decoded_bytes, buffer_bytes, (size_t)words * INV_WORD_BYTES);
+  for (int word = 0; word < words; word++) {
+    uint8_t *data = &decoded_bytes[word * INV_WORD_BYTES];
+    const uint16_t syndrome = (uint16_t)(encode_word(data) ^ check_bits[word]);
+    int bit;
+    if (syndrome == 0) continue;
+
+    // Only a word that the test flipped may hold a flip or a poisoned word
+    if (!tb_buffer_word_flipped(buffer, word)) {
+      report(&reported, "pass %d buffer %d: word %d has check bits 0x%03x, the data gives 0x%03x, and the test flipped "
+             "no bit of it", pass, buffer, word, check_bits[word], encode_word(data));
+    }
+    bit = flipped_bit(syndrome);
+    if (bit < 0) {
+      words_uncorrectable++;
+    } else {
+      words_corrected++;
+      if (bit < INV_DATA_BITS) data[bit / 8] = (uint8_t)(data[bit / 8] ^ (1u << (bit % 8)));
+    }
+  }
+  buffer_words_checked += words;
 
   // Rebuild the decoded block
   for (int row = 0; row < rows; row++) {
     for (int col = 0; col < cols; col++) {
-      uint8_t stored = buffer_bytes[row * cols + col];
+      uint8_t stored = decoded_bytes[row * cols + col];
       image[row][col] = raw ? (uint8_t)(stored ^ state->fix[row][col]) : stored;
     }
+  }
+  if (off) {
+    barriers_off++;
+    if (pass == 1) blocks_off++;
   }
 
   // Check the raw-mode buffer against the hand-off
@@ -235,6 +329,11 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
     const uint8_t *stored = row_entry[row];
     int valid = row_valid[row];
     syndromes_of(image[row], 1, cols, row_parity, syndromes);
+
+    // Hold the flag to the stored syndromes where the buffer no longer matches them
+    if (off) {
+      for (int j = 0; j < row_parity; j++) syndromes[j] = valid ? stored[j] : 0;
+    }
     for (int j = 0; j < row_parity; j++) {
       uint8_t held = valid ? stored[j] : 0;
       if (held != syndromes[j]) {
@@ -256,6 +355,9 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
     const uint8_t *stored = col_entry[col];
     int valid = col_valid[col];
     syndromes_of(&image[0][col], INV_MAX_DIM, rows, col_parity, syndromes);
+    if (off) {
+      for (int j = 0; j < col_parity; j++) syndromes[j] = valid ? stored[j] : 0;
+    }
     for (int j = 0; j < col_parity; j++) {
       uint8_t held = valid ? stored[j] : 0;
       if (held != syndromes[j]) {
@@ -277,6 +379,12 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
   int limit = row_pass ? rows : cols;
   for (int index = 0; index < limit; index++) {
     if (!accepted[index]) continue;
+    if (off) {
+      if (row_pass && row_lost[index]) {
+        report(&reported, "pass %d bank %d: row %d carries a lost mark but was accepted", pass, bank, index);
+      }
+      continue;
+    }
     if (row_pass) {
       syndromes_of(image[index], 1, cols, row_parity, syndromes);
     } else {
@@ -320,6 +428,13 @@ void tb_inv_summary(void) {
   print_count("raw-mode barriers, ", raw_barriers);
   print_count("lost marks seen, ", lost_marks_seen);
   print_count("mismatches\n", failures);
+  printf("[invariants] ");
+  print_count("buffer words decoded, ", buffer_words_checked);
+  print_count("with one flip, ", words_corrected);
+  print_count("uncorrectable\n", words_uncorrectable);
+  printf("[invariants] syndrome invariants off for %ld %s (%ld pass boundaries), where the model finds an "
+         "uncorrectable read of a word with a flipped data bit\n", blocks_off, blocks_off == 1 ? "block" : "blocks",
+         barriers_off);
   fflush(stdout);
 }
 

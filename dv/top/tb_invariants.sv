@@ -63,10 +63,14 @@ module tb_invariants #(
   import tb_top_pkg::tb_check;
   import tb_top_pkg::tb_records;
   import tb_top_pkg::tb_drops;
+  import tb_top_pkg::tb_upset_count;
+  import tb_top_pkg::tb_upset;
+  import tb_top_pkg::tb_upset_applied;
 
   localparam int ENTRY_BUFFER = 0;
   localparam int ENTRY_ROW = 1;
   localparam int ENTRY_COL = 2;
+  localparam int ENTRY_CHECK = 3;
 
   localparam int unsigned ROWS = BUILD.rows;
   localparam int unsigned COLS = BUILD.cols;
@@ -208,16 +212,43 @@ module tb_invariants #(
     end
   end
 
-  // Buffer words
+  // Buffer words and their check bits
   for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_buffer
     for (genvar macro = 0; macro < MACROS; macro++) begin : g_macro
       always @(negedge clk_i) begin
         if (snapshot && snapshot_buffer == buffer) begin
+
+          // Make the block's planned upsets at its hand-off, after the ingest's last write and before
+          // the corrector's first read
+          if (handoff) begin
+            for (int index = 0; index < tb_upset_count(buffer); index++) begin
+              int upset;
+              int word;
+              int position;
+              upset = tb_upset(buffer, index);
+              word = upset / 256;
+              position = upset % 256;
+              if (word / MACRO_WORDS == macro) begin
+                if (position < BUF_WORD_W) begin
+                  dut.u_buffer_pool.g_buffer[buffer].g_macro[macro].u_ram.g_macro.g_row[0].g_column[0]
+                      .u_macro.memory[word % MACRO_WORDS][position] ^= 1'b1;
+                end else begin
+                  dut.u_buffer_pool.g_buffer[buffer].g_macro[macro].u_ram.g_macro.g_row[0].g_narrow
+                      .u_macro.memory[word % MACRO_WORDS][position - BUF_WORD_W] ^= 1'b1;
+                end
+                tb_upset_applied();
+              end
+            end
+          end
+
           for (int word = 0; word < MACRO_WORDS; word++) begin
             if (macro * MACRO_WORDS + word < buffer_words(BUILD)) begin
               tb_inv_entry(ENTRY_BUFFER, macro * MACRO_WORDS + word, 0, BUF_WORD_W,
                            dut.u_buffer_pool.g_buffer[buffer].g_macro[macro].u_ram.g_macro.g_row[0]
                                .g_column[0].u_macro.memory[word]);
+              tb_inv_entry(ENTRY_CHECK, macro * MACRO_WORDS + word, 0, BUF_CHECK_W,
+                           128'(dut.u_buffer_pool.g_buffer[buffer].g_macro[macro].u_ram.g_macro.g_row[0]
+                               .g_narrow.u_macro.memory[word][BUF_CHECK_W-1:0]));
             end
           end
         end
