@@ -387,6 +387,8 @@ module tb #(
     check_counter(REG_COUNT_RING_FULL, "ring-full counter");
     check_counter(REG_COUNT_WRITE_ERROR, "write-error counter");
     check_counter(REG_COUNT_QUEUE_FULL, "queue-full counter");
+    check_counter(REG_COUNT_MEMORY_CORRECTED, "memory-corrected counter");
+    check_counter(REG_COUNT_MEMORY_UNCORRECTABLE, "memory-uncorrectable counter");
   endtask
 
   task automatic check_producers(input int streams);
@@ -1380,6 +1382,7 @@ module tb #(
   `include "tb_top_random.svh"
   `include "tb_top_reset.svh"
   `include "tb_top_framing_pairs.svh"
+  `include "tb_top_memory.svh"
 
   // Watchdog
   initial begin
@@ -1481,7 +1484,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 8;
+  localparam int GROUPS = 9;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1551,6 +1554,120 @@ module tb #(
     groups_done++;
   end
 
+  initial begin
+    bit found;
+    @(group_start);
+    run_memory_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+`ifndef DND_GATE_LEVEL
+  // Classify the buffer reads at the pool's ports with the testbench's own syndrome
+  logic [BUF_CHECK_W-1:0] code_column[BUF_CODE_W];
+
+  initial begin
+    int data_bit;
+    data_bit = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < 2 ** BUF_CHECK_W; value++) begin
+        if ($countones(value) == weight && data_bit < BUF_WORD_W) begin
+          code_column[data_bit] = BUF_CHECK_W'(value);
+          data_bit++;
+        end
+      end
+    end
+    for (int check_bit = 0; check_bit < BUF_CHECK_W; check_bit++) begin
+      code_column[BUF_WORD_W+check_bit] = BUF_CHECK_W'(1 << check_bit);
+    end
+  end
+
+  function automatic logic [BUF_CHECK_W-1:0] code_syndrome(input logic [BUF_CODE_W-1:0] word);
+    logic [BUF_CHECK_W-1:0] syndrome;
+    syndrome = '0;
+    for (int position = 0; position < BUF_CODE_W; position++) begin
+      if (word[position]) syndrome ^= code_column[position];
+    end
+    return syndrome;
+  endfunction
+
+  function automatic bit single_column(input logic [BUF_CHECK_W-1:0] syndrome);
+    for (int position = 0; position < BUF_CODE_W; position++) begin
+      if (code_column[position] == syndrome) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic [1:0] corr_read_q;
+  logic [1:0] dma_read_q;
+  logic [BUF_ID_W-1:0] corr_buffer_q[2];
+  logic [BUF_ID_W-1:0] dma_buffer_q[2];
+  logic [BUF_ADDR_W-1:0] corr_addr_q[2];
+  logic [BUF_ADDR_W-1:0] dma_addr_q[2];
+  bit poisoned_word[BUF_COUNT][2 ** BUF_ADDR_W];
+  bit raw_buffer[BUF_COUNT];
+  logic read_single;
+  logic read_double;
+  logic read_poisoned;
+  logic read_raw;
+
+  always @(posedge clk) begin
+    logic [BUF_CHECK_W-1:0] syndrome;
+    read_single <= 1'b0;
+    read_double <= 1'b0;
+    read_poisoned <= 1'b0;
+    read_raw <= 1'b0;
+    if (!rst_n) begin
+      corr_read_q <= '0;
+      dma_read_q <= '0;
+    end else begin
+
+      // Follow the two-cycle read latency of both ports
+      corr_read_q <= {corr_read_q[0], dut.u_buffer_pool.corr_valid_i && !dut.u_buffer_pool.corr_i.write};
+      corr_buffer_q[1] <= corr_buffer_q[0];
+      corr_buffer_q[0] <= dut.u_buffer_pool.corr_i.buffer;
+      corr_addr_q[1] <= corr_addr_q[0];
+      corr_addr_q[0] <= dut.u_buffer_pool.corr_i.addr;
+      dma_read_q <= {dma_read_q[0], dut.u_buffer_pool.dma_valid_i};
+      dma_buffer_q[1] <= dma_buffer_q[0];
+      dma_buffer_q[0] <= dut.u_buffer_pool.dma_i.buffer;
+      dma_addr_q[1] <= dma_addr_q[0];
+      dma_addr_q[0] <= dut.u_buffer_pool.dma_i.addr;
+
+      // Note the mode of each block at its hand-off
+      if (invariants.handoff) raw_buffer[invariants.snapshot_buffer] <= invariants.snapshot_raw;
+
+      // Mark a word that the corrector writes back poisoned, and forget it when the word is rewritten
+      if (dut.u_buffer_pool.ingest_valid_i) poisoned_word[dut.u_buffer_pool.ingest_i.buffer][dut.u_buffer_pool.ingest_i.addr] <= 1'b0;
+      if (dut.u_buffer_pool.corr_valid_i && dut.u_buffer_pool.corr_i.write) begin
+        poisoned_word[dut.u_buffer_pool.corr_i.buffer][dut.u_buffer_pool.corr_i.addr]
+            <= code_syndrome(dut.u_buffer_pool.corr_i.data) == 9'h003;
+      end
+      if (dut.u_buffer_pool.drain_done_i) begin
+        for (int word = 0; word < 2 ** BUF_ADDR_W; word++) poisoned_word[dut.u_buffer_pool.drain_buffer_i][word] <= 1'b0;
+      end
+
+      // Classify the word each read returns
+      if (corr_read_q[1]) begin
+        syndrome = code_syndrome(dut.u_buffer_pool.corr_rdata_o);
+        read_single <= syndrome != '0 && single_column(syndrome);
+        read_poisoned <= syndrome != '0 && poisoned_word[corr_buffer_q[1]][corr_addr_q[1]];
+        read_double <= syndrome != '0 && !single_column(syndrome) && !poisoned_word[corr_buffer_q[1]][corr_addr_q[1]];
+        read_raw <= syndrome != '0 && raw_buffer[corr_buffer_q[1]];
+      end
+      if (dma_read_q[1]) begin
+        syndrome = code_syndrome(dut.u_buffer_pool.dma_rdata_o);
+        if (syndrome != '0 && single_column(syndrome)) read_single <= 1'b1;
+        if (syndrome != '0 && poisoned_word[dma_buffer_q[1]][dma_addr_q[1]]) read_poisoned <= 1'b1;
+        if (syndrome != '0 && !single_column(syndrome) && !poisoned_word[dma_buffer_q[1]][dma_addr_q[1]]) begin
+          read_double <= 1'b1;
+        end
+        if (syndrome != '0 && raw_buffer[dma_buffer_q[1]]) read_raw <= 1'b1;
+      end
+    end
+  end
+`endif
+
   // Test plan cover points
   /* verilator coverage_on */
 `ifndef DND_GATE_LEVEL
@@ -1611,6 +1728,15 @@ module tb #(
   cover property (@(posedge clk) disable iff (!rst_n) dut.record_valid && dut.record.flags.lost_rows);
   c_commit_refused :
   cover property (@(posedge clk) disable iff (!rst_n) dut.u_regs.commit_error);
+
+  c_memory_single_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read_single);
+  c_memory_double_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read_double);
+  c_memory_poisoned_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read_poisoned);
+  c_memory_raw_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read_raw);
 `endif
 
 endmodule
