@@ -163,6 +163,11 @@ TOP_SEED_random_double_framing_faults := 1
 TOP_SEED_random_double_framing_faults_seed2 := 2
 TOP_TEST_random_double_framing_faults_seed2 := random_double_framing_faults
 TOP_RUNS += $(TOP_RUNS_PAIRS)
+
+# Memory protection: flips through INJECT, upsets written into the buffer models, and a reset with INJECT on
+TOP_RUNS_MEMORY := memory_injection_corrected memory_injection_raw memory_double_flip_in_unread_parity_word \
+	memory_upsets_back_to_back memory_reset_with_injection memory_flip_smoke
+TOP_RUNS += $(TOP_RUNS_MEMORY)
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
 
@@ -183,12 +188,12 @@ TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
 TOP_PARAMS_top_axi256 := -GAXI_DATA_WIDTH=256
 TOP_PARAMS_top_streams1 := -GSTREAMS=1
 TOP_PARAMS_top_small := $(PARAMS_small)
-TOP_TESTS_top_p4 := smoke throughput_three_passes sustained
-TOP_TESTS_top_p16 := smoke errors latency sustained short_row_then_failed_last_row
-TOP_TESTS_top_axi64 := smoke throughput errors
-TOP_TESTS_top_axi256 := smoke throughput errors
-TOP_TESTS_top_streams1 := smoke latency register_access_refused
-TOP_TESTS_top_small := smoke errors latency sustained
+TOP_TESTS_top_p4 := smoke throughput_three_passes sustained memory_flip_smoke
+TOP_TESTS_top_p16 := smoke errors latency sustained short_row_then_failed_last_row memory_flip_smoke
+TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke
+TOP_TESTS_top_axi256 := smoke throughput errors memory_flip_smoke
+TOP_TESTS_top_streams1 := smoke latency register_access_refused memory_flip_smoke
+TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
 # The default build shares the variants' rule, with no parameters
