@@ -151,6 +151,12 @@ function automatic bit memory_counts_known(input flip_case_e which, input int pa
   endcase
 endfunction
 
+function automatic string invariants_state(input int id);
+  string state;
+  state = tb_block_memory(id, 2) != 0 ? "off" : "on";
+  return state;
+endfunction
+
 // Print the model's view of a block and check it against what the spec alone gives
 task automatic memory_case_check(input flip_case_e which, input int id, input int passes, input bit raw);
   int corrected;
@@ -162,7 +168,7 @@ task automatic memory_case_check(input flip_case_e which, input int id, input in
   model_uncorrectable = tb_block_memory(id, 1);
   $display("[case] block %0d, %s, %0d passes %s: model reads corrected %0d, uncorrectable %0d, invariants %s", id,
            flip_case_name(which), passes, raw ? "raw" : "corrected", model_corrected, model_uncorrectable,
-           tb_block_memory(id, 2) ? "off" : "on");
+           invariants_state(id));
   if (memory_counts_known(which, passes, raw, corrected, uncorrectable)) begin
     if (model_corrected != corrected || model_uncorrectable != uncorrectable) begin
       $display("ERROR [case] block %0d: the spec gives corrected %0d, uncorrectable %0d", id, corrected, uncorrectable);
@@ -410,7 +416,7 @@ endtask
 task automatic memory_block_check(input int id, input string name);
   idle(3);
   $display("[case] block %0d, %s: model reads corrected %0d, uncorrectable %0d, invariants %s", id, name,
-           tb_block_memory(id, 0), tb_block_memory(id, 1), tb_block_memory(id, 2) ? "off" : "on");
+           tb_block_memory(id, 0), tb_block_memory(id, 1), invariants_state(id));
   tb_check(tb_block_memory(id, 0) > 0 && tb_block_memory(id, 1) > 0, {"flips read in both classes: ", name});
 endtask
 
