@@ -113,6 +113,11 @@ instead, that is the byte sent there with its error, and a position that no byte
 as differing. A drop record must come without data bursts. The model's prediction takes no part, except
 that the model's queue names the block that a record belongs to.
 
+The rule is stated only for blocks without the ``memory_error`` flag. A decoded block whose record
+carries the flag is compared byte for byte with the model's prediction instead, which holds the data
+flips that its uncorrectable reads leave. A run with such blocks adds a line of the form ``[delivered] N
+blocks with memory_error checked against the model's prediction, M failed``.
+
 Verbose runs print one line per block that starts with ``[delivered]``. Every top-level run ends with a
 summary line of the form ``[delivered] N blocks checked, M bytes differ, all in failed rows or columns``,
 or with one that gives the number of blocks that FAILED, and each failing block adds a line naming its
@@ -180,6 +185,21 @@ Invariants
    * - 3. ``2e + f`` never exceeds the parity count.
      - the engine's assertion in every test, ``top_col_2e_f_16`` at the bound
      - trace (``2e + f = 16``)
+   * - 4. Every buffer word holds the check bits of its data, unless the test flipped a bit of it.
+     - the invariant checker, in every top-level test
+     - the checker's count of buffer words decoded
+
+The invariant checker decodes every buffer word with a Hsiao decoder of its own, built from the columns
+given in section Memory protection of the interface specification, before it computes any syndrome. A
+word with one flipped bit is corrected, and an uncorrectable word is used as read. A word whose syndrome
+is not zero must be one that the test flipped, through INJECT or by an upset, so a wrong check bit
+written by the ingest, the clear or the corrector fails the check.
+
+Invariants 1 and 2 are turned off for a block that the model marks, that is a block in which a word with
+an uncorrectable flip of a data bit is read. The stored syndromes come from the bytes as received, and
+such a word holds wrong data that no decode sees, so the buffer can no longer match them. For a marked
+block the checker still compares each nonzero flag with the stored syndromes and checks that no row with
+a lost mark is accepted. Every run prints the number of blocks and pass boundaries checked this way.
 
 Review cases
 ------------
@@ -265,6 +285,22 @@ unit tests named in that table are not repeated here.
    * - B4, a mark on a ``tlast`` beat
      - ``top_tlast_mark_truncated_block``
      - records compared with the model
+   * - E1, fixes at a row boundary that share a word with a flipped bit, and ``L`` unchanged
+     - ``top_memory_injection_corrected``, ``top_memory_injection_raw``, ``top_memory_upsets_back_to_back``
+     - exact ``L`` in every record, ``c_memory_single_read``
+   * - E2, double flips in data bits and in check bits
+     - ``top_memory_injection_corrected``, ``top_memory_injection_raw``, ``top_memory_upsets_back_to_back``
+     - ``c_memory_double_read``, ``c_memory_poisoned_read``, the checker's count of blocks with the
+       invariants off
+   * - E3, raw mode counts memory errors differently
+     - ``top_memory_injection_raw``, ``top_memory_upsets_back_to_back``
+     - ``c_memory_raw_read``, records compared with the model
+   * - E4, injection into a word the ingest never writes
+     - ``top_memory_injection_corrected``, ``top_memory_injection_raw``
+     - counts of zero, worked from the specification
+   * - E5, both sources of the memory counters in one run with a full ring
+     - ``top_memory_upsets_back_to_back``
+     - COUNT_MEMORY_CORRECTED and COUNT_MEMORY_UNCORRECTABLE compared with the model
 
 Commits, ring changes and the end of a block
 --------------------------------------------
@@ -453,6 +489,30 @@ that no test checks is marked none, with the reason.
      - every top-level test. A drop record's slot must hold no data burst, a decoded block's data bursts
        must cover its data area once, and no slot may hold data bursts without a record at the end of the
        test, so data written for a block discarded for a full ring fails one of the three checks.
+   * - Every writer stores the check bits of the data it writes, and the clear writes the zero word
+     - Memory protection
+     - the invariant checker in every top-level test
+   * - A read finds a word intact, corrects one flipped bit or finds it uncorrectable, and counts the
+       read. The corrector scrubs a corrected word and poisons an uncorrectable one in corrected mode.
+     - Memory protection
+     - ``top_memory_injection_corrected``, ``top_memory_injection_raw``, ``top_memory_upsets_back_to_back``,
+       ``top_memory_flip_smoke`` and the variants
+   * - The corrector reads each word of a codeword's errata once, and the drain reads the data rows, or
+       every word once in raw mode
+     - Memory protection
+     - ``top_memory_injection_corrected``, ``top_memory_injection_raw``, with counts worked from the
+       specification at one pass
+   * - The memory counters add a block's counts when the output is done with it, the corrector's alone
+       for a block discarded at a full ring, and raise their causes on a nonzero count
+     - Memory protection, Event counters, Interrupts
+     - ``top_memory_upsets_back_to_back`` and every memory test
+   * - INJECT is captured at the first beat, equal positions flip one bit, a position of 137 or more
+       flips nothing, a word the ingest never writes is not flipped, and INJECT is zero after reset
+     - Memory protection
+     - ``top_memory_injection_corrected``, ``top_memory_injection_raw``, ``top_memory_reset_with_injection``
+   * - A block with ``memory_error`` delivers the bytes that the reads leave
+     - Delivered bytes, Memory protection
+     - the delivered-bytes check, which compares such a block with the model's prediction
    * - Syndromes, flags and accepted words at every pass boundary, and the raw buffer unchanged after the
        hand-off
      - Syndrome invariants
@@ -942,6 +1002,132 @@ specification.
      - a ``[case]`` line per reset with the state it cut, port outputs checked in every cycle, register
        reset values, records compared with the model
 
+Memory protection
+-----------------
+
+These tests flip bits of the stored buffer words in two ways. A test programs INJECT in the shadow
+configuration, and every block captures it at its first beat. The testbench also plans upsets for a block
+when it makes it (a word and one of the 137 stored bits each), and writes them into the data and check
+macro models of the block's buffer in the cycle of its hand-off. That is after the ingest's last write and
+before the corrector's first read. The model is given the block's injection and upsets, and predicts the
+record's ``memory_corrected``, ``memory_uncorrectable`` and ``memory_error``, the delivered bytes, the two
+counters and the two interrupt causes. Every record, data area and counter is compared with the model as
+in every top-level test, and each memory test ends by reading both counters and INT_STATUS. No word holds
+more than two flipped bits.
+
+The injection tests send one block per case. Every block carries the same error pattern: 17 rows fail
+pass 1, so the column pass runs errors-only, corrects columns 20 to 70 and fails columns 2, 5 and 178, and
+pass 3 corrects those three with erasures. Row 0 then makes its last fix and row 1 its first in word 11,
+and row 8 makes two fixes in word 91. Words are given for the default geometry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - Case
+     - Word
+     - Stored bits
+     - Passes, corrected
+     - Passes, raw
+   * - One data bit of a data word (row 20), with the second position at 255, which flips nothing
+     - 230
+     - 37
+     - 1
+     - 4
+   * - Two data bits of a data word
+     - 230
+     - 3, 70
+     - 4
+     - 6
+   * - One check bit of a data word, both positions equal
+     - 230
+     - 130
+     - 6
+     - 1
+   * - Two check bits of a data word
+     - 230
+     - 131, 136
+     - 1
+     - 6
+   * - A data bit and a check bit of a data word
+     - 230
+     - 60, 133
+     - 4
+     - 1
+   * - One data bit of a word of parity row 200
+     - 2278
+     - 90
+     - 6
+     - 4
+   * - Two data bits of a word of parity row 200
+     - 2278
+     - 12, 101
+     - 1 (own test)
+     - 6
+   * - One data bit of the word of both pass-3 fixes of row 8
+     - 91
+     - 21
+     - 4
+     - 6
+   * - Two data bits of the word of the last fix of row 0 and the first of row 1
+     - 11
+     - 3, 70
+     - 6
+     - 4
+   * - One data bit of a word of row 205, in a block cut after row 200
+     - 2333
+     - 44
+     - 6
+     - 1
+   * - Two data bits of a word of row 101, skipped because the mark of row 101 is missing
+     - 1150
+     - 5, 120
+     - 1
+     - 4
+
+Where the specification alone gives the counts, the test checks the model against them: zero for a word
+that the ingest never writes and for a parity-row word that no read finds in corrected mode, and at one
+pass one read of the word by the drain. Every other case must be read at least once. Each block prints a
+``[case]`` line with the model's counts and whether its invariants are off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Tests
+     - Stimulus
+     - Checked
+   * - ``top_memory_injection_corrected``, ``top_memory_injection_raw``
+     - The cases above, one block each, sent 64 idle cycles apart except that the cut block waits for
+       the block ahead to complete.
+     - Records, data, counters and causes against the model, and the counts worked from the
+       specification
+   * - ``top_memory_double_flip_in_unread_parity_word``
+     - Two data bits of word 2278 in corrected mode at one pass, where no read finds the word.
+     - As above, and the invariants at the hand-off
+   * - ``top_memory_upsets_back_to_back``
+     - 40 blocks over eight streams, 64 idle cycles apart at the most passes sustained, in corrected
+       mode and raw from block 20, by a commit timed in mid-block. Each block has random errors, four
+       rows of six errors that the column pass fixes, and up to three upsets in distinct words, single or
+       double, half of them in words of those four rows and the rest in words that the drain reads. AW
+       and W are stalled half the time, responses return within 256 cycles, and consumer indices are
+       written at random, so blocks are discarded for a full ring.
+     - Every upset made, no drop, flips read in more than a quarter of the blocks, some blocks with the
+       invariants off, records, counters, causes and producer indices against the model
+   * - ``top_memory_reset_with_injection``
+     - Reset 20,000 cycles into a block captured with INJECT enabled. In the first cycle after reset
+       INJECT is read and a short block starts, and after the clear one clean block is sent with INJECT
+       enabled at two passes.
+     - INJECT reads zero after reset and back as written, the first-cycle block is discarded, and the
+       clean block's one corrected read is found by the drain
+   * - ``memory_flip_smoke`` in ``top_p4``, ``top_p16``, ``top_axi64``, ``top_axi256``, ``top_streams1`` and
+       ``top_small``
+     - A corrected block at two passes with one injected data bit, two upset data bits in a word that
+       the column pass fixes and one upset check bit, then a raw block with two injected check bits and
+       one upset data bit.
+     - Corrected and uncorrectable reads in both blocks, records, counters and causes against the
+       model
+
 Cover points
 ------------
 
@@ -970,3 +1156,28 @@ erasures does not hit it, so the pass-1 case of ``top_row_10_erasures`` is shown
 alone. ``c_drop_stream_without_ring`` takes the stream tag from the newest header accepted before the
 drop, which is the dropped block's own header as long as no other header arrives between its first beat
 and the drop.
+
+The four cover points of memory protection classify every buffer read at the ports of the buffer pool,
+two cycles after its request, with a syndrome that the testbench computes from the columns of the
+interface specification. The testbench marks a word as poisoned when the corrector writes it with the
+syndrome 0x003, and forgets the mark when the word is written again or its buffer is drained. It notes the
+mode of each block at its hand-off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - A read of the corrector or the output that
+     - Tests that must hit it
+   * - ``c_memory_single_read``
+     - finds one flipped bit
+     - every memory test
+   * - ``c_memory_double_read``
+     - finds an uncorrectable word that the corrector has not poisoned
+     - every memory test
+   * - ``c_memory_poisoned_read``
+     - finds a word that the corrector wrote back poisoned
+     - ``top_memory_injection_corrected``, ``top_memory_upsets_back_to_back``, ``memory_flip_smoke``
+   * - ``c_memory_raw_read``
+     - finds a flipped bit in a raw-mode block
+     - ``top_memory_injection_raw``, ``top_memory_upsets_back_to_back``, ``memory_flip_smoke``
