@@ -432,9 +432,8 @@ void tb_inv_summary(void) {
   print_count("buffer words decoded, ", buffer_words_checked);
   print_count("with one flip, ", words_corrected);
   print_count("uncorrectable\n", words_uncorrectable);
-  printf("[invariants] syndrome invariants off for %ld %s (%ld pass boundaries), where the model finds an "
-         "uncorrectable read of a word with a flipped data bit\n", blocks_off, blocks_off == 1 ? "block" : "blocks",
-         barriers_off);
+  printf("[invariants] syndrome invariants off for %ld %s (%ld pass boundaries), whose buffer holds a word with "
+         "two flips, one of them in data\n", blocks_off, blocks_off == 1 ? "block" : "blocks", barriers_off);
   fflush(stdout);
 }
 

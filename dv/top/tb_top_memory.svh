@@ -139,6 +139,11 @@ function automatic bit memory_counts_known(input flip_case_e which, input int pa
       corrected = raw ? 1 : 0;
       return 1'b1;
     end
+    FLIP_PARITY_DOUBLE: begin
+      if (raw && passes != 1) return 1'b0;
+      uncorrectable = raw ? 1 : 0;
+      return 1'b1;
+    end
     FLIP_DATA_SINGLE, FLIP_CHECK_SINGLE: begin
       corrected = 1;
       return passes == 1;
@@ -155,6 +160,11 @@ function automatic string invariants_state(input int id);
   string state;
   state = tb_block_memory(id, 2) != 0 ? "off" : "on";
   return state;
+endfunction
+
+// A stored word with two flips, one of them in data, turns the invariants off whether or not it is read
+function automatic bit invariants_expected_off(input flip_case_e which);
+  return which inside {FLIP_DATA_DOUBLE, FLIP_DATA_AND_CHECK, FLIP_PARITY_DOUBLE, FLIP_ROW_BOUNDARY};
 endfunction
 
 // Print the model's view of a block and check it against what the spec alone gives
@@ -178,6 +188,9 @@ task automatic memory_case_check(input flip_case_e which, input int id, input in
   end else begin
     tb_check(model_corrected + model_uncorrectable > 0, {"the flip is read: ", flip_case_name(which)});
   end
+  tb_check((tb_block_memory(id, 2) != 0) == invariants_expected_off(which),
+           {"the model turns the invariants off exactly for a stored double flip with a data bit: ",
+            flip_case_name(which)});
 endtask
 
 // Check the two interrupt causes against the model's counters
@@ -235,8 +248,7 @@ task automatic test_memory_injection_raw();
   test_memory_injection(1'b1, cases, passes);
 endtask
 
-// No read finds this word in corrected mode, so the buffer keeps two wrong data bits that the model
-// does not mark
+// No read finds this word in corrected mode, yet its two wrong data bits break the invariants
 task automatic test_memory_double_flip_in_unread_parity_word();
   flip_case_e cases[] = '{FLIP_PARITY_DOUBLE};
   int passes[] = '{1};
@@ -249,7 +261,7 @@ function automatic bit word_used(input int used[$], input int word);
 endfunction
 
 // Plan up to three upsets in distinct words of a block: single or double flips, half of them in
-// words that the pass-2 column fixes read
+// words that the pass-2 column fixes read and the rest anywhere in the buffer
 task automatic memory_upsets(input int id, input int fixed_rows[], input int fixed_cols[], input int words);
   int count;
   int used[$];
@@ -281,15 +293,11 @@ endtask
 task automatic test_memory_upsets_back_to_back();
   int streams;
   int passes;
-  int data_words;
   int marked;
   int read_blocks;
   streams = int'(BUILD.streams);
   passes = sustained_passes();
 
-  // Keep random double flips in words that the drain reads in both modes, and leave the unread parity
-  // words to their own test
-  data_words = (int'(BUILD.rows - BUILD.col_parity) * int'(BUILD.cols) + int'(WORD_BYTES) - 1) / int'(WORD_BYTES);
   $display("[test] memory upsets: %0d blocks back to back at %0d passes over %0d streams, raw from block %0d",
            UPSET_BLOCKS, passes, streams, UPSET_BLOCKS / 2);
   memory.aw_stall_percent = 50;
@@ -315,7 +323,7 @@ task automatic test_memory_upsets_back_to_back();
       for (int error = 0; error < 6; error++) fixed_cols[row * 6 + error] = (row * 40 + error * 5) % int'(BUILD.cols - BUILD.row_parity);
       tb_block_row_errors(id, fixed_rows[row], row * 40, 6, 5, 0);
     end
-    memory_upsets(id, fixed_rows, fixed_cols, data_words);
+    memory_upsets(id, fixed_rows, fixed_cols, int'(buffer_words(BUILD)));
 
     // Switch to raw mode in mid-traffic, from the block after the commit's tlast
     if (index == int'(UPSET_BLOCKS) / 2 - 1) begin
