@@ -195,9 +195,10 @@ word with one flipped bit is corrected, and an uncorrectable word is used as rea
 is not zero must be one that the test flipped, through INJECT or by an upset, so a wrong check bit
 written by the ingest, the clear or the corrector fails the check.
 
-Invariants 1 and 2 are turned off for a block that the model marks, that is a block in which a word with
-an uncorrectable flip of a data bit is read. The stored syndromes come from the bytes as received, and
-such a word holds wrong data that no decode sees, so the buffer can no longer match them. For a marked
+Invariants 1 and 2 are turned off for a block that the model marks, that is a block whose buffer holds,
+after the ingest's writes and before the decode starts, a word with two flipped bits of which at least one
+is a data bit. The stored syndromes come from the bytes as received, and such a word holds wrong data
+that no decode sees, so the buffer can no longer match them, whether or not a read meets the word. For a marked
 block the checker still compares each nonzero flag with the stored syndromes and checks that no row with
 a lost mark is accepted. Every run prints the number of blocks and pass boundaries checked this way.
 
@@ -1104,12 +1105,12 @@ pass one read of the word by the drain. Every other case must be read at least o
        specification
    * - ``top_memory_double_flip_in_unread_parity_word``
      - Two data bits of word 2278 in corrected mode at one pass, where no read finds the word.
-     - As above, and the invariants at the hand-off
+     - As above, with no read counted and the block's invariants off
    * - ``top_memory_upsets_back_to_back``
      - 40 blocks over eight streams, 64 idle cycles apart at the most passes sustained, in corrected
        mode and raw from block 20, by a commit timed in mid-block. Each block has random errors, four
        rows of six errors that the column pass fixes, and up to three upsets in distinct words, single or
-       double, half of them in words of those four rows and the rest in words that the drain reads. AW
+       double, half of them in words of those four rows and the rest anywhere in the buffer. AW
        and W are stalled half the time, responses return within 256 cycles, and consumer indices are
        written at random, so blocks are discarded for a full ring.
      - Every upset made, no drop, flips read in more than a quarter of the blocks, some blocks with the
@@ -1171,10 +1172,10 @@ mode of each block at its hand-off.
      - Tests that must hit it
    * - ``c_memory_single_read``
      - finds one flipped bit
-     - every memory test
+     - the injection tests, ``top_memory_upsets_back_to_back``, ``memory_flip_smoke``
    * - ``c_memory_double_read``
      - finds an uncorrectable word that the corrector has not poisoned
-     - every memory test
+     - the injection tests, ``top_memory_upsets_back_to_back``, ``memory_flip_smoke``
    * - ``c_memory_poisoned_read``
      - finds a word that the corrector wrote back poisoned
      - ``top_memory_injection_corrected``, ``top_memory_upsets_back_to_back``, ``memory_flip_smoke``
