@@ -156,6 +156,12 @@ function automatic bit memory_counts_known(input flip_case_e which, input int pa
   endcase
 endfunction
 
+function automatic string mode_name(input bit raw);
+  string name;
+  name = raw ? "raw" : "corrected";
+  return name;
+endfunction
+
 function automatic string invariants_state(input int id);
   string state;
   state = tb_block_memory(id, 2) != 0 ? "off" : "on";
@@ -177,7 +183,7 @@ task automatic memory_case_check(input flip_case_e which, input int id, input in
   model_corrected = tb_block_memory(id, 0);
   model_uncorrectable = tb_block_memory(id, 1);
   $display("[case] block %0d, %s, %0d passes %s: model reads corrected %0d, uncorrectable %0d, invariants %s", id,
-           flip_case_name(which), passes, raw ? "raw" : "corrected", model_corrected, model_uncorrectable,
+           flip_case_name(which), passes, mode_name(raw), model_corrected, model_uncorrectable,
            invariants_state(id));
   if (memory_counts_known(which, passes, raw, corrected, uncorrectable)) begin
     if (model_corrected != corrected || model_uncorrectable != uncorrectable) begin
@@ -209,7 +215,7 @@ endtask
 
 // Each case captures its own INJECT at its first beat and is sent straight after the commit
 task automatic test_memory_injection(input bit raw, input flip_case_e cases[], input int passes[]);
-  $display("[test] injection through INJECT, %s mode: %0d blocks", raw ? "raw" : "corrected", cases.size());
+  $display("[test] injection through INJECT, %s mode: %0d blocks", mode_name(raw), cases.size());
   tb_check(sustained_passes() == MAX_PASSES, "six passes sustained, so the blocks need no gaps");
   default_config(1, 1);
   foreach (cases[index]) begin
