@@ -1610,6 +1610,8 @@ module tb #(
   logic read_double;
   logic read_poisoned;
   logic read_raw;
+  int reads_corrected_seen = 0;
+  int reads_uncorrectable_seen = 0;
 
   always @(posedge clk) begin
     logic [BUF_CHECK_W-1:0] syndrome;
@@ -1620,6 +1622,8 @@ module tb #(
     if (!rst_n) begin
       corr_read_q <= '0;
       dma_read_q <= '0;
+      reads_corrected_seen = 0;
+      reads_uncorrectable_seen = 0;
     end else begin
 
       // Follow the two-cycle read latency of both ports
@@ -1654,6 +1658,10 @@ module tb #(
         read_poisoned <= syndrome != '0 && poisoned_word[corr_buffer_q[1]][corr_addr_q[1]];
         read_double <= syndrome != '0 && !single_column(syndrome) && !poisoned_word[corr_buffer_q[1]][corr_addr_q[1]];
         read_raw <= syndrome != '0 && raw_buffer[corr_buffer_q[1]];
+        if (syndrome != '0) begin
+          if (single_column(syndrome)) reads_corrected_seen++;
+          else reads_uncorrectable_seen++;
+        end
       end
       if (dma_read_q[1]) begin
         syndrome = code_syndrome(dut.u_buffer_pool.dma_rdata_o);
@@ -1663,6 +1671,10 @@ module tb #(
           read_double <= 1'b1;
         end
         if (syndrome != '0 && raw_buffer[dma_buffer_q[1]]) read_raw <= 1'b1;
+        if (syndrome != '0) begin
+          if (single_column(syndrome)) reads_corrected_seen++;
+          else reads_uncorrectable_seen++;
+        end
       end
     end
   end
