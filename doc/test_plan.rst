@@ -1162,7 +1162,9 @@ The four cover points of memory protection classify every buffer read at the por
 two cycles after its request, with a syndrome that the testbench computes from the columns of the
 interface specification. The testbench marks a word as poisoned when the corrector writes it with the
 syndrome 0x003, and forgets the mark when the word is written again or its buffer is drained. It notes the
-mode of each block at its hand-off.
+mode of each block at its hand-off. It also counts the corrected and the uncorrectable reads that it
+classifies, and every memory test checks both totals against the model's counters once each block is
+done, which gives a count of the reads that does not come from the model.
 
 .. list-table::
    :header-rows: 1
@@ -1182,3 +1184,45 @@ mode of each block at its hand-off.
    * - ``c_memory_raw_read``
      - finds a flipped bit in a raw-mode block
      - ``top_memory_injection_raw``, ``top_memory_upsets_back_to_back``, ``memory_flip_smoke``
+
+The hits below were counted by ``scripts/coverage.py`` over the runs of the memory tests alone, at seed 1
+(``make run-top_NAME``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - ``c_memory_single_read``
+     - ``c_memory_double_read``
+     - ``c_memory_poisoned_read``
+     - ``c_memory_raw_read``
+   * - ``top_memory_injection_corrected``
+     - 3
+     - 4
+     - 2
+     - 0
+   * - ``top_memory_injection_raw``
+     - 5
+     - 7
+     - 0
+     - 12
+   * - ``top_memory_double_flip_in_unread_parity_word``
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``top_memory_upsets_back_to_back``
+     - 183
+     - 147
+     - 128
+     - 308
+   * - ``top_memory_reset_with_injection``
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``top_memory_flip_smoke``
+     - 3
+     - 2
+     - 16
+     - 2
