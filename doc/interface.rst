@@ -518,6 +518,12 @@ The LATENCY register reads ``L`` for the active pass count. The values for the d
      - 26,509
      - 6
 
+The small geometry of the formal proofs (24 rows, 20 columns, 4 and 6 parity symbols, four Chien lanes)
+has ``D0`` = 85 and ``L`` = 89, 376, 612, 899, 1,135 and 1,422 cycles at one to six passes. The AXI width
+and the stream count do not change ``L``. Memory protection (section Memory protection) adds no cycle to
+``D0`` or ``L``, because the ingest encodes in the cycle before its write and the corrector checks in its
+write cycle.
+
 A pass count is sustained back to back if ``L`` is at most 37,921 cycles. Blocks that arrive with
 64-cycle gaps end 37,920 cycles apart, and the rule of the previous section keeps a block if the previous
 decode-complete happens no later than one cycle after its ``tlast``. The default build meets the
