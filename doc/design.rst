@@ -715,15 +715,20 @@ like the ring comparison. The check state tests the ring-full rule and computes 
 address. The slot address is kept per stream and stepped by the stride, so no multiplier is needed.
 
 For a decoded block ``dnd_dma_fetch`` walks the data rows of the buffer (192 segments of 172 bytes, each
-starting at ``r * 182``) or the whole block in raw mode. It moves the used bytes of each word to lane 0 and
-passes them through a four-entry FIFO with read credits. ``dnd_dma_packer`` packs them into beats of the
+starting at ``r * 182``) or the whole block in raw mode. It checks every word it reads with the buffer
+word code in one added register stage, delivers a single flip corrected and an uncorrectable word as read,
+and counts both kinds of read for the record. It moves the used bytes of each word to lane 0 and passes
+them through a five-entry FIFO with read credits, one entry more than before the check stage so that the
+drain still reads one word per cycle. ``dnd_dma_packer`` packs them into beats of the
 AXI width. ``dnd_dma_writer`` cuts the area into bursts that stop at 16 beats, at a 4 KB boundary and at the
 end of the area, presents AW from flops, and hands each accepted address to the W side through an
 eight-entry FIFO, so W does not lead AW and at most eight bursts are outstanding. W leaves through a
 register slice (``dnd_dma_skid``). ``b_ready`` is the synchronized reset itself, as ``tready`` is, so it
 is high from the first cycle out of reset and no response is taken while the writer's counters are in
 reset. When the last data response returns, the record is built from the queue entry, the completion and
-the drain time and written as one burst. Its response advances the producer index and releases the
+the drain time and written as one burst. Its memory counts are the completion's (the corrector's reads)
+plus the drain's, and the same sums leave for the two memory counters one cycle after the block is
+finished, by its record's response or by a discard for a full ring. Its response advances the producer index and releases the
 buffer to the pool's clear. The protocol rules are given in the interface
 specification, section Output.
 
