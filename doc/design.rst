@@ -855,7 +855,8 @@ structure was built around.
    * - Corrector address and multipliers
      - Multiply by ``COLS``, add and fold, split and lookup in three stages before the window
    * - Corrector read-modify-write
-     - Macro output registered in the pool, then registered read data XOR registered mask to the macro
+     - Macro output registered in the pool, then the word check and correction, the registered mask XOR
+       and the check bits (stored ones XOR the mask's, prepared two stages earlier) to the macro
    * - Bitmap counts
      - 16-bit group counts, then their sum, each registered
    * - Store reads
@@ -873,8 +874,10 @@ cycle, so the head, the ring state, the ring comparison and a one-hot stream sel
 and the 64-bit address sums are split into halves. The register read multiplexer is split by address
 area in the setup phase, the statistics start their sums from registered values and select the stream of a
 read from a register loaded in the setup phase, and the timebase flags
-the all-ones state of its low half one cycle ahead, so the high half increments from a flop. The
-corrector's read-modify-write through the buffer macros has more than 2 ns of slack in both halves.
+the all-ones state of its low half one cycle ahead, so the high half increments from a flop. With the
+buffer word code the default build meets the clock with +249.6 ps before layout, and the longest path of
+the synthesis estimate of the layout is now the corrector's write-back into a check-bit macro, through
+the word check, with 99 ps to spare.
 
 Assertions
 ----------
