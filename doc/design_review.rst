@@ -3,10 +3,11 @@ Design review findings
 
 The microarchitecture was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through the plan and reported only faults they could show with a failing
-case. A second review of the plan added six more cases (S1 to S6), and the plan of the buffer SECDED feature had its own review (E1 to E5, at the end). An independent review of the design as
-built reported four cases (B1 to B4), of which two were found to hold. Every finding below was checked against
-the plan, and the plan was fixed as the table says. The last column names the tests that cover the case,
-by their names in ``make test`` (for example ``top_header_pairing`` is the top-level test
+case. A second review of the plan added six more cases (S1 to S6), and the plan of the buffer SECDED feature
+had its own review (E1 to E5, at the end). An independent review of the design as built reported four cases
+(B1 to B4), of which two were found to hold. Every finding below was checked against the plan, and the plan
+was fixed as the table says. The last column names the tests that cover the case, by their names in ``make
+test`` (for example ``top_header_pairing`` is the top-level test
 ``header_pairing``).
 
 .. list-table::

@@ -402,13 +402,13 @@ without these marks the record would report bytes as good that were never receiv
 Delivered bytes
 ~~~~~~~~~~~~~~~
 
-The decoder never corrupts data without reporting it. Every byte that the output writes for a block
-either equals the byte sent at its position or lies in a row or a column that the block's record marks
-failed, unless the record's ``memory_error`` flag is set (section Memory protection). A dropped or discarded block writes no data. Positions are those of the block as sent, before any
-framing fault. For a raw block the written byte is compared with the byte received at its position, which
-is the byte sent there with the demodulator's error, if any. A position whose byte never arrived, because
-it was dropped or lay in a lost row, has no byte received, so whatever is written there must lie in a
-failed row or column.
+The decoder never corrupts data without reporting it. Every byte that the output writes for a block either
+equals the byte sent at its position or lies in a row or a column that the block's record marks failed,
+unless the record's ``memory_error`` flag is set (section Memory protection). A dropped or discarded block
+writes no data. Positions are those of the block as sent, before any framing fault. For a raw block the
+written byte is compared with the byte received at its position, which is the byte sent there with the
+demodulator's error, if any. A position whose byte never arrived, because it was dropped or lay in a lost
+row, has no byte received, so whatever is written there must lie in a failed row or column.
 
 This rule also holds when framing places rows wrongly (section Framing). A row stored one row late is a
 valid row codeword, so its row is not failed. A shift always leaves a row lost or missing, however, and
@@ -605,14 +605,14 @@ What a double flip leaves
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A flip of two data bits leaves wrong data that the Reed-Solomon decode never sees. The row and column
-syndromes were computed from the bytes as received, so the bytes of the word may be delivered wrong in
-rows and columns that the record reports good. The ``memory_error`` flag is what reports such a block,
-and the rule of section Delivered bytes is stated only for blocks without it. The syndrome invariants
-(section Syndrome invariants) hold for the buffer as the code corrects it, except in a block whose buffer
-holds, after the ingest writes and before the decode starts, a word with two flipped bits of which at
-least one is a data bit. Such a word breaks them whether or not it is read. A flip of two check bits leaves the data intact, so
-every byte is delivered right although the reads count as uncorrectable. A flip of one data bit and one
-check bit changes only the byte that holds the data bit.
+syndromes were computed from the bytes as received, so the bytes of the word may be delivered wrong in rows
+and columns that the record reports good. The ``memory_error`` flag is what reports such a block, and the
+rule of section Delivered bytes is stated only for blocks without it. The syndrome invariants (section
+Syndrome invariants) hold for the buffer as the code corrects it, except in a block whose buffer holds,
+after the ingest writes and before the decode starts, a word with two flipped bits of which at least one is
+a data bit. Such a word breaks them whether or not it is read. A flip of two check bits leaves the data
+intact, so every byte is delivered right although the reads count as uncorrectable. A flip of one data bit
+and one check bit changes only the byte that holds the data bit.
 
 Test flips
 ~~~~~~~~~~
