@@ -495,7 +495,7 @@ endtask
 
 // Unmapped words, read-only registers and zero writes to W1C and W1S registers
 task automatic test_register_access_refused();
-  int unmapped[$] = '{'h01c, 'h028, 'h02c, 'h054, 'h05c, 'h074, 'h07c, 'h0ac, 'h0fc, 'h230, 'h23c, 'h3f0, 'h400,
+  int unmapped[$] = '{'h01c, 'h02c, 'h054, 'h05c, 'h074, 'h07c, 'h0b4, 'h0b8, 'h0fc, 'h230, 'h23c, 'h3f0, 'h400,
                       'hffc};
   int read_only[$];
   int value;
