@@ -109,11 +109,30 @@ whose clear ends in cycle ``t`` can be allocated from ``t + 1``.
 Read data of the corrector and the DMA is taken from the macro outputs through the buffer and macro
 select and registered in the pool, so reads have a latency of two cycles (``BUF_READ_LATENCY``).
 
+Word protection
+~~~~~~~~~~~~~~~
+
+Every buffer word is stored with nine check bits of a Hsiao (137,128) code, and the pool's ports carry the
+137-bit word. ``dnd_ram_1rw`` places the check bits in a ``fakeram7_256x32`` beside each data macro, at the
+same address and enable, so the pool and its clients never see the split. The code's columns are given in
+the interface specification, section Memory protection. ``dnd_pkg`` builds them with the constant
+functions ``secded_column`` and ``secded_row``, which the encoder (``dnd_secded_encode``) and the checker
+(``dnd_secded_check``) use as fixed XOR networks.
+
+Every writer encodes. The ingest word writer computes the check bits of each word in the cycle before its
+write register, and applies the block's test flip there, so the write leaves at the same cycle as before.
+The clear writes the zero word, whose check bits are zero. The corrector writes back the word it read with
+fresh check bits, and the two readers check every word. The checker gives the corrected data, a corrected
+and an uncorrectable flag, and the check bits of its data output. Those are the stored check bits when a
+data bit was corrected and the stored bits XOR the syndrome otherwise, so a read-modify-write never needs
+to encode the read data again.
+
 RAM wrappers
 ~~~~~~~~~~~~
 
 Each array sits behind ``dnd_ram_1rw`` or ``dnd_ram_1r1w``. An array of 4,096 bits or fewer is built from
-flops, and a larger one from ASAP7 macros. ``dnd_ram_1rw`` tiles ``fakeram_256x128``. ``dnd_ram_1r1w``
+flops, and a larger one from ASAP7 macros. ``dnd_ram_1rw`` tiles ``fakeram_256x128``, and a remainder of
+up to 32 bits, such as the check bits of a buffer word, takes a ``fakeram7_256x32``. ``dnd_ram_1r1w``
 chooses among ``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46`` the tiling with the
 least total macro area. Simulation uses the behavioural models ``dnd_fake*`` and synthesis the macro
 names, selected by ``SYNTHESIS``.
@@ -128,9 +147,9 @@ names, selected by ``SYNTHESIS``.
      - Mapping
    * - Block buffer
      - 4
-     - 2,366 x 128 (10 x 256 x 128)
+     - 2,366 x 137 (10 x 256 x 128 data, 10 x 256 x 9 check bits)
      - 1RW
-     - 40 x ``fakeram_256x128``
+     - 40 x ``fakeram_256x128``, 40 x ``fakeram7_256x32``
    * - Column syndromes
      - 2 banks
      - 182 x 128
@@ -157,7 +176,7 @@ names, selected by ``SYNTHESIS``.
      - 1R1W
      - 4 x ``fakeregfile_32x46``
 
-The default build therefore has 68 macros. In the one-stream build the history (640 bits) is in flops,
+The default build therefore has 108 macros. In the one-stream build the history (640 bits) is in flops,
 and in the small geometry all arrays except the buffers is in flops. The row FIFO depth follows
 ``D0`` and is 512 bytes in all three Chien builds.
 
@@ -665,6 +684,16 @@ that meets the previous codeword's write of the same entry takes the forwarded v
 writes zero to its own entry in the first cycle of its window. A failed word changes nothing. In
 raw mode the buffer writes are suppressed and everything else is performed.
 
+The corrector checks every word it reads with the buffer word code in the write cycle itself, between the
+pool's read register and the write, so the slots, the rate and ``L`` are unchanged. A word with one flipped
+bit is written back corrected, with the codeword's fixes and fresh check bits, so the flip is scrubbed. An
+uncorrectable word is written back poisoned: its data as read with the fixes added, and the check bits of
+that data XOR 0x003, so every later read finds it uncorrectable again. Because the code is linear, the new
+check bits are the checker's check bits XOR those of the fix mask. The check bits of each fix value in its
+lane are formed in stage 2 and merged per word beside the data mask, which leaves only the check and one
+XOR on the write path. Each codeword reports its corrected and uncorrectable reads when it is done, raw
+mode included, and the scheduler adds them over passes 2 to 6 into the block's memory counts.
+
 Output DMA
 ----------
 
@@ -686,15 +715,20 @@ like the ring comparison. The check state tests the ring-full rule and computes 
 address. The slot address is kept per stream and stepped by the stride, so no multiplier is needed.
 
 For a decoded block ``dnd_dma_fetch`` walks the data rows of the buffer (192 segments of 172 bytes, each
-starting at ``r * 182``) or the whole block in raw mode. It moves the used bytes of each word to lane 0 and
-passes them through a four-entry FIFO with read credits. ``dnd_dma_packer`` packs them into beats of the
+starting at ``r * 182``) or the whole block in raw mode. It checks every word it reads with the buffer
+word code in one added register stage, delivers a single flip corrected and an uncorrectable word as read,
+and counts both kinds of read for the record. It moves the used bytes of each word to lane 0 and passes
+them through a five-entry FIFO with read credits, one entry more than before the check stage so that the
+drain still reads one word per cycle. ``dnd_dma_packer`` packs them into beats of the
 AXI width. ``dnd_dma_writer`` cuts the area into bursts that stop at 16 beats, at a 4 KB boundary and at the
 end of the area, presents AW from flops, and hands each accepted address to the W side through an
 eight-entry FIFO, so W does not lead AW and at most eight bursts are outstanding. W leaves through a
 register slice (``dnd_dma_skid``). ``b_ready`` is the synchronized reset itself, as ``tready`` is, so it
 is high from the first cycle out of reset and no response is taken while the writer's counters are in
 reset. When the last data response returns, the record is built from the queue entry, the completion and
-the drain time and written as one burst. Its response advances the producer index and releases the
+the drain time and written as one burst. Its memory counts are the completion's (the corrector's reads)
+plus the drain's, and the same sums leave for the two memory counters one cycle after the block is
+finished, by its record's response or by a discard for a full ring. Its response advances the producer index and releases the
 buffer to the pool's clear. The protocol rules are given in the interface
 specification, section Output.
 
@@ -821,7 +855,8 @@ structure was built around.
    * - Corrector address and multipliers
      - Multiply by ``COLS``, add and fold, split and lookup in three stages before the window
    * - Corrector read-modify-write
-     - Macro output registered in the pool, then registered read data XOR registered mask to the macro
+     - Macro output registered in the pool, then the word check and correction, the registered mask XOR
+       and the check bits (stored ones XOR the mask's, prepared two stages earlier) to the macro
    * - Bitmap counts
      - 16-bit group counts, then their sum, each registered
    * - Store reads
@@ -839,8 +874,10 @@ cycle, so the head, the ring state, the ring comparison and a one-hot stream sel
 and the 64-bit address sums are split into halves. The register read multiplexer is split by address
 area in the setup phase, the statistics start their sums from registered values and select the stream of a
 read from a register loaded in the setup phase, and the timebase flags
-the all-ones state of its low half one cycle ahead, so the high half increments from a flop. The
-corrector's read-modify-write through the buffer macros has more than 2 ns of slack in both halves.
+the all-ones state of its low half one cycle ahead, so the high half increments from a flop. With the
+buffer word code the default build meets the clock with +249.6 ps before layout, and the longest path of
+the synthesis estimate of the layout is now the corrector's write-back into a check-bit macro, through
+the word check, with 99 ps to spare.
 
 Assertions
 ----------

@@ -94,6 +94,9 @@ run-storage:
 test-storage: build-storage
 	@$(MAKE) --no-print-directory run-storage
 
+# Buffer word code: check bits against the reference, every single and double flip of ten words
+$(eval $(call VL_TEST,secded,tb_secded,dv/secded/secded.f,dv/secded/tb_secded.sv,,+seed=$(SEED)))
+
 MODEL_C := dv/model/dnd_model.c $(CODEC_C)
 $(eval $(call VL_TEST,corrector,tb_corrector,dv/scheduler/corrector.f,,,))
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,scheduler_p$(lanes),tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GCHIEN_LANES=$(lanes),)))
@@ -163,6 +166,11 @@ TOP_SEED_random_double_framing_faults := 1
 TOP_SEED_random_double_framing_faults_seed2 := 2
 TOP_TEST_random_double_framing_faults_seed2 := random_double_framing_faults
 TOP_RUNS += $(TOP_RUNS_PAIRS)
+
+# Memory protection: flips through INJECT, upsets written into the buffer models, and a reset with INJECT on
+TOP_RUNS_MEMORY := memory_injection_corrected memory_injection_raw memory_double_flip_in_unread_parity_word \
+	memory_upsets_back_to_back memory_reset_with_injection memory_flip_smoke
+TOP_RUNS += $(TOP_RUNS_MEMORY)
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
 
@@ -183,12 +191,12 @@ TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
 TOP_PARAMS_top_axi256 := -GAXI_DATA_WIDTH=256
 TOP_PARAMS_top_streams1 := -GSTREAMS=1
 TOP_PARAMS_top_small := $(PARAMS_small)
-TOP_TESTS_top_p4 := smoke throughput_three_passes sustained
-TOP_TESTS_top_p16 := smoke errors latency sustained short_row_then_failed_last_row
-TOP_TESTS_top_axi64 := smoke throughput errors
-TOP_TESTS_top_axi256 := smoke throughput errors
-TOP_TESTS_top_streams1 := smoke latency register_access_refused
-TOP_TESTS_top_small := smoke errors latency sustained
+TOP_TESTS_top_p4 := smoke throughput_three_passes sustained memory_flip_smoke
+TOP_TESTS_top_p16 := smoke errors latency sustained short_row_then_failed_last_row memory_flip_smoke
+TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke
+TOP_TESTS_top_axi256 := smoke throughput errors memory_flip_smoke
+TOP_TESTS_top_streams1 := smoke latency register_access_refused memory_flip_smoke
+TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
 # The default build shares the variants' rule, with no parameters
