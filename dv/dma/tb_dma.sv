@@ -320,7 +320,6 @@ module tb_dma #(
   int                                    records_seen;
 
   // Buffer word code and memory counts
-  logic          [      BUF_CHECK_W-1:0] code_column           [  BUF_WORD_W];
   int                                    word_reads            [          ];
   memory_event_t                         memory_events         [           $];
   int                                    memory_events_seen;
@@ -334,30 +333,6 @@ module tb_dma #(
     logic [31:0] mixed;
     mixed = 32'(address) * 32'h9e37_79b1 + 32'(id) * 32'h85eb_ca6b;
     return mixed[23:16] ^ mixed[31:24] ^ 8'(id);
-  endfunction
-
-  // Columns of the data bits as the interface specification lists them: the values with three bits
-  // set in ascending order, then those with five. A check bit's column is its own unit value.
-  function automatic void build_code_columns();
-    int data_bit;
-    data_bit = 0;
-    for (int weight = 3; weight <= 5; weight += 2) begin
-      for (int value = 0; value < 2 ** BUF_CHECK_W; value++) begin
-        if ($countones(value) == weight && data_bit < BUF_WORD_W) begin
-          code_column[data_bit] = BUF_CHECK_W'(value);
-          data_bit++;
-        end
-      end
-    end
-  endfunction
-
-  function automatic logic [BUF_CHECK_W-1:0] code_check(logic [BUF_WORD_W-1:0] data);
-    logic [BUF_CHECK_W-1:0] check;
-    check = '0;
-    for (int data_bit = 0; data_bit < BUF_WORD_W; data_bit++) begin
-      if (data[data_bit]) check ^= code_column[data_bit];
-    end
-    return check;
   endfunction
 
   // Times the output reads a word of the block, from the read order of the interface specification
@@ -1134,7 +1109,7 @@ module tb_dma #(
       for (int lane = 0; lane < WORD_BYTES; lane++) begin
         data[lane*8+:8] = pattern(id, word * WORD_BYTES + lane);
       end
-      memory[buffer][word] = {code_check(data), data};
+      memory[buffer][word] = tb_secded_pkg::codeword(data);
     end
     for (int index = 0; index < block.flip_count; index++) begin
       flip_t flip;
@@ -1688,11 +1663,11 @@ module tb_dma #(
     memory_events_seen = 0;
     memory_discards_seen = 0;
     plan_memory = -1;
-    build_code_columns();
     check(
-        code_column[0] == 9'd7 && code_column[1] == 9'd11 && code_column[2] == 9'd13
-              && code_column[3] == 9'd14 && code_column[4] == 9'd19 && code_column[84] == 9'd31
-              && code_column[85] == 9'd47 && code_column[86] == 9'd55,
+        tb_secded_pkg::COLUMNS[0] == 9'd7 && tb_secded_pkg::COLUMNS[1] == 9'd11
+              && tb_secded_pkg::COLUMNS[2] == 9'd13 && tb_secded_pkg::COLUMNS[3] == 9'd14
+              && tb_secded_pkg::COLUMNS[4] == 9'd19 && tb_secded_pkg::COLUMNS[84] == 9'd31
+              && tb_secded_pkg::COLUMNS[85] == 9'd47 && tb_secded_pkg::COLUMNS[86] == 9'd55,
         "code columns differ from the values the specification lists");
     rst_n = 1'b0;
     stray_responses = 1'b1;
