@@ -20,7 +20,8 @@ module dnd_formal_wait_engine #(
       row_parity: BUILD_SMALL.row_parity,
       col_parity: BUILD_SMALL.col_parity,
       chien_lanes: CHIEN_LANES,
-      streams: BUILD_SMALL.streams
+      streams: BUILD_SMALL.streams,
+      engines: BUILD_SMALL.engines
   };
 
   localparam int unsigned ROW_WINDOW = 2 * BUILD.row_parity;

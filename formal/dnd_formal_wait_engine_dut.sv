@@ -36,7 +36,8 @@ module dnd_formal_wait_engine_dut #(
       row_parity: dnd_pkg::BUILD_SMALL.row_parity,
       col_parity: dnd_pkg::BUILD_SMALL.col_parity,
       chien_lanes: CHIEN_LANES,
-      streams: dnd_pkg::BUILD_SMALL.streams
+      streams: dnd_pkg::BUILD_SMALL.streams,
+      engines: dnd_pkg::BUILD_SMALL.engines
   };
 
   dnd_pkg::result_t result;

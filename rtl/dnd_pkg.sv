@@ -8,8 +8,9 @@ package dnd_pkg;
   localparam int unsigned MAX_DIM = 256;
   localparam int unsigned MAX_PARITY = 16;
   localparam int unsigned COUNT_W = 5;
-  localparam int unsigned MAX_PASSES = 6;
-  localparam int unsigned PASS_W = 3;
+  localparam int unsigned MAX_PASSES = 12;
+  localparam int unsigned PASS_W = 4;
+  localparam int unsigned MAX_PASSES_ONE_ENGINE = 6;
   localparam int unsigned MAX_STREAMS = 8;
   localparam int unsigned STREAM_W = 3;
   localparam int unsigned TIME_W = 64;
@@ -27,6 +28,12 @@ package dnd_pkg;
   localparam int unsigned BUF_READ_LATENCY = 2;
   localparam int unsigned MACRO_WORDS = 256;
   localparam int unsigned CLEAR_CYCLES = MACRO_WORDS;
+
+  // Decode engines and syndrome banks
+  localparam int unsigned MAX_ENGINES = 2;
+  localparam int unsigned ENGINE_W = 1;
+  localparam int unsigned BANK_COUNT = 3;
+  localparam int unsigned BANK_W = 2;
 
   // Buffer word protection, a Hsiao (137,128) code with the check bits above the data
   localparam int unsigned BUF_CHECK_W = 9;
@@ -54,6 +61,7 @@ package dnd_pkg;
     int unsigned col_parity;
     int unsigned chien_lanes;
     int unsigned streams;
+    int unsigned engines;
   } build_t;
 
   localparam build_t BUILD_DEFAULT = '{
@@ -62,7 +70,8 @@ package dnd_pkg;
       row_parity: 10,
       col_parity: 16,
       chien_lanes: 8,
-      streams: 8
+      streams: 8,
+      engines: 2
   };
 
   // Small geometry for the formal proofs
@@ -72,7 +81,8 @@ package dnd_pkg;
       row_parity: 4,
       col_parity: 6,
       chien_lanes: 4,
-      streams: 2
+      streams: 2,
+      engines: 2
   };
 
   // Derived geometry
@@ -271,7 +281,7 @@ package dnd_pkg;
     logic [STREAM_W-1:0]              stream;
     time_t                            arrival_time;
     logic [BUF_ID_W-1:0]              buffer;
-    logic                             bank;
+    logic [BANK_W-1:0]                bank;
     logic                             raw_mode;
     logic [PASS_W-1:0]                passes;
     erasure_policy_e [MAX_PASSES-1:0] policy;
@@ -286,7 +296,8 @@ package dnd_pkg;
   // Hand-off of a filled block at T + D0
   typedef struct packed {
     logic [BUF_ID_W-1:0]              buffer;
-    logic                             bank;
+    logic [BANK_W-1:0]                bank;
+    logic [ENGINE_W-1:0]              engine;
     logic                             dropped;
     logic                             raw_mode;
     logic [PASS_W-1:0]                passes;
@@ -485,6 +496,11 @@ package dnd_pkg;
   // alpha^power for any non-negative power
   function automatic symbol_t gf_pow_alpha(input int unsigned power);
     return gf_exp(8'(power % 255));
+  endfunction
+
+  // Largest pass count of a build
+  function automatic int unsigned max_passes(build_t build);
+    return build.engines > 1 ? MAX_PASSES : MAX_PASSES_ONE_ENGINE;
   endfunction
 
   // Decode timing, in cycles

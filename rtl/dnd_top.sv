@@ -8,6 +8,7 @@ module dnd_top #(
     parameter int unsigned CHIEN_LANES = 8,
     parameter int unsigned STREAMS = 8,
     parameter int unsigned AXI_DATA_WIDTH = 128,
+    parameter int unsigned ENGINES = 2,
     parameter type data_req_t = dnd_pkg::data_req_t,
     parameter type header_req_t = dnd_pkg::header_req_t,
     parameter type stream_rsp_t = dnd_pkg::stream_rsp_t,
@@ -38,7 +39,8 @@ module dnd_top #(
       row_parity: ROW_PARITY,
       col_parity: COL_PARITY,
       chien_lanes: CHIEN_LANES,
-      streams: STREAMS
+      streams: STREAMS,
+      engines: ENGINES
   };
 
   // Reset release
@@ -537,6 +539,8 @@ module dnd_top #(
     else $error("Chien lanes must be 4 to 16");
     assert (STREAMS >= 1 && STREAMS <= MAX_STREAMS)
     else $error("streams must be 1 to 8");
+    assert (ENGINES >= 1 && ENGINES <= MAX_ENGINES)
+    else $error("engines must be 1 or 2");
     assert (AXI_DATA_WIDTH inside {64, 128, 256} && AXI_DATA_WIDTH == $bits(axi_req_o.w.data))
     else $error("AXI data width must be 64, 128 or 256 and match axi_req_t");
   end

@@ -22,7 +22,8 @@ module tb_dma #(
       row_parity: 4,
       col_parity: 6,
       chien_lanes: 4,
-      streams: 3
+      streams: 3,
+      engines: 2
   };
   localparam build_t BUILD = GEOMETRY == 0 ? BUILD_DEFAULT : BUILD_ODD;
 

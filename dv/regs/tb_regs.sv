@@ -3,7 +3,8 @@
 `timescale 1ns / 1ps
 
 module tb_regs #(
-    parameter int unsigned STREAMS = 8
+    parameter int unsigned STREAMS = 8,
+    parameter int unsigned ENGINES = dnd_pkg::BUILD_DEFAULT.engines
 );
 
   import dnd_pkg::*;
@@ -14,7 +15,8 @@ module tb_regs #(
       row_parity: 10,
       col_parity: 16,
       chien_lanes: 8,
-      streams: STREAMS
+      streams: STREAMS,
+      engines: ENGINES
   };
   localparam int unsigned AXI_DATA_WIDTH = 128;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;

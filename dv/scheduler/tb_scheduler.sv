@@ -14,7 +14,8 @@ module tb_scheduler;
       row_parity: BUILD_DEFAULT.row_parity,
       col_parity: BUILD_DEFAULT.col_parity,
       chien_lanes: CHIEN_LANES,
-      streams: BUILD_DEFAULT.streams
+      streams: BUILD_DEFAULT.streams,
+      engines: BUILD_DEFAULT.engines
   };
   localparam int ROWS = BUILD.rows;
   localparam int COLS = BUILD.cols;

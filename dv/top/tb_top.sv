@@ -13,7 +13,8 @@ module tb #(
     parameter int unsigned COL_PARITY = dnd_pkg::BUILD_DEFAULT.col_parity,
     parameter int unsigned CHIEN_LANES = 8,
     parameter int unsigned STREAMS = 8,
-    parameter int unsigned AXI_DATA_WIDTH = 128
+    parameter int unsigned AXI_DATA_WIDTH = 128,
+    parameter int unsigned ENGINES = dnd_pkg::BUILD_DEFAULT.engines
 );
   import dnd_pkg::*;
   import tb_top_pkg::*;
@@ -24,7 +25,8 @@ module tb #(
       row_parity: ROW_PARITY,
       col_parity: COL_PARITY,
       chien_lanes: CHIEN_LANES,
-      streams: STREAMS
+      streams: STREAMS,
+      engines: ENGINES
   };
   localparam int unsigned BLOCK_BYTES = block_bytes(BUILD);
   localparam int unsigned RING_STRIDE = record_offset(BUILD) + 2 * RECORD_ALIGN;
@@ -78,6 +80,7 @@ module tb #(
       .COL_PARITY(BUILD.col_parity),
       .CHIEN_LANES(BUILD.chien_lanes),
       .STREAMS(BUILD.streams),
+      .ENGINES(BUILD.engines),
       .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
       .axi_req_t(axi_bus_req_t),
       .axi_rsp_t(axi_bus_rsp_t)
