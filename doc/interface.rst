@@ -49,11 +49,15 @@ Build parameters
      - 128
      - 64, 128, 256
      - Write data width; ``axi_req_t`` and ``axi_rsp_t`` must match it
+   * - ``ENGINES``
+     - 2
+     - 1, 2
+     - Decode engines. A build with one engine decodes up to six passes and has two syndrome banks.
 
 The rest of this document uses the default geometry in its figures. Every figure that depends on the
 geometry is given as a formula too. The small geometry (``ROWS`` = 24, ``COLS`` = 20, ``ROW_PARITY`` = 4,
-``COL_PARITY`` = 6, ``CHIEN_LANES`` = 4, ``STREAMS`` = 2) is the smallest build that is tested and used by the
-proofs.
+``COL_PARITY`` = 6, ``CHIEN_LANES`` = 4, ``STREAMS`` = 2, ``ENGINES`` = 2) is the smallest build that is
+tested and used by the proofs.
 
 Ports
 -----
@@ -266,9 +270,9 @@ Admission and drops
 
 A block captures the active configuration at its first beat and keeps it until its record is written. At
 the first beat the block is admitted if the decoder is enabled, it has a header with a valid stream tag,
-a block buffer is free and a syndrome bank is free. A block that is admitted can still be dropped at its
-``tlast`` when the decoder is busy with the previous block. Only kept blocks count here: if the previous
-block was itself dropped, the rule looks at the last block that was kept.
+a block buffer is free and a syndrome bank is free. An admitted block is then kept or dropped at its
+``tlast``, depending on whether a decode engine can take it (section Engines and hand-off). Where that
+decision looks at the last block, it means the last block that was kept, never a dropped one.
 
 .. list-table::
    :header-rows: 1
@@ -291,7 +295,7 @@ block was itself dropped, the rule looks at the last block that was kept.
    * - No free syndrome bank
      - first beat
      - Dropped and counted, record with reason ``NO_BANK``
-   * - The last kept block's decode-complete not reached by ``T + 1``
+   * - No engine can take the block, or the last kept block's hand-off is still to come
      - ``tlast``
      - Dropped and counted, record with reason ``ENGINE_BUSY``
    * - Record queue full when a drop record is due
@@ -301,15 +305,101 @@ block was itself dropped, the rule looks at the last block that was kept.
      - output
      - Discarded and counted, no record, the producer index does not move
 
-A block that keeps to the block period never meets the last four rows. A full-length block ends at least
-one block period after the previous one, which is far more than the decode latency of the default build
-at four passes. Only a block that follows a truncated block can be dropped for ``ENGINE_BUSY``.
+At a pass count that the build sustains (section Latency), a run of full-length blocks at the block period
+is never dropped for ``NO_BANK`` or ``ENGINE_BUSY``. In the default build it is not dropped for
+``NO_BUFFER`` either while the output keeps to the drain time of section Write order. Only a truncated block, a block that follows one, or a block that
+follows blocks at a pass count above the sustained one can be dropped for ``ENGINE_BUSY``.
 
-A kept block holds its syndrome bank until its decode-complete, and the bank is free again from the next
-cycle. A block dropped for ``ENGINE_BUSY`` holds its bank until ``D0`` cycles after its ``tlast`` (section
-Latency), while its last syndrome updates are squashed, and the bank is free again from the next cycle.
-A block that starts while both banks are held is dropped for ``NO_BANK``. A block sent straight after one
-dropped for ``ENGINE_BUSY`` is therefore dropped as well, unless the block being decoded completes first.
+Engines and hand-off
+~~~~~~~~~~~~~~~~~~~~
+
+The decoder has ``ENGINES`` decode engines, numbered from 0. An engine decodes one block at a time, from
+the block's hand-off at ``T + D0`` to its decode-complete at ``T + L`` (section Latency), and every block
+is decoded by one engine alone. The two engines decode exactly alike, so the engine that a block takes
+changes nothing in its data, its record or its times. It decides only which later blocks are kept.
+
+An engine's last block is the last kept block that took it, and after reset an engine has none. At the
+``tlast`` of an admitted block the decoder makes three checks, all in cycle ``T``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Holds when
+   * - Hand-off
+     - The last kept block's hand-off, in cycle ``Tp + D0`` where ``Tp`` is that block's ``tlast``, is in
+       cycle ``T`` or earlier, or no block has been kept since reset
+   * - Engine free
+     - The engine has no last block, or the decode-complete of its last block is in cycle ``T + 1`` or
+       earlier
+   * - Engine free soon
+     - The engine has no last block, or the decode-complete of its last block is in cycle
+       ``T + ROWS * COLS + 1`` or earlier
+
+The preferred engine is the one that the last kept block did not take. After reset it is engine 0, and
+in a build with one engine it is always engine 0. The first of these rules that applies decides the
+block:
+
+#. If the hand-off check fails, the block is dropped for ``ENGINE_BUSY``.
+#. If the preferred engine is free and the other engine is free soon, the block takes the preferred
+   engine.
+#. If the other engine is free and the preferred engine is free soon, the block takes the other engine.
+#. Otherwise the block is dropped for ``ENGINE_BUSY``.
+
+In a build with one engine there is no other engine, so rule 3 never applies and rule 2 asks only for
+engine 0 to be free. A block is then kept exactly when the last kept block's decode-complete is in cycle
+``T + 1`` or earlier. The hand-off check never decides there, because ``L`` exceeds ``D0``, so a block
+that finds engine 0 free also ends after the last kept block's hand-off.
+
+The preferred engine makes the blocks of a back-to-back run alternate between the engines, so each
+engine has two block periods for its block. The second condition of rules 2 and 3 keeps a truncated block
+from taking the last free engine away from a full-length block behind it. A full-length block that starts
+after ``T`` ends in cycle ``T + ROWS * COLS`` at the earliest, and it needs the engine that this block
+leaves to be free by one cycle later. The hand-off check exists because the ingest holds the hand-off state of one block at a time.
+Only a block shorter than ``D0`` beats can fail it.
+
+Note that a kept block counts as the last block of its engine from its own ``tlast`` on, although its
+hand-off comes ``D0`` cycles later. A block whose ``tlast`` falls in the cycle of that hand-off passes the
+hand-off check and finds that engine busy.
+
+The table shows a truncated block at twelve passes in the default build, with engine 1 idle. Without
+the second condition of rule 2, block B would take engine 1, block C would find both engines busy, and
+block D would find all three banks held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - ``T``
+     - Outcome
+   * - A, full length
+     - 0
+     - Takes engine 0, decode-complete at 63,834
+   * - B, 1,000 beats
+     - 1,064
+     - Dropped for ``ENGINE_BUSY``. Engine 1 is free, but engine 0 is not free soon (63,834 is after
+       38,921).
+   * - C, full length
+     - 38,984
+     - Takes engine 1, its preferred engine, decode-complete at 102,818
+   * - D, full length
+     - 76,904
+     - Takes engine 0, whose last block completed at 63,834
+
+Syndrome banks
+~~~~~~~~~~~~~~
+
+The decoder has ``ENGINES + 1`` syndrome banks, numbered from 0, which is three with two engines and two
+with one. An admitted block takes the lowest-numbered bank that is free in the cycle of its first beat.
+A kept block holds its bank through its decode-complete in cycle ``T + L``, and the bank is free from
+cycle ``T + L + 1``. A block dropped for ``ENGINE_BUSY`` holds its bank through cycle ``T + D0`` (section
+Latency), while its last syndrome updates are squashed, and the bank is free from cycle ``T + D0 + 1``. A
+block whose first beat falls in the first free cycle of a bank can take that bank. A block dropped at its
+first beat takes no bank.
+
+A block that starts while every bank is held is dropped for ``NO_BANK``. A block sent straight after one
+dropped for ``ENGINE_BUSY`` meets this rule when every other bank belongs to a block that has not
+completed.
 
 Decoding
 --------
@@ -317,10 +407,11 @@ Decoding
 Passes
 ~~~~~~
 
-A block is decoded in up to six alternating passes. Pass 1 is a row pass that runs while the block
-arrives. Passes 2, 4 and 6 are column passes and passes 3 and 5 are row passes. The configured pass count
-(1 to 6) is captured at the first beat. Every codeword of every pass is decoded in index order, also when
-its syndromes are already zero, so the decode time never depends on the data.
+A block is decoded in up to twelve alternating passes, or six in a build with one engine. Pass 1 is a row
+pass that runs while the block arrives. The even passes (2, 4 and so on to 12) are column passes, and the
+odd passes from 3 to 11 are row passes. The configured pass count (1 to 12, or 1 to 6 with one engine) is
+captured at the first beat. Every codeword of every pass is decoded in index order, also when its
+syndromes are already zero, so the decode time never depends on the data.
 
 Each codeword is decoded for errors and erasures. The erasures given to a codeword depend on the pass
 policy captured at the first beat:
@@ -336,11 +427,11 @@ policy captured at the first beat:
      - errors only
      - the row's first ten flagged positions, errors only if the row had more than ten
      - not allowed
-   * - 2, 4, 6 (columns)
+   * - 2, 4, 6, 8, 10, 12 (columns)
      - errors only
      - not allowed
      - the failed rows of the previous row pass if there are at most 16, else errors only
-   * - 3, 5 (rows)
+   * - 3, 5, 7, 9, 11 (rows)
      - errors only
      - as in pass 1
      - the failed columns of the previous column pass if there are at most 10, else errors only
@@ -436,15 +527,15 @@ Raw mode and lost rows are handled differently:
   syndromes are those of the bytes it holds, like those of any other row, and column fixes update them.
 
 The top-level testbench checks these rules at every pass boundary of every decoded block. The capacity
-rule of section Acceptance is asserted in the engine and checked by the reference model for every
+rule of section Acceptance is asserted in the engines and checked by the reference model for every
 accepted codeword.
 
 Latency
 -------
 
-Decode-complete of every admitted block happens exactly ``L`` cycles after ``T``. ``L`` depends only on the
-build parameters and the block's captured pass count, never on the data, the errors or the stream. The
-record's decode time is the timebase value in that cycle.
+Decode-complete of every kept block happens exactly ``L`` cycles after ``T``. ``L`` depends only on the
+build parameters and the block's captured pass count, never on the data, the errors, the stream or the
+engine that decodes the block. The record's decode time is the timebase value in that cycle.
 
 The hand-off delay ``D0`` is the time from ``T`` to the cycle in which the decoder takes the block over
 from the ingest, and every byte of the block has been written by then. With ``R = ROWS``, ``C = COLS``,
@@ -476,59 +567,120 @@ right-hand side until the value stops changing. The term ``floor(W / C) + 2`` co
 block that can arrive during the pass, one more for the phase of their arrival and one left over from the
 barrier.
 
-The LATENCY register reads ``L`` for the active pass count. The values for the default geometry are:
+The LATENCY register reads ``L`` for the active pass count. The table gives ``D0`` and ``L`` of the
+default geometry at each tested number of Chien lanes, and of the small geometry (section Build
+parameters), with the largest pass count that each build sustains back to back. A build with one engine
+uses the values for one to six passes only.
 
 .. list-table::
    :header-rows: 1
 
-   * - P
-     - ``D0``
-     - 1 pass
-     - 2
-     - 3
-     - 4
-     - 5
-     - 6
-     - Passes sustained back to back
-   * - 4
+   * - Passes
+     - P = 4
+     - P = 8
+     - P = 16
+     - Small geometry
+   * - ``D0``
      - 350
-     - 354
-     - 13,195
-     - 26,168
-     - 39,009
-     - 51,982
-     - 64,823
-     - 3
-   * - 8
      - 301
-     - 305
-     - 6,254
-     - 11,821
-     - 17,770
-     - 23,337
-     - 29,286
-     - 6
-   * - 16
      - 277
+     - 85
+   * - 1
+     - 354
+     - 305
      - 281
+     - 89
+   * - 2
+     - 13,195
+     - 6,254
      - 6,195
+     - 376
+   * - 3
+     - 26,168
+     - 11,821
      - 10,438
+     - 612
+   * - 4
+     - 39,009
+     - 17,770
      - 16,352
+     - 899
+   * - 5
+     - 51,982
+     - 23,337
      - 20,595
+     - 1,135
+   * - 6
+     - 64,823
+     - 29,286
      - 26,509
+     - 1,422
+   * - 7
+     - 77,796
+     - 34,853
+     - 30,752
+     - 1,658
+   * - 8
+     - 90,637
+     - 40,802
+     - 36,666
+     - 1,945
+   * - 9
+     - 103,610
+     - 46,369
+     - 40,909
+     - 2,181
+   * - 10
+     - 116,451
+     - 52,318
+     - 46,823
+     - 2,468
+   * - 11
+     - 129,424
+     - 57,885
+     - 51,066
+     - 2,704
+   * - 12
+     - 142,265
+     - 63,834
+     - 56,980
+     - 2,991
+   * - Sustained, two engines
      - 6
+     - 12
+     - 12
+     - 4
+   * - Sustained, one engine
+     - 3
+     - 6
+     - 6
+     - 2
 
-The small geometry of the formal proofs (24 rows, 20 columns, 4 and 6 parity symbols, four Chien lanes)
-has ``D0`` = 85 and ``L`` = 89, 376, 612, 899, 1,135 and 1,422 cycles at one to six passes. The AXI width
-and the stream count do not change ``L``. Memory protection (section Memory protection) adds no cycle to
-``D0`` or ``L``, because the ingest encodes in the cycle before its write and the corrector checks in its
-write cycle.
+The AXI width and the stream count do not change ``L``. Memory protection (section Memory protection) adds
+no cycle to ``D0`` or ``L``, because the ingest encodes in the cycle before its write and the corrector
+checks in its write cycle.
 
-A pass count is sustained back to back if ``L`` is at most 37,921 cycles. Blocks that arrive with
-64-cycle gaps end 37,920 cycles apart, and the rule of the previous section keeps a block if the previous
-decode-complete happens no later than one cycle after its ``tlast``. The default build meets the
-requirement of at most 20,000 cycles at four passes. A build with four Chien lanes exceeds one block
-period at four passes, so it must run at three passes or fewer, or with longer gaps between blocks.
+Blocks sent back to back, with 64-cycle gaps, end one block period ``B = R * C + 64`` cycles apart
+(37,920 cycles in the default geometry and 544 in the small one). A pass count is sustained back to back
+if the decoder keeps every block of such a run. For block ``k`` of the run, with its ``tlast`` in cycle
+``T``, the rules of section Admission and drops ask for the following:
+
+* With one engine, block ``k - 1`` must have completed by ``T + 1``, which holds if ``L <= B + 1``.
+* With two engines, block ``k`` prefers the engine of block ``k - 2``, which is free if ``L <= 2 B + 1``.
+  The engine of block ``k - 1`` must be free soon, which holds if ``L <= B + R * C + 1``. Block ``k + 3``
+  starts in cycle ``T + 2 B + 65`` and needs the bank of block ``k``, which is free by then if
+  ``L <= 2 B + 64``.
+
+Because ``B`` exceeds ``R * C`` by 64 cycles, the free-soon bound is the smallest of the three. A pass
+count is therefore sustained if ``L`` is at most ``B + 1`` with one engine (37,921 cycles, or 545 in the
+small geometry) and at most ``B + R * C + 1`` with two engines (75,777 cycles, or 1,025). In the default
+build the four buffers do not narrow this rule while the output keeps to the drain time of section Write
+order, because the buffer of block ``k`` is needed again only at the first beat of block ``k + 4``,
+``3 B + 65`` cycles after ``T``.
+
+The default build meets the requirement of at most 20,000 cycles at four passes, and with two engines it
+sustains twelve passes. A build with four Chien lanes sustains six passes with two engines and three with
+one. It must run at those counts or fewer, or with longer gaps between blocks.
 
 Memory protection
 -----------------
@@ -561,7 +713,7 @@ Three units write the buffer, and each writes the check bits of the data it writ
   receives no byte at all, such as a word wholly inside missing rows, is never written, so it keeps the
   zero word of the clear.
 * The clear that follows every drain, and the clear after reset, write the zero word.
-* In corrected mode the corrector of passes 2 to 6 writes back every word it reads.
+* In corrected mode the corrector of every pass from 2 on writes back every word it reads.
 
 Two units read the buffer:
 
@@ -690,6 +842,15 @@ The first block after reset waits only for its own ready cycle. A CONSUMER write
 cycle after its access phase (section Rings), so it is seen by a check at least two cycles after that
 access phase, and a write whose access phase is the cycle just before the check is not.
 
+Blocks can become ready out of arrival order, because ``L`` depends on the pass count and the two engines
+complete independently. A four-pass block that ends after a twelve-pass block, for example, is ready
+first. Up to three blocks that hold a buffer can become ready in one cycle: a decode-complete on each
+engine and a block dropped for ``ENGINE_BUSY`` that reaches ``T + D0``. In the rule above, the block
+before a block is the one that arrived before it, whatever their ready cycles. A block that is ready
+before an older block therefore waits, and keeps its buffer, until the output has finished the older
+block. Its decode time stays ``T + L``, while its
+drain time and its producer index follow those of the older block.
+
 A consumer write is ignored if its value is ``slots`` or more, and while the stream's ``RING_SWITCH`` bit
 is set.
 
@@ -796,7 +957,7 @@ or ``COLS`` are zero.
      - Count, 16 bits
    * - 106
      - ``passes``
-     - Pass count captured at the first beat
+     - Pass count captured at the first beat, 1 to 12
    * - 107
      - ``mode``
      - Bit 0 is raw mode, the other bits are zero
@@ -857,8 +1018,8 @@ or ``COLS`` are zero.
 Dropped blocks
 ~~~~~~~~~~~~~~
 
-A block dropped for want of a buffer or a syndrome bank, or dropped at its ``tlast`` because the decoder
-was busy, gets a drop record and no data. The record takes a slot like any other, so the ring-full rule
+A block dropped for want of a buffer or a syndrome bank, or dropped at its ``tlast`` because no engine
+could take it, gets a drop record and no data. The record takes a slot like any other, so the ring-full rule
 and the producer index apply to it. It holds the header, the arrival time, the stream, the pass count, the
 mode and the flags ``dropped``, ``drop_reason``, ``multi_header`` and ``ring_switch``. Every other field,
 including the decode and drain times, is zero.
@@ -1003,7 +1164,7 @@ Register map
    * - 0x004
      - POLICY
      - RW
-     - 0xAA9
+     - 0xAAAAA9
      - Erasure policy of each pass.
    * - 0x008
      - COMMIT
@@ -1023,7 +1184,7 @@ Register map
    * - 0x014
      - ACTIVE_POLICY
      - RO
-     - 0xAA9
+     - 0xAAAAA9
      - Active copy of POLICY.
    * - 0x018
      - LATENCY
@@ -1124,7 +1285,7 @@ Register map
      - COUNT_DROPPED_ENGINE_BUSY
      - RO
      - 0x0
-     - Blocks dropped because the engine was still busy.
+     - Blocks dropped because no decode engine could take them.
    * - 0x098
      - COUNT_STALE_HEADER
      - RO
@@ -1241,9 +1402,9 @@ Register map
      - Deliver the received block uncorrected
    * - CTRL
      - PASSES
-     - 6:4
+     - 7:4
      - 0x4
-     - Decoding passes (1 to 6)
+     - Decoding passes (1 to 12, 1 to 6 with one engine)
    * - POLICY
      - PASS1
      - 1:0
@@ -1274,6 +1435,36 @@ Register map
      - 11:10
      - 0x2
      - Third column pass (NONE or FAILED)
+   * - POLICY
+     - PASS7
+     - 13:12
+     - 0x2
+     - Fourth row pass
+   * - POLICY
+     - PASS8
+     - 15:14
+     - 0x2
+     - Fourth column pass (NONE or FAILED)
+   * - POLICY
+     - PASS9
+     - 17:16
+     - 0x2
+     - Fifth row pass
+   * - POLICY
+     - PASS10
+     - 19:18
+     - 0x2
+     - Fifth column pass (NONE or FAILED)
+   * - POLICY
+     - PASS11
+     - 21:20
+     - 0x2
+     - Sixth row pass
+   * - POLICY
+     - PASS12
+     - 23:22
+     - 0x2
+     - Sixth column pass (NONE or FAILED)
    * - COMMIT
      - REQUEST
      - 0
@@ -1283,7 +1474,7 @@ Register map
      - PASSES
      - 0
      - 0x0
-     - Pass count not 1 to 6
+     - Pass count not 1 to 12, or above 6 with one engine
    * - COMMIT_STATUS
      - POLICY
      - 1
@@ -1311,7 +1502,7 @@ Register map
      - Deliver the received block uncorrected
    * - ACTIVE_CTRL
      - PASSES
-     - 6:4
+     - 7:4
      - 0x4
      - Decoding passes
    * - ACTIVE_POLICY
@@ -1344,6 +1535,36 @@ Register map
      - 11:10
      - 0x2
      - Third column pass
+   * - ACTIVE_POLICY
+     - PASS7
+     - 13:12
+     - 0x2
+     - Fourth row pass
+   * - ACTIVE_POLICY
+     - PASS8
+     - 15:14
+     - 0x2
+     - Fourth column pass
+   * - ACTIVE_POLICY
+     - PASS9
+     - 17:16
+     - 0x2
+     - Fifth row pass
+   * - ACTIVE_POLICY
+     - PASS10
+     - 19:18
+     - 0x2
+     - Fifth column pass
+   * - ACTIVE_POLICY
+     - PASS11
+     - 21:20
+     - 0x2
+     - Sixth row pass
+   * - ACTIVE_POLICY
+     - PASS12
+     - 23:22
+     - 0x2
+     - Sixth column pass
    * - INT_STATUS
      - COMMIT_DONE
      - 0
@@ -1594,11 +1815,11 @@ COMMIT_STATUS. A commit that takes effect sets COMMIT_DONE and clears COMMIT_STA
 
    * - Check
      - COMMIT_STATUS bit
-   * - PASSES is 0 or 7
+   * - PASSES is 0 or above 12, or above 6 in a build with one engine
      - PASSES
-   * - A policy is not legal for its pass (pass 1 takes NONE or FLAGS, passes 2, 4 and 6 take NONE
-       or FAILED, passes 3 and 5 take NONE, FLAGS or FAILED, and the value 3 is never legal).
-       All six policies are checked, whatever the pass count.
+   * - A policy is not legal for its pass (pass 1 takes NONE or FLAGS, the even passes take NONE or
+       FAILED, the odd passes from 3 on take NONE, FLAGS or FAILED, and the value 3 is never legal).
+       All twelve policies are checked, whatever the pass count and the number of engines.
      - POLICY
    * - A stream with a nonzero slot count has a base or a stride that is not a multiple of 256, or a
        stride below MIN_SLOT_STRIDE
@@ -1609,7 +1830,9 @@ COMMIT_STATUS. A commit that takes effect sets COMMIT_DONE and clears COMMIT_STA
 
 After reset both copies hold the reset configuration: decoder disabled, four passes, pass 1 with
 FLAGS and every later pass with FAILED, raw mode off, every ring zero (no slots) and every threshold
-all ones. LATENCY reads the decode latency L for the pass count of the active copy.
+all ones. LATENCY reads the decode latency L for the pass count of the active copy (section Latency).
+A refused pass count never reaches the active copy, so LATENCY and the record's pass count always
+belong to a count from 1 to 12, or 1 to 6 with one engine.
 
 Rings
 ~~~~~
@@ -1688,7 +1911,7 @@ memory counts (section Memory protection).
    * - COUNT_DROPPED_NO_BANK
      - Blocks dropped because no syndrome bank was free
    * - COUNT_DROPPED_ENGINE_BUSY
-     - Blocks dropped by the engine-busy rule
+     - Blocks dropped at their ``tlast`` because no engine could take them
    * - COUNT_STALE_HEADER
      - Headers discarded as stale
    * - COUNT_OVER_LENGTH
@@ -1777,8 +2000,28 @@ Where a case is not listed, the two requests touch different state and their ord
      - The beat opens a block, so the commit waits for that block's ``tlast``. A one-beat block is
        its own ``tlast``, so the commit takes effect at the end of that cycle and the block keeps the
        old configuration
-   * - A block's ``tlast`` and the previous block's decode-complete at ``T`` or ``T + 1``
-     - The block is kept
+   * - A block's ``tlast`` and the decode-complete of the last block of its preferred engine in cycle
+       ``T`` or ``T + 1``
+     - The preferred engine is free, so the block takes it if the other engine is free soon. With one
+       engine the block is kept
+   * - A block's ``tlast`` and the decode-complete of the last block of the other engine in cycle ``T``
+       or ``T + 1``, while the preferred engine is busy
+     - The other engine is free, so the block takes it if the preferred engine's last block completes by
+       ``T + ROWS * COLS + 1``. Otherwise the block is dropped for ``ENGINE_BUSY``
+   * - A block's ``tlast`` in the cycle of the last kept block's hand-off (``Tp + D0``)
+     - The hand-off check holds. The engine of the last kept block is busy, so the block can take only
+       the other engine
+   * - Decode-completes of both engines in one cycle
+     - Both blocks are ready in that cycle, and both banks are free from the next cycle. The output
+       serves the two blocks in arrival order
+   * - Decode-completes of both engines and a block dropped for ``ENGINE_BUSY`` reaching ``T + D0``, all
+       in one cycle
+     - All three blocks are ready in that cycle and none is lost. All three banks are free from the next
+       cycle, and the output serves the three blocks in arrival order
+   * - A block's first beat in the first free cycle of a bank (``T + L + 1`` after a kept block,
+       ``T + D0 + 1`` after a block dropped for ``ENGINE_BUSY``)
+     - The bank is free in that cycle. The block takes the lowest-numbered free bank, which may be this
+       one
    * - A buffer's clear finishing and a block's first beat
      - The buffer becomes free in the next cycle, so the block does not get it
    * - A consumer index write and the ring-full check of a block
