@@ -3,8 +3,8 @@ Design review findings
 
 The microarchitecture was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through the plan and reported only faults they could show with a failing
-case. A second review of the plan added six more cases (S1 to S6), and the plan of the buffer SECDED feature
-had its own review (E1 to E5, at the end). An independent review of the design as built reported four cases
+case. A second review of the plan added six more cases (S1 to S6), and the plans of the buffer SECDED feature
+(E1 to E5) and of the second decode engine (G1 to G3) had their own reviews, at the end. An independent review of the design as built reported four cases
 (B1 to B4), of which two were found to hold. Every finding below was checked against the plan, and the plan
 was fixed as the table says. The last column names the tests that cover the case, by their names in ``make
 test`` (for example ``top_header_pairing`` is the top-level test
@@ -420,3 +420,53 @@ the RTL was written.
        stalls, slow responses and a full ring, counters against the model), ``dma_dvd_128`` (one memory
        event per finished block, a discard with the corrector's counts only), ``regs`` (an add meeting a
        counter read and a cause clear)
+
+Review of the second decode engine plan
+---------------------------------------
+
+The plan of the second decode engine was reviewed in the same way before its RTL was written. The reviewer
+had the requirements, the plan and the interface specification's admission, latency, output, statistics,
+register and meeting-request sections. The ``L`` figures for seven to twelve passes, the bank and buffer
+counts at back-to-back arrival, the bound on the pass-1 rows of two later blocks and the widths of the
+counts were recomputed and hold. All three findings were taken into the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 32 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - G1
+     - Twelve passes with engine 1 idle. Full block A ends at 0 on engine 0 and completes at 63,834.
+       Block B, cut to 1,000 beats, ends at 1,064 and takes engine 1 until 64,898. Full block C ends at
+       38,984 with both engines busy and is dropped for ``ENGINE_BUSY``, and it holds the third bank to
+       39,285, so full block D starts at 39,049 with no bank and is dropped for ``NO_BANK``.
+     - medium
+     - A block takes an engine only if the engine it leaves completes its last block by
+       ``T + ROWS * COLS + 1``, the earliest ``tlast`` of a full block behind it. B is then dropped, and C
+       and D are kept.
+     - ``top_truncated_block_leaves_engine_for_full_blocks`` (the sequence at twelve and eight passes,
+       and at six passes, where B is kept), ``model``
+   * - G2
+     - A ends at 0 at twelve passes and completes at 63,834. After a commit of four passes, B ends at
+       46,064 and completes at 63,834 too. C, cut short, ends at 63,533 with both engines busy and is
+       dropped for ``ENGINE_BUSY``, so its buffer becomes ready at ``T + D0`` = 63,834. A queue that takes
+       two ready marks per cycle loses C's, the output waits on C for good and every later block is
+       dropped.
+     - medium
+     - The output queue takes three ready marks in one cycle, one from each engine's decode-complete and
+       one from a block dropped for ``ENGINE_BUSY`` at ``T + D0``, and three banks can be freed in one
+       cycle. The specification lists the case among its meeting requests.
+     - ``top_three_blocks_ready_in_one_cycle``, the ``queue`` and ``pool`` proofs with both engines,
+       ``model``
+   * - G3
+     - The pass count field CTRL.PASSES holds bits 6 to 4. Software writes 12, the field keeps 4, the
+       commit is accepted and the block runs four passes while LATENCY reads 17,770.
+     - low
+     - The field is bits 7 to 4 in CTRL and ACTIVE_CTRL and as wide in every struct and record field that
+       carries it. A commit refuses 0 and every count above 12, or above 6 with one engine.
+     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build and in ``top_engines1``
+       (every value from 0 to 15, with LATENCY and the record's pass count), ``regs``, ``model``
