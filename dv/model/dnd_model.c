@@ -86,6 +86,10 @@ uint32_t dnd_decode_latency(const dnd_geometry_t *geometry, int lanes, int passe
   return latency;
 }
 
+int dnd_max_passes(int engines) {
+  return engines > 1 ? DND_MAX_PASSES : DND_MAX_PASSES_ONE_ENGINE;
+}
+
 void dnd_config_default(dnd_config_t *config) {
   memset(config, 0, sizeof(*config));
   config->passes = 4;
@@ -977,7 +981,70 @@ void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
   for (int passes = 0; passes <= DND_MAX_PASSES; passes++) system->latency[passes] = latency[passes];
   system->handoff_delay = handoff_delay;
   system->drop_return_cycle = UINT64_MAX;
+  dnd_system_engines(system, DND_MAX_ENGINES);
   dnd_config_default(&system->active);
+}
+
+void dnd_system_engines(dnd_system_t *system, int engines) {
+  if (engines < 1 || engines > DND_MAX_ENGINES) {
+    fprintf(stderr, "dnd_model: %d engines, the build has 1 or 2\n", engines);
+    exit(2);
+  }
+  system->engines = engines;
+  system->banks = engines + 1;
+}
+
+/* Engines */
+
+int dnd_system_preferred_engine(const dnd_system_t *system) {
+  if (system->engines == 1 || !system->have_kept) return 0;
+  return 1 - system->kept_engine;
+}
+
+uint64_t dnd_system_engine_complete(const dnd_system_t *system, int engine) {
+  if (engine < 0 || engine >= system->engines || !system->engine_used[engine]) return 0;
+  return system->engine_complete[engine];
+}
+
+/* A missing second engine is always free soon and never free */
+static int engine_done_by(const dnd_system_t *system, int engine, uint64_t cycle) {
+  if (engine >= system->engines) return 0;
+  return dnd_system_engine_complete(system, engine) <= cycle;
+}
+
+static int engine_done_soon(const dnd_system_t *system, int engine, uint64_t tlast) {
+  const uint64_t reserve = (uint64_t)system->geometry.rows * (uint64_t)system->geometry.cols + 1;
+  if (engine >= system->engines) return 1;
+  return dnd_system_engine_complete(system, engine) <= tlast + reserve;
+}
+
+int dnd_system_engine_choice(const dnd_system_t *system, uint64_t tlast, int *busy) {
+  const int preferred = dnd_system_preferred_engine(system);
+  const int other = 1 - preferred;
+  int engine = -1;
+  int cause = DND_BUSY_NONE;
+
+  // Hand-off of the last kept block at T + D0, then the preferred engine, then the other one
+  if (system->have_kept && system->kept_handoff > tlast) {
+    cause = DND_BUSY_HANDOFF;
+  } else if (engine_done_by(system, preferred, tlast + 1) && engine_done_soon(system, other, tlast)) {
+    engine = preferred;
+  } else if (engine_done_by(system, other, tlast + 1) && engine_done_soon(system, preferred, tlast)) {
+    engine = other;
+  } else if (engine_done_by(system, preferred, tlast + 1) || engine_done_by(system, other, tlast + 1)) {
+    cause = DND_BUSY_RESERVE;
+  } else {
+    cause = DND_BUSY_ENGINES;
+  }
+  if (busy) *busy = cause;
+  return engine;
+}
+
+int dnd_system_bank_choice(const dnd_system_t *system, uint64_t arrival) {
+  for (int bank = 0; bank < system->banks; bank++) {
+    if (system->bank_free_at[bank] <= arrival) return bank;
+  }
+  return -1;
 }
 
 /* Make a configuration active, with every changed ring pending until the output reaches it */
@@ -1072,7 +1139,7 @@ uint32_t dnd_commit_check(const dnd_system_t *system, const dnd_config_t *config
   const uint64_t min_stride = dnd_min_slot_stride(&system->geometry);
   uint32_t status = 0;
 
-  if (config->passes < 1 || config->passes > DND_MAX_PASSES) status |= DND_COMMIT_PASSES;
+  if (config->passes < 1 || config->passes > dnd_max_passes(system->engines)) status |= DND_COMMIT_PASSES;
   for (int pass = 1; pass <= DND_MAX_PASSES; pass++) {
     if (!policy_legal(pass, config->policy[pass - 1])) status |= DND_COMMIT_POLICY;
   }
@@ -1170,6 +1237,7 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
   memset(expected, 0, sizeof(*expected));
   expected->id = (int)system->blocks++;
   expected->bank = -1;
+  expected->engine = -1;
   expected->config = *config;
 
   // Take the newest header up to and including the first beat
@@ -1220,9 +1288,7 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
     if (free_at != UINT64_MAX && free_at + 16 > arrival && free_at < arrival + 16) system->near_calls++;
     if (free_at <= arrival) expected->buffer = index;
   }
-  for (int index = 0; index < 2 && expected->bank < 0; index++) {
-    if (system->bank_free_at[index] <= arrival) expected->bank = index;
-  }
+  expected->bank = dnd_system_bank_choice(system, arrival);
   if (expected->buffer < 0) {
     system->count_no_buffer++;
     record->flags |= (uint16_t)(DND_FLAG_DROPPED | (DND_DROP_NO_BUFFER << DND_FLAG_DROP_REASON_SHIFT));
@@ -1261,7 +1327,7 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
   }
 }
 
-/* Frame the block, apply the engine-busy rule and decode */
+/* Frame the block, choose its engine or drop it, and decode */
 void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t tlast,
                     dnd_expected_t *expected) {
   const dnd_geometry_t *geometry = &system->geometry;
@@ -1273,8 +1339,9 @@ void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t t
   if (!expected->open) return;
   expected->open = 0;
 
-  if (system->have_decoding && system->decode_complete > tlast + 1) {
-    // The previous block still holds the engine at T + 1
+  // Drop for ENGINE_BUSY, holding the bank through T + D0
+  const int engine = dnd_system_engine_choice(system, tlast, &expected->busy);
+  if (engine < 0) {
     system->count_engine_busy++;
     system->bank_free_at[expected->bank] = tlast + system->handoff_delay + 1;
     record->flags |= (uint16_t)(DND_FLAG_DROPPED | (DND_DROP_ENGINE_BUSY << DND_FLAG_DROP_REASON_SHIFT));
@@ -1282,14 +1349,19 @@ void dnd_system_end(dnd_system_t *system, const dnd_stream_t *stream, uint64_t t
     expected->ready = tlast + system->handoff_delay;
     return;
   }
-  system->have_decoding = 1;
-  system->decode_complete = tlast + system->latency[config->passes];
-  system->bank_free_at[expected->bank] = system->decode_complete + 1;
-  expected->ready = system->decode_complete;
+  const uint64_t decode_complete = tlast + system->latency[config->passes];
+  expected->engine = engine;
+  system->have_kept = 1;
+  system->kept_engine = engine;
+  system->kept_handoff = tlast + system->handoff_delay;
+  system->engine_used[engine] = 1;
+  system->engine_complete[engine] = decode_complete;
+  system->bank_free_at[expected->bank] = decode_complete + 1;
+  expected->ready = decode_complete;
 
   // Predict the record and the delivered bytes
   dnd_decode_block(geometry, config, &model_framed, &model_decoded);
-  record->decode_time = system->decode_complete;
+  record->decode_time = decode_complete;
   bitmap_pack(model_decoded.row_failed, geometry->rows, record->row_failed);
   bitmap_pack(model_decoded.col_failed, geometry->cols, record->col_failed);
   record->stats = model_decoded.stats;

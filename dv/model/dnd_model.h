@@ -12,7 +12,10 @@ extern "C" {
 
 #define DND_MAX_DIM 256
 #define DND_MAX_PARITY 16
-#define DND_MAX_PASSES 6
+#define DND_MAX_PASSES 12
+#define DND_MAX_PASSES_ONE_ENGINE 6
+#define DND_MAX_ENGINES 2
+#define DND_MAX_BANKS (DND_MAX_ENGINES + 1)
 #define DND_MODEL_STREAMS 8
 #define DND_RECORD_BYTES 128
 #define DND_RECORD_ALIGN 256
@@ -55,6 +58,9 @@ uint64_t dnd_min_slot_stride(const dnd_geometry_t *geometry);
 uint32_t dnd_handoff_delay(const dnd_geometry_t *geometry, int lanes);
 uint32_t dnd_pass_time(const dnd_geometry_t *geometry, int lanes, int pass);
 uint32_t dnd_decode_latency(const dnd_geometry_t *geometry, int lanes, int passes);
+
+/* Largest pass count that a commit accepts with this many engines */
+int dnd_max_passes(int engines);
 
 /* Configuration */
 enum { DND_ERASE_NONE = 0, DND_ERASE_FLAGS = 1, DND_ERASE_FAILED = 2 };
@@ -315,6 +321,14 @@ enum { DND_RING_KEPT = 0, DND_RING_ADOPTED = 1, DND_RING_SWITCHED = 2 };
 
 enum { DND_REACH_RECORD = 0, DND_REACH_DISCARD = 1 };
 
+/* Why a block was dropped for ENGINE_BUSY, or that no engine rule dropped it */
+enum {
+  DND_BUSY_NONE = 0,
+  DND_BUSY_HANDOFF = 1,
+  DND_BUSY_ENGINES = 2,
+  DND_BUSY_RESERVE = 3
+};
+
 /* Cycles from the later of ready and the previous block's finish to the ring-full check */
 #define DND_OUTPUT_DELAY 3
 
@@ -341,6 +355,10 @@ typedef struct {
   int stale_headers;
   int bank;
   int buffer;
+
+  /* Engine taken at the tlast, -1 if none, and the rule that dropped the block for ENGINE_BUSY */
+  int engine;
+  int busy;
   int open;
   int ring_full;
   int ring_change;
@@ -409,9 +427,15 @@ typedef struct {
   dnd_header_event_t header[DND_MAX_HEADERS];
   int header_count;
 
-  int have_decoding;
-  uint64_t decode_complete;
-  uint64_t bank_free_at[2];
+  /* Engines, the last kept block and the first free cycle of each bank */
+  int engines;
+  int banks;
+  int have_kept;
+  int kept_engine;
+  uint64_t kept_handoff;
+  int engine_used[DND_MAX_ENGINES];
+  uint64_t engine_complete[DND_MAX_ENGINES];
+  uint64_t bank_free_at[DND_MAX_BANKS];
   uint64_t buffer_free_at[DND_BUFFERS];
   uint32_t near_calls;
   int drops_waiting;
@@ -443,8 +467,22 @@ typedef struct {
   uint32_t blocks;
 } dnd_system_t;
 
+/* The latency table holds L for 0 to DND_MAX_PASSES passes. The system starts with two engines. */
 void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
                      const uint32_t *latency, uint32_t handoff_delay);
+
+/* Engines of the build, 1 or 2, with one bank more. Call after dnd_system_init, before the first block. */
+void dnd_system_engines(dnd_system_t *system, int engines);
+
+/* Engine that a block ending in this cycle would take, or -1 with the ENGINE_BUSY rule in busy (may be NULL) */
+int dnd_system_engine_choice(const dnd_system_t *system, uint64_t tlast, int *busy);
+int dnd_system_preferred_engine(const dnd_system_t *system);
+
+/* Decode-complete of the engine's last block, 0 if it has none */
+uint64_t dnd_system_engine_complete(const dnd_system_t *system, int engine);
+
+/* Bank that a block starting in this cycle would take, or -1 if every bank is held */
+int dnd_system_bank_choice(const dnd_system_t *system, uint64_t arrival);
 void dnd_system_config(dnd_system_t *system, const dnd_config_t *config);
 uint32_t dnd_commit_check(const dnd_system_t *system, const dnd_config_t *config);
 uint32_t dnd_system_commit(dnd_system_t *system, const dnd_config_t *config);

@@ -1434,9 +1434,10 @@ static void test_system(void) {
   uint8_t bytes[DND_RECORD_BYTES];
   dnd_record_t unpacked;
 
-  printf("system: header pairing and drops\n");
+  printf("system: header pairing and drops, one engine\n");
   dnd_stream_init(&stream);
   dnd_system_init(system, geo, latency, 340);
+  dnd_system_engines(system, 1);
   dnd_config_default(&config);
   config.enable = 1;
   config.ring[2].base = 0x100000;
@@ -1521,7 +1522,7 @@ static void test_system(void) {
   config.ring[0].stride = 0x9480;
   check(dnd_system_commit(system, &config) == 1u << DND_COMMIT_LAYOUT_SHIFT, "stride off the grid refused");
   config.ring[0].stride = 0x9500;
-  config.passes = 7;
+  config.passes = 13;
   config.policy[1] = DND_ERASE_FLAGS;
   check(dnd_system_commit(system, &config) == (DND_COMMIT_PASSES | DND_COMMIT_POLICY), "passes and policy refused");
   config.passes = 4;
@@ -1584,14 +1585,18 @@ static void test_refused_drop(void) {
   config.ring[1].stride = 0x9500;
   check(dnd_system_commit(system, &config) == 0, "rings of streams 0 and 1 taken");
 
-  // Hold both banks, one decoding and one until its engine-busy drop returns it
+  // Hold the three banks, one decoding and two until their engine-busy drops return them
   dnd_system_header(system, 100, 0x0100000000000001ull);
   dnd_system_block(system, &stream, 100, 100, &expected);
   check(expected.outcome == DND_OUTCOME_DECODED, "first block of stream 1 decodes");
   dnd_expected_free(&expected);
   dnd_system_header(system, 110, 0x0100000000000002ull);
   dnd_system_block(system, &stream, 110, 110, &expected);
-  check(expected.outcome == DND_OUTCOME_DROP_RECORD, "second block dropped while the engine is busy");
+  check(expected.outcome == DND_OUTCOME_DROP_RECORD, "second block dropped before the first one's hand-off");
+  dnd_system_header(system, 115, 0x0100000000000003ull);
+  dnd_system_block(system, &stream, 115, 115, &expected);
+  check(expected.outcome == DND_OUTCOME_DROP_RECORD && expected.bank == 2,
+        "third block takes the third bank and is dropped");
 
   // Fill the queue with twelve drop records of stream 1
   for (int index = 0; index < DND_DROP_QUEUE; index++) {
@@ -2269,36 +2274,166 @@ static void test_memory_system(void) {
   free(system);
 }
 
-/* Latency table of the default geometry */
-static void test_latency(void) {
-  static const struct {
-    int lanes;
-    uint32_t handoff;
-    uint32_t latency[DND_MAX_PASSES];
-    int sustained;
-  } table[] = {
-      {4, 350, {354, 13195, 26168, 39009, 51982, 64823}, 3},
-      {8, 301, {305, 6254, 11821, 17770, 23337, 29286}, 6},
-      {16, 277, {281, 6195, 10438, 16352, 20595, 26509}, 6},
-  };
-  const uint32_t block_spacing = (uint32_t)(geo->rows * geo->cols) + 64;
-  char name[96];
+/* Latency table of the interface specification, section Latency */
 
-  printf("latency: table of the default geometry\n");
-  for (size_t entry = 0; entry < sizeof(table) / sizeof(table[0]); entry++) {
-    const int lanes = table[entry].lanes;
-    int sustained = 0;
-    snprintf(name, sizeof(name), "D0 at P = %d", lanes);
-    check(dnd_handoff_delay(geo, lanes) == table[entry].handoff, name);
-    for (int passes = 1; passes <= DND_MAX_PASSES; passes++) {
-      const uint32_t latency = dnd_decode_latency(geo, lanes, passes);
-      snprintf(name, sizeof(name), "L at P = %d, %d passes (%u)", lanes, passes, latency);
-      check(latency == table[entry].latency[passes - 1], name);
-      if (latency <= block_spacing + 1) sustained = passes;
-    }
-    snprintf(name, sizeof(name), "passes sustained back to back at P = %d", lanes);
-    check(sustained == table[entry].sustained, name);
+static const dnd_geometry_t small_geometry = {24, 20, 4, 6, 2};
+
+static const struct {
+  const char *build;
+  const dnd_geometry_t *geometry;
+  int lanes;
+  uint32_t handoff;
+  uint32_t latency[DND_MAX_PASSES];
+  int sustained_two;
+  int sustained_one;
+} latency_table[] = {
+    {"P = 4", &dnd_geometry_default, 4, 350,
+     {354, 13195, 26168, 39009, 51982, 64823, 77796, 90637, 103610, 116451, 129424, 142265}, 6, 3},
+    {"P = 8", &dnd_geometry_default, 8, 301,
+     {305, 6254, 11821, 17770, 23337, 29286, 34853, 40802, 46369, 52318, 57885, 63834}, 12, 6},
+    {"P = 16", &dnd_geometry_default, 16, 277,
+     {281, 6195, 10438, 16352, 20595, 26509, 30752, 36666, 40909, 46823, 51066, 56980}, 12, 6},
+    {"small geometry", &small_geometry, 4, 85, {89, 376, 612, 899, 1135, 1422, 1658, 1945, 2181, 2468, 2704, 2991}, 4,
+     2},
+};
+
+#define LATENCY_BUILDS (sizeof(latency_table) / sizeof(latency_table[0]))
+
+static uint64_t block_beats(const dnd_geometry_t *geometry) {
+  return (uint64_t)geometry->rows * (uint64_t)geometry->cols;
+}
+
+/* Largest pass count whose L meets the rule of the specification for back-to-back blocks */
+static int sustained_by_rule(const dnd_geometry_t *geometry, const uint32_t *latency, int engines) {
+  const uint64_t beats = block_beats(geometry);
+  const uint64_t period = beats + 64;
+  uint64_t bound = period + 1;
+  int sustained = 0;
+
+  if (engines > 1) {
+    bound = 2 * period + 1;
+    if (period + beats + 1 < bound) bound = period + beats + 1;
+    if (2 * period + 64 < bound) bound = 2 * period + 64;
   }
+  for (int passes = 1; passes <= dnd_max_passes(engines); passes++) {
+    if (latency[passes] <= bound) sustained = passes;
+  }
+  return sustained;
+}
+
+/* Admission reads only the cycles, so one beat stands in for every block of the runs below */
+static dnd_stream_t beat_stream;
+
+static void beat_stream_ready(void) {
+  if (beat_stream.count) return;
+  dnd_stream_init(&beat_stream);
+  dnd_stream_append(&beat_stream, 0, DND_TUSER_ROW_START);
+  dnd_stream_close(&beat_stream);
+}
+
+static void run_system(dnd_system_t *system, const dnd_geometry_t *geometry, const uint32_t *latency,
+                       uint32_t handoff, int engines, int passes) {
+  dnd_config_t config;
+
+  beat_stream_ready();
+  dnd_system_init(system, geometry, latency, handoff);
+  dnd_system_engines(system, engines);
+  dnd_config_default(&config);
+  config.enable = 1;
+  config.passes = passes;
+  config.ring[0].base = 0x100000;
+  config.ring[0].slots = 64;
+  config.ring[0].stride = (uint32_t)((dnd_min_slot_stride(geometry) + 255) / 256 * 256);
+  check(dnd_system_commit(system, &config) == 0, "run configuration committed");
+}
+
+static void run_passes(dnd_system_t *system, int passes) {
+  dnd_config_t config = system->active;
+  config.passes = passes;
+  check(dnd_system_commit(system, &config) == 0, "pass count committed");
+}
+
+/* One block with its header. The output is taken to return the buffer in the cycle after the block is
+   ready, so only the engine and bank rules can drop a block. */
+static int run_block(dnd_system_t *system, uint64_t arrival, uint64_t tlast, dnd_expected_t *expected) {
+  dnd_system_header(system, arrival, 0);
+  dnd_system_start(system, arrival, expected);
+  dnd_system_end(system, &beat_stream, tlast, expected);
+  if (expected->buffer >= 0) dnd_system_buffer_free(system, expected->buffer, expected->ready + 1);
+  dnd_expected_free(expected);
+  return expected->outcome;
+}
+
+static int drop_reason(const dnd_expected_t *expected) {
+  if (!(expected->record.flags & DND_FLAG_DROPPED)) return DND_DROP_NONE;
+  return expected->record.flags >> DND_FLAG_DROP_REASON_SHIFT & 7;
+}
+
+/* Whether a run of full-length blocks at 64-cycle gaps keeps every block */
+static int run_keeps_all(const dnd_geometry_t *geometry, const uint32_t *latency, uint32_t handoff, int engines,
+                         int passes, int blocks) {
+  dnd_system_t *system = malloc(sizeof(*system));
+  const uint64_t period = block_beats(geometry) + 64;
+  dnd_expected_t expected;
+  int kept = 1;
+
+  run_system(system, geometry, latency, handoff, engines, passes);
+  for (int index = 0; index < blocks && kept; index++) {
+    const uint64_t arrival = 1000 + (uint64_t)index * period;
+    kept = run_block(system, arrival, arrival + block_beats(geometry) - 1, &expected) == DND_OUTCOME_DECODED &&
+           expected.engine == (engines > 1 ? index % 2 : 0);
+  }
+  free(system);
+  return kept;
+}
+
+static void test_latency(void) {
+  char name[128];
+
+  printf("latency: table of the interface specification, one to twelve passes\n");
+  for (size_t entry = 0; entry < LATENCY_BUILDS; entry++) {
+    const dnd_geometry_t *geometry = latency_table[entry].geometry;
+    const int lanes = latency_table[entry].lanes;
+    uint32_t latency[DND_MAX_PASSES + 1] = {0};
+
+    snprintf(name, sizeof(name), "D0 of %s", latency_table[entry].build);
+    check(dnd_handoff_delay(geometry, lanes) == latency_table[entry].handoff, name);
+    for (int passes = 1; passes <= DND_MAX_PASSES; passes++) {
+      latency[passes] = dnd_decode_latency(geometry, lanes, passes);
+      snprintf(name, sizeof(name), "L of %s at %d passes (%u)", latency_table[entry].build, passes, latency[passes]);
+      check(latency[passes] == latency_table[entry].latency[passes - 1], name);
+    }
+
+    // Sustained counts by the rule, then by runs through the admission of the model
+    for (int engines = 1; engines <= DND_MAX_ENGINES; engines++) {
+      const int table = engines > 1 ? latency_table[entry].sustained_two : latency_table[entry].sustained_one;
+      const uint32_t handoff = dnd_handoff_delay(geometry, lanes);
+
+      snprintf(name, sizeof(name), "passes sustained by the rule, %s, %d engines", latency_table[entry].build, engines);
+      check(sustained_by_rule(geometry, latency, engines) == table, name);
+
+      // L rises with the count, so a run at the sustained count and one at the next count settle the table
+      const int kept = run_keeps_all(geometry, latency, handoff, engines, table, 6);
+      const int more = table < dnd_max_passes(engines);
+      const int next_kept = more && run_keeps_all(geometry, latency, handoff, engines, table + 1, 6);
+      printf("  %s, %d engine%s: a run at %d passes %s", latency_table[entry].build, engines, engines > 1 ? "s" : "",
+             table, kept ? "keeps every block" : "drops a block");
+      if (more) printf(", at %d passes %s", table + 1, next_kept ? "keeps every block" : "drops one");
+      printf("\n");
+      snprintf(name, sizeof(name), "passes sustained by a back-to-back run, %s, %d engines",
+               latency_table[entry].build, engines);
+      check(kept && !next_kept, name);
+    }
+  }
+
+  // The free-soon bound of two engines is the one that limits a back-to-back run
+  const uint64_t period = block_beats(geo) + 64;
+  const uint32_t limit = (uint32_t)(period + block_beats(geo) + 1);
+  uint32_t flat[DND_MAX_PASSES + 1];
+  for (int passes = 0; passes <= DND_MAX_PASSES; passes++) flat[passes] = limit;
+  check(run_keeps_all(geo, flat, 301, 2, 4, 6), "L of B + R * C + 1 keeps every block");
+  for (int passes = 0; passes <= DND_MAX_PASSES; passes++) flat[passes] = limit + 1;
+  check(!run_keeps_all(geo, flat, 301, 2, 4, 6), "L one cycle more drops a block");
 
   // Every lane count and pass count gives a latency that grows with the passes
   for (int lanes = 4; lanes <= 16; lanes++) {
@@ -2309,6 +2444,319 @@ static void test_latency(void) {
     snprintf(name, sizeof(name), "latency rises with the pass count at P = %d", lanes);
     check(ordered, name);
   }
+}
+
+/* Engine choice, hand-off and banks, in the default build at P = 8 */
+
+static uint32_t engine_latency[DND_MAX_PASSES + 1];
+static uint32_t engine_handoff;
+
+static dnd_system_t *engine_system(int engines, int passes) {
+  dnd_system_t *system = malloc(sizeof(*system));
+  engine_handoff = dnd_handoff_delay(geo, 8);
+  for (int count = 1; count <= DND_MAX_PASSES; count++) engine_latency[count] = dnd_decode_latency(geo, 8, count);
+  run_system(system, geo, engine_latency, engine_handoff, engines, passes);
+  return system;
+}
+
+/* Full block A, a block B cut to 1,000 beats, then full blocks C and D, all at 64-cycle gaps */
+static void truncated_block_sequence(int passes) {
+  dnd_system_t *system = engine_system(2, passes);
+  const uint64_t beats = block_beats(geo);
+  const uint64_t a_tlast = 100 + beats - 1;
+  const uint64_t b_tlast = a_tlast + 65 + 999;
+  const uint64_t c_tlast = b_tlast + 65 + beats - 1;
+  const uint64_t d_tlast = c_tlast + 65 + beats - 1;
+  dnd_expected_t a;
+  dnd_expected_t b;
+  dnd_expected_t c;
+  dnd_expected_t d;
+  char name[128];
+
+  printf("engines: truncated block between full blocks at %d passes\n", passes);
+  run_block(system, 100, a_tlast, &a);
+  run_block(system, a_tlast + 65, b_tlast, &b);
+  run_block(system, b_tlast + 65, c_tlast, &c);
+  run_block(system, c_tlast + 65, d_tlast, &d);
+
+  snprintf(name, sizeof(name), "%d passes: A on engine 0, decode-complete at T + L", passes);
+  check(a.outcome == DND_OUTCOME_DECODED && a.engine == 0 && a.bank == 0 &&
+            a.record.decode_time == a_tlast + engine_latency[passes] && a.record.passes == passes,
+        name);
+  if (passes > 7) {
+    snprintf(name, sizeof(name), "%d passes: B dropped, engine 0 not free by T + R * C + 1", passes);
+    check(b.outcome == DND_OUTCOME_DROP_RECORD && drop_reason(&b) == DND_DROP_ENGINE_BUSY &&
+              b.busy == DND_BUSY_RESERVE && b.engine < 0 && b.bank == 1 && b.ready == b_tlast + engine_handoff,
+          name);
+    snprintf(name, sizeof(name), "%d passes: C on engine 1 in the third bank", passes);
+    check(c.outcome == DND_OUTCOME_DECODED && c.engine == 1 && c.bank == 2, name);
+    snprintf(name, sizeof(name), "%d passes: D on engine 0 in the bank B left", passes);
+    check(d.outcome == DND_OUTCOME_DECODED && d.engine == 0 && d.bank == 1, name);
+  } else {
+    snprintf(name, sizeof(name), "%d passes: B kept on engine 1", passes);
+    check(b.outcome == DND_OUTCOME_DECODED && b.engine == 1 && b.bank == 1, name);
+    snprintf(name, sizeof(name), "%d passes: C and D alternate on engines 0 and 1", passes);
+    check(c.outcome == DND_OUTCOME_DECODED && c.engine == 0 && d.outcome == DND_OUTCOME_DECODED && d.engine == 1,
+          name);
+  }
+  snprintf(name, sizeof(name), "%d passes: no block dropped for want of a bank", passes);
+  check(system->count_no_bank == 0 && system->count_engine_busy == (passes > 7 ? 1u : 0u), name);
+  free(system);
+}
+
+/* Two decode-completes and an ENGINE_BUSY drop reaching T + D0 in one cycle, served in arrival order */
+static void test_three_ready(void) {
+  dnd_system_t *system = engine_system(2, 12);
+  const uint64_t beats = block_beats(geo);
+  const uint64_t a_tlast = 100 + beats - 1;
+  const uint64_t b_tlast = a_tlast + 46064;
+  const uint64_t c_tlast = a_tlast + 63533;
+  const uint64_t complete = a_tlast + 63834;
+  dnd_expected_t block[5];
+  const uint64_t finish_delay[5] = {5000, 5000, 200, 200, 5000};
+
+  printf("engines: three blocks ready in one cycle\n");
+  run_block(system, 100, a_tlast, &block[0]);
+  run_passes(system, 4);
+  run_block(system, b_tlast - beats + 1, b_tlast, &block[1]);
+  run_block(system, b_tlast + 65, c_tlast, &block[2]);
+  check(block[0].engine == 0 && block[1].engine == 1 && block[2].outcome == DND_OUTCOME_DROP_RECORD &&
+            block[2].busy == DND_BUSY_ENGINES && block[2].bank == 2,
+        "A on engine 0, B on engine 1, C dropped with both engines busy");
+  check(block[0].ready == complete && block[1].ready == complete && block[2].ready == complete &&
+            block[1].record.decode_time == complete,
+        "A and B complete and C reaches T + D0 in one cycle");
+  check(system->bank_free_at[0] == complete + 1 && system->bank_free_at[1] == complete + 1 &&
+            system->bank_free_at[2] == complete + 1,
+        "three banks free from the next cycle");
+  check(dnd_system_bank_choice(system, complete) < 0 && dnd_system_bank_choice(system, complete + 1) == 0,
+        "no bank in the cycle of the completions, bank 0 from the next");
+
+  run_block(system, complete, complete, &block[3]);
+  check(drop_reason(&block[3]) == DND_DROP_NO_BANK, "block starting at the completions dropped for NO_BANK");
+  run_block(system, complete + 1, complete + 1, &block[4]);
+  check(block[4].outcome == DND_OUTCOME_DECODED && block[4].bank == 0 && block[4].engine == 0,
+        "block starting in the next cycle takes bank 0 and engine 0");
+
+  // Serve in arrival order, each block after the one before it has finished
+  uint64_t finished = 0;
+  int ordered = 1;
+  for (int index = 0; index < 5; index++) {
+    const uint64_t reach = dnd_system_reach_cycle(system, &block[index]);
+    const uint64_t expect = (block[index].ready > finished ? block[index].ready : finished) + DND_OUTPUT_DELAY;
+    ordered &= reach == expect && dnd_system_reach(system, &block[index], reach) == DND_REACH_RECORD &&
+               block[index].slot == (uint32_t)index;
+    finished = reach + finish_delay[index];
+    dnd_system_output_finished(system, finished);
+    dnd_system_output(system, &block[index]);
+    printf("  block %d ready in cycle %llu, reaches the output in cycle %llu\n", index,
+           (unsigned long long)block[index].ready, (unsigned long long)reach);
+  }
+  check(ordered, "records in arrival order, each after the one before it");
+  free(system);
+}
+
+/* A later block with fewer passes completes first and waits for the older one */
+static void test_completion_order(void) {
+  dnd_system_t *system = engine_system(2, 12);
+  const uint64_t beats = block_beats(geo);
+  const uint64_t a_tlast = 100 + beats - 1;
+  const uint64_t b_tlast = a_tlast + 65 + beats - 1;
+  dnd_expected_t a;
+  dnd_expected_t b;
+
+  printf("engines: a four-pass block completes before the twelve-pass block ahead of it\n");
+  run_block(system, 100, a_tlast, &a);
+  run_passes(system, 4);
+  run_block(system, a_tlast + 65, b_tlast, &b);
+  check(a.engine == 0 && b.engine == 1 && b.ready < a.ready && b.ready == b_tlast + engine_latency[4],
+        "B completes first on engine 1");
+  const uint64_t a_reach = dnd_system_reach_cycle(system, &a);
+  dnd_system_reach(system, &a, a_reach);
+  dnd_system_output_finished(system, a_reach + 5000);
+  dnd_system_output(system, &a);
+  const uint64_t b_reach = dnd_system_reach_cycle(system, &b);
+  dnd_system_reach(system, &b, b_reach);
+  check(a_reach == a.ready + DND_OUTPUT_DELAY && b_reach == a_reach + 5000 + DND_OUTPUT_DELAY && a.slot == 0 &&
+            b.slot == 1 && b.record.decode_time == b.ready,
+        "B reaches the output after A has finished, with its own decode time");
+  free(system);
+}
+
+/* NO_BANK with every bank held, and a bank taken in its first free cycle */
+static void test_banks_held(void) {
+  dnd_system_t *system = engine_system(2, 12);
+  const uint64_t beats = block_beats(geo);
+  const uint64_t a_tlast = 100 + beats - 1;
+  const uint64_t b_tlast = a_tlast + 65 + beats - 1;
+  const uint64_t c_tlast = b_tlast + 65 + 999;
+  dnd_expected_t expected;
+
+  printf("engines: three banks held\n");
+  run_block(system, 100, a_tlast, &expected);
+  run_block(system, a_tlast + 65, b_tlast, &expected);
+  check(expected.engine == 1 && expected.bank == 1, "back-to-back block on engine 1 in bank 1");
+  run_block(system, b_tlast + 65, c_tlast, &expected);
+  check(expected.outcome == DND_OUTCOME_DROP_RECORD && expected.busy == DND_BUSY_ENGINES && expected.bank == 2,
+        "truncated block dropped with both engines busy, holding bank 2");
+  run_block(system, c_tlast + 65, c_tlast + 65, &expected);
+  check(drop_reason(&expected) == DND_DROP_NO_BANK && expected.bank < 0, "next block dropped for NO_BANK");
+  run_block(system, c_tlast + engine_handoff, c_tlast + engine_handoff, &expected);
+  check(drop_reason(&expected) == DND_DROP_NO_BANK, "block at T + D0 of the dropped block finds no bank");
+  run_block(system, c_tlast + engine_handoff + 1, c_tlast + engine_handoff + 1, &expected);
+  check(expected.bank == 2 && expected.outcome == DND_OUTCOME_DROP_RECORD && expected.busy == DND_BUSY_ENGINES,
+        "block at T + D0 + 1 takes bank 2");
+  check(system->count_no_bank == 2 && system->count_engine_busy == 2, "two NO_BANK and two ENGINE_BUSY drops");
+  free(system);
+}
+
+/* The hand-off rule, the preferred engine and the free-soon bound, cycle by cycle */
+static void test_engine_rules(void) {
+  const uint64_t beats = block_beats(geo);
+  const uint64_t reserve = beats + 1;
+  const uint64_t a_tlast = 100 + beats - 1;
+  dnd_system_t *system;
+  dnd_expected_t expected;
+  int busy = 0;
+
+  printf("engines: a block ending inside the previous block's hand-off\n");
+  system = engine_system(2, 4);
+  run_block(system, 100, a_tlast, &expected);
+  check(dnd_system_engine_choice(system, a_tlast + engine_handoff - 1, &busy) < 0 && busy == DND_BUSY_HANDOFF,
+        "tlast before T + D0 of the last kept block fails the hand-off check");
+  check(dnd_system_engine_choice(system, a_tlast + engine_handoff, &busy) == 1 && busy == DND_BUSY_NONE,
+        "tlast at T + D0 of the last kept block takes engine 1");
+  run_block(system, a_tlast + 65, a_tlast + engine_handoff - 1, &expected);
+  check(drop_reason(&expected) == DND_DROP_ENGINE_BUSY && expected.busy == DND_BUSY_HANDOFF && expected.bank == 1,
+        "short block dropped for ENGINE_BUSY by the hand-off rule");
+  run_block(system, a_tlast + engine_handoff, a_tlast + engine_handoff, &expected);
+  check(expected.outcome == DND_OUTCOME_DECODED && expected.engine == 1 && expected.bank == 2,
+        "one-beat block in the hand-off cycle kept on engine 1");
+  free(system);
+
+  printf("engines: the free-soon bound and a block in the hand-off cycle of one on the other engine\n");
+  system = engine_system(2, 12);
+  run_block(system, 100, a_tlast, &expected);
+  const uint64_t a_complete = expected.ready;
+  const uint64_t soon = a_complete - reserve;
+  check(dnd_system_preferred_engine(system) == 1 && dnd_system_engine_complete(system, 0) == a_complete &&
+            dnd_system_engine_complete(system, 1) == 0,
+        "engine 1 preferred after a block on engine 0");
+  check(dnd_system_engine_choice(system, soon - 1, &busy) < 0 && busy == DND_BUSY_RESERVE,
+        "engine 0 completing at T + R * C + 2 refuses engine 1");
+  check(dnd_system_engine_choice(system, soon, &busy) == 1, "engine 0 completing at T + R * C + 1 lets engine 1 go");
+  run_block(system, soon - 999, soon, &expected);
+  check(expected.engine == 1, "block at the bound kept on engine 1");
+  const uint64_t y_handoff = soon + engine_handoff;
+  check(dnd_system_engine_choice(system, y_handoff - 1, &busy) < 0 && busy == DND_BUSY_HANDOFF,
+        "tlast before its hand-off fails the hand-off check");
+  check(dnd_system_engine_choice(system, y_handoff, &busy) < 0 && busy == DND_BUSY_ENGINES,
+        "tlast in its hand-off cycle finds engine 1 busy");
+  run_block(system, y_handoff, y_handoff, &expected);
+  check(expected.outcome == DND_OUTCOME_DROP_RECORD && expected.busy == DND_BUSY_ENGINES,
+        "block in the hand-off cycle dropped with both engines busy");
+  free(system);
+
+  printf("engines: a decode-complete of the other engine at T or T + 1\n");
+  system = engine_system(2, 12);
+  run_block(system, 100, a_tlast, &expected);
+  run_passes(system, 4);
+  const uint64_t y_tlast = a_tlast + 30000;
+  run_block(system, y_tlast - 999, y_tlast, &expected);
+  const uint64_t y_complete = expected.ready;
+  check(expected.engine == 1 && y_complete == y_tlast + engine_latency[4], "four-pass block on engine 1");
+  check(dnd_system_preferred_engine(system) == 0, "engine 0 preferred next");
+  check(dnd_system_engine_choice(system, y_complete - 2, &busy) < 0 && busy == DND_BUSY_ENGINES,
+        "other engine completing at T + 2 is busy");
+  check(dnd_system_engine_choice(system, y_complete - 1, NULL) == 1, "other engine completing at T + 1 is free");
+  check(dnd_system_engine_choice(system, y_complete, NULL) == 1, "other engine completing at T is free");
+  check(dnd_system_engine_choice(system, a_tlast + engine_latency[12] - 1, NULL) == 0,
+        "preferred engine completing at T + 1 is taken");
+  check(dnd_system_engine_choice(system, a_tlast + engine_latency[12] - 2, NULL) == 1,
+        "preferred engine completing at T + 2 leaves the block to the other engine");
+  run_block(system, y_complete - 100, y_complete - 1, &expected);
+  check(expected.outcome == DND_OUTCOME_DECODED && expected.engine == 1, "block kept on the other engine");
+  check(dnd_system_preferred_engine(system) == 0, "engine 0 still preferred after a block on engine 1");
+  free(system);
+
+  printf("engines: one engine and two banks\n");
+  system = engine_system(1, 4);
+  run_block(system, 100, a_tlast, &expected);
+  const uint64_t b_tlast = a_tlast + 65 + 999;
+  run_block(system, a_tlast + 65, b_tlast, &expected);
+  check(expected.outcome == DND_OUTCOME_DROP_RECORD && expected.busy == DND_BUSY_ENGINES && expected.bank == 1,
+        "truncated block dropped while engine 0 decodes");
+  run_block(system, b_tlast + 65, b_tlast + 65, &expected);
+  check(drop_reason(&expected) == DND_DROP_NO_BANK, "both banks held, next block dropped for NO_BANK");
+  run_block(system, b_tlast + engine_handoff + 1, b_tlast + engine_handoff + 1, &expected);
+  check(expected.bank == 1 && expected.busy == DND_BUSY_ENGINES, "bank 1 free at T + D0 + 1");
+  check(dnd_system_preferred_engine(system) == 0 &&
+            dnd_system_engine_choice(system, a_tlast + engine_latency[4] - 2, NULL) < 0 &&
+            dnd_system_engine_choice(system, a_tlast + engine_latency[4] - 1, NULL) == 0,
+        "engine 0 free once its block completes by T + 1");
+  free(system);
+}
+
+/* Pass counts 0 to 15 at commit, the policy of every pass and the record's pass count */
+static void test_pass_commits(void) {
+  dnd_system_t *system;
+  dnd_config_t config;
+  dnd_expected_t expected;
+  char name[96];
+
+  printf("engines: commits of every pass count\n");
+  dnd_config_default(&config);
+  uint32_t policy = 0;
+  for (int pass = 0; pass < DND_MAX_PASSES; pass++) policy |= (uint32_t)config.policy[pass] << (2 * pass);
+  check(policy == 0xaaaaa9u && config.passes == 4, "reset POLICY and pass count");
+
+  for (int engines = 1; engines <= DND_MAX_ENGINES; engines++) {
+    int right = 1;
+    system = engine_system(engines, 4);
+    config = system->active;
+    for (int passes = 0; passes <= 15; passes++) {
+      const int legal = passes >= 1 && passes <= (engines > 1 ? 12 : 6);
+      config.passes = passes;
+      right &= dnd_commit_check(system, &config) == (legal ? 0u : DND_COMMIT_PASSES);
+    }
+    snprintf(name, sizeof(name), "%d engines: counts 1 to %d taken, the rest refused", engines, engines > 1 ? 12 : 6);
+    check(right, name);
+
+    // Every one of the twelve policies is checked, whatever the count
+    config.passes = 2;
+    config.policy[11] = DND_ERASE_FLAGS;
+    snprintf(name, sizeof(name), "%d engines: FLAGS refused for pass 12", engines);
+    check(dnd_commit_check(system, &config) == DND_COMMIT_POLICY, name);
+    config.policy[11] = DND_ERASE_FAILED;
+    config.policy[10] = DND_ERASE_FLAGS;
+    snprintf(name, sizeof(name), "%d engines: FLAGS taken for pass 11", engines);
+    check(dnd_commit_check(system, &config) == 0, name);
+    config.policy[6] = 3;
+    snprintf(name, sizeof(name), "%d engines: policy 3 refused for pass 7", engines);
+    check(dnd_commit_check(system, &config) == DND_COMMIT_POLICY, name);
+    free(system);
+  }
+
+  // Twelve passes in the record and its packed byte
+  system = engine_system(2, 12);
+  run_block(system, 100, 100 + block_beats(geo) - 1, &expected);
+  uint8_t bytes[DND_RECORD_BYTES];
+  dnd_record_pack(&expected.record, bytes);
+  check(expected.record.passes == 12 && bytes[106] == 12 &&
+            expected.record.decode_time == 100 + block_beats(geo) - 1 + 63834,
+        "record holds twelve passes and decode-complete at T + 63,834");
+  free(system);
+}
+
+static void test_engines(void) {
+  truncated_block_sequence(12);
+  truncated_block_sequence(8);
+  truncated_block_sequence(6);
+  test_three_ready();
+  test_completion_order();
+  test_banks_held();
+  test_engine_rules();
+  test_pass_commits();
 }
 
 int main(int argc, char **argv) {
@@ -2332,6 +2780,7 @@ int main(int argc, char **argv) {
   test_refused_drop();
   test_commit_boundary();
   test_latency();
+  test_engines();
   test_memory_code();
   test_memory_reads();
   test_memory_replay();
