@@ -56,8 +56,9 @@ module dnd_regs #(
   // Latency per pass count
   function automatic latency_table_t latency_table();
     latency_table_t table_value;
-    for (int passes = 0; passes < PASS_COUNTS; passes++) begin
-      table_value[passes] = passes >= 1 && passes <= MAX_PASSES ? decode_latency(BUILD, passes) : 0;
+    table_value = '0;
+    for (int passes = 1; passes <= max_passes(BUILD); passes++) begin
+      table_value[passes] = decode_latency(BUILD, passes);
     end
     return table_value;
   endfunction

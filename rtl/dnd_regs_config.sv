@@ -50,6 +50,7 @@ module dnd_regs_config #(
   localparam int unsigned STREAMS = BUILD.streams;
   localparam int unsigned MIN_STRIDE = min_slot_stride(BUILD);
   localparam int unsigned SLOT_ALIGN_BITS = 8;
+  localparam int unsigned PASSES_LIMIT = max_passes(BUILD);
 
   // Reset configuration
   function automatic cfg_t reset_cfg();
@@ -143,7 +144,7 @@ module dnd_regs_config #(
       ring_slotted_q   <= '0;
     end else begin
       shadow_written_q <= shadow_write;
-      passes_bad_q <= shadow_q.passes == '0 || 32'(shadow_q.passes) > MAX_PASSES;
+      passes_bad_q <= shadow_q.passes == '0 || 32'(shadow_q.passes) > PASSES_LIMIT;
       policy_bad_q <= 1'b0;
       for (int pass = 0; pass < MAX_PASSES; pass++) begin
         if (pass == 0) begin
@@ -253,7 +254,8 @@ module dnd_regs_config #(
   assert property (disable iff (!rst_ni) $changed(active_q) |-> $past(done_o));
 
   active_passes_legal :
-  assert property (disable iff (!rst_ni) active_q.passes != '0 && 32'(active_q.passes) <= MAX_PASSES);
+  assert property (disable iff (!rst_ni)
+      active_q.passes != '0 && 32'(active_q.passes) <= PASSES_LIMIT);
 
   pending_cleared :
   assert property (disable iff (!rst_ni) apply |=> !pending_q);
