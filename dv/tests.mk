@@ -60,7 +60,10 @@ test-framing_sweep_stray:
 	@echo "[build] framing sweep, stray bytes"
 	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/framing_sweep_stray dv/ingest/framing_sweep.c dv/model/dnd_model.c $(CODEC_C)
 	$(BUILD_DIR)/test/framing_sweep_stray $(SEED) stray
+
+# Registers with two engines, and with one, where a commit takes at most six passes
 $(eval $(call VL_TEST,regs,tb_regs,dv/regs/regs.f,dv/regs/regs_dpi.c,-CFLAGS -I$(CURDIR)/sw,+seed=$(SEED)))
+$(eval $(call VL_TEST,regs_one_engine,tb_regs,dv/regs/regs.f,dv/regs/regs_dpi.c,-CFLAGS -I$(CURDIR)/sw -GENGINES=1,+seed=$(SEED)))
 $(eval $(call VL_TEST,dma_dvd_128,tb_dma,dv/dma/dma.f,,-GGEOMETRY=0 -GAXI_DATA_WIDTH=128,+seed=$(SEED)))
 $(eval $(call VL_TEST,dma_dvd_256,tb_dma,dv/dma/dma.f,,-GGEOMETRY=0 -GAXI_DATA_WIDTH=256,+seed=$(SEED)))
 $(eval $(call VL_TEST,dma_small_64,tb_dma,dv/dma/dma.f,,-GGEOMETRY=1 -GAXI_DATA_WIDTH=64,+seed=$(SEED)))

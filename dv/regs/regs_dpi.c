@@ -90,6 +90,12 @@ DPI_EXPORT int dnd_field(const char *field_name, unsigned *shift, unsigned *mask
   FIELD(POLICY_PASS4)
   FIELD(POLICY_PASS5)
   FIELD(POLICY_PASS6)
+  FIELD(POLICY_PASS7)
+  FIELD(POLICY_PASS8)
+  FIELD(POLICY_PASS9)
+  FIELD(POLICY_PASS10)
+  FIELD(POLICY_PASS11)
+  FIELD(POLICY_PASS12)
   FIELD(COMMIT_REQUEST)
   FIELD(COMMIT_STATUS_PASSES)
   FIELD(COMMIT_STATUS_POLICY)
@@ -128,6 +134,51 @@ DPI_EXPORT int dnd_field(const char *field_name, unsigned *shift, unsigned *mask
   *shift = 0;
   *mask = 0;
   return 0;
+}
+
+/* Pass counts that a commit accepts: 1 to 12 with two engines, 1 to 6 with one */
+DPI_EXPORT int dnd_passes_legal(int passes, int engines) {
+  int limit = engines > 1 ? 12 : 6;
+  return passes >= 1 && passes <= limit;
+}
+
+static unsigned ceil_div(unsigned a, unsigned b) { return (a + b - 1) / b; }
+
+/* Solve W = start + (floor(W / cols) + 2) * cost from W = start on */
+static unsigned stage_bound(unsigned start, unsigned cols, unsigned cost) {
+  unsigned bound = start;
+  for (;;) {
+    unsigned next = start + (bound / cols + 2) * cost;
+    if (next == bound) return bound;
+    bound = next;
+  }
+}
+
+/* Decode latency L of the interface specification, section Latency */
+DPI_EXPORT unsigned dnd_latency(int rows, int cols, int row_parity, int col_parity, int lanes,
+                                int passes) {
+  const unsigned r = (unsigned)rows, c = (unsigned)cols, pr = (unsigned)row_parity;
+  const unsigned pc = (unsigned)col_parity, p = (unsigned)lanes;
+  unsigned first = pc + ceil_div(r, p) + 1 + pr + ceil_div(c, p) + 1 + 10;
+  unsigned handoff = r + 8 > first + c + 32 ? r + 8 : first + c + 32;
+  unsigned latency = handoff + 4;
+  const unsigned next_solver = pr, next_chien = ceil_div(c, p);
+
+  for (int pass = 2; pass <= passes; pass++) {
+    int column = pass % 2 == 0;
+    unsigned words = column ? c : r;
+    unsigned length = column ? r : c;
+    unsigned parity = column ? pc : pr;
+    unsigned solver = parity, chien = ceil_div(length, p), corrector = 2 * parity;
+    unsigned single = solver + chien + corrector + 17;
+    unsigned time = single + (words - 1) * corrector + 2 * (next_solver + next_chien);
+    unsigned solver_bound = stage_bound(single + (words - 1) * solver, c, next_solver);
+    unsigned chien_bound = stage_bound(single + (words - 1) * chien, c, next_chien);
+    if (solver_bound > time) time = solver_bound;
+    if (chien_bound > time) time = chien_bound;
+    latency += time;
+  }
+  return latency;
 }
 
 /* Ring changes, one in flight per stream from the commit to the output */

@@ -22,6 +22,8 @@ module tb_regs #(
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned WINDOW = 8;
   localparam int unsigned COUNTERS = 11;
+  localparam int unsigned POLICY_FIELDS = 12;
+  localparam int unsigned PASS_VALUES = 16;
   localparam logic [31:0] NOT_FOUND = 32'hffff_ffff;
 
   // Software header lookups
@@ -64,6 +66,20 @@ module tb_regs #(
     input int unsigned uncorrectable
   );
   import "DPI-C" function int unsigned dnd_memory_count(input int which);
+
+  // Pass count and latency reference
+  import "DPI-C" function int dnd_passes_legal(
+    input int passes,
+    input int engines
+  );
+  import "DPI-C" function int unsigned dnd_latency(
+    input int rows,
+    input int cols,
+    input int row_parity,
+    input int col_parity,
+    input int lanes,
+    input int passes
+  );
 
   // Clock, reset and cycle count
   logic   clk = 1'b0;
@@ -396,8 +412,25 @@ module tb_regs #(
   endfunction
 
   function automatic logic [31:0] reset_policy();
-    return put("POLICY_PASS1", 1) | put("POLICY_PASS2", 2) | put("POLICY_PASS3", 2) |
-        put("POLICY_PASS4", 2) | put("POLICY_PASS5", 2) | put("POLICY_PASS6", 2);
+    logic [31:0] value;
+    value = put("POLICY_PASS1", 1);
+    for (int pass = 2; pass <= POLICY_FIELDS; pass++) begin
+      value |= put($sformatf("POLICY_PASS%0d", pass), 2);
+    end
+    return value;
+  endfunction
+
+  // Largest pass count that the reference accepts in this build
+  function automatic int passes_limit();
+    for (int passes = PASS_VALUES - 1; passes > 0; passes--) begin
+      if (dnd_passes_legal(passes, ENGINES) != 0) return passes;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] latency_of(int passes);
+    return dnd_latency(BUILD.rows, BUILD.cols, BUILD.row_parity, BUILD.col_parity,
+                       BUILD.chien_lanes, passes);
   endfunction
 
   function automatic soft_cfg_t reset_model();
@@ -427,7 +460,7 @@ module tb_regs #(
     same = cb.cfg.enable == get("CTRL_ENABLE", active_model.ctrl) &&
         cb.cfg.raw_mode == get("CTRL_RAW_MODE", active_model.ctrl) &&
         cb.cfg.passes == get("CTRL_PASSES", active_model.ctrl);
-    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+    for (int pass = 0; pass < POLICY_FIELDS; pass++) begin
       same &= cb.cfg.policy[pass] == policy_of(active_model.policy, pass);
     end
     same &= inject_matches(cb.cfg.inject, active_model.inject);
@@ -444,7 +477,7 @@ module tb_regs #(
     bit same;
     same = value.enable == get("CTRL_ENABLE", model.ctrl) && value.raw_mode ==
         get("CTRL_RAW_MODE", model.ctrl) && value.passes == get("CTRL_PASSES", model.ctrl);
-    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+    for (int pass = 0; pass < POLICY_FIELDS; pass++) begin
       same &= value.policy[pass] == policy_of(model.policy, pass);
     end
     same &= inject_matches(value.inject, model.inject);
@@ -479,9 +512,9 @@ module tb_regs #(
   function automatic soft_cfg_t legal_cfg();
     soft_cfg_t value;
     value.ctrl = put("CTRL_ENABLE", $urandom_range(1)) | put("CTRL_RAW_MODE", $urandom_range(1)) |
-        put("CTRL_PASSES", $urandom_range(6, 1));
+        put("CTRL_PASSES", $urandom_range(passes_limit(), 1));
     value.policy = put("POLICY_PASS1", $urandom_range(1));
-    for (int pass = 1; pass < MAX_PASSES; pass++) begin
+    for (int pass = 1; pass < POLICY_FIELDS; pass++) begin
       value.policy |= put(
           $sformatf(
               "POLICY_PASS%0d", pass + 1
@@ -757,7 +790,7 @@ module tb_regs #(
     expect_read(offset("COMMIT_STATUS"), 0, "COMMIT_STATUS reset");
     expect_read(offset("ACTIVE_CTRL"), reset_ctrl(), "ACTIVE_CTRL reset");
     expect_read(offset("ACTIVE_POLICY"), reset_policy(), "ACTIVE_POLICY reset");
-    expect_read(offset("LATENCY"), decode_latency(BUILD, 4), "LATENCY reset");
+    expect_read(offset("LATENCY"), latency_of(4), "LATENCY reset");
     expect_read(offset("INT_STATUS"), 0, "INT_STATUS reset");
     expect_read(offset("INT_ENABLE"), 0, "INT_ENABLE reset");
     expect_read(offset("INJECT"), 0, "INJECT reset");
@@ -871,7 +904,7 @@ module tb_regs #(
     $display("[regs] read-write registers");
     ctrl_mask = field_mask("CTRL_ENABLE") | field_mask("CTRL_RAW_MODE") | field_mask("CTRL_PASSES");
     policy_mask = '0;
-    for (int pass = 1; pass <= MAX_PASSES; pass++) begin
+    for (int pass = 1; pass <= POLICY_FIELDS; pass++) begin
       policy_mask |= field_mask($sformatf("POLICY_PASS%0d", pass));
     end
     interrupt_mask = field_mask("INT_STATUS_COMMIT_DONE") | field_mask("INT_STATUS_COMMIT_ERROR") |
@@ -1124,8 +1157,7 @@ module tb_regs #(
     expect_read(offset("COMMIT"), 0, "COMMIT after an immediate commit");
     expect_read(offset("ACTIVE_CTRL"), value.ctrl, "ACTIVE_CTRL");
     expect_read(offset("ACTIVE_POLICY"), value.policy, "ACTIVE_POLICY");
-    expect_read(offset("LATENCY"), decode_latency(BUILD, get("CTRL_PASSES", value.ctrl)),
-                "LATENCY");
+    expect_read(offset("LATENCY"), latency_of(get("CTRL_PASSES", value.ctrl)), "LATENCY");
     expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), "COMMIT_DONE cause");
     clear_interrupts();
 
@@ -1320,7 +1352,7 @@ module tb_regs #(
       begin
         commit_in_cycle(start + 4);
         while (cb.cycle < start + 12 - 3) @(cb);
-        value.ctrl = put("CTRL_ENABLE", 1) | put("CTRL_PASSES", $urandom_range(6, 1));
+        value.ctrl = put("CTRL_ENABLE", 1) | put("CTRL_PASSES", $urandom_range(passes_limit(), 1));
         apb_write(offset("CTRL"), value.ctrl);
         shadow_model = value;
       end
@@ -1425,20 +1457,49 @@ module tb_regs #(
     soft_cfg_t base;
     soft_cfg_t value;
     int stream;
+    int pass_values[$];
     $display("[regs] refused commits");
     cb.block_open <= 1'b0;
     base = legal_cfg();
     accepted_commit(base, "legal configuration");
 
-    // Pass count
+    // Every value of the pass count field, in random order
+    pass_values.delete();
+    for (int passes = 0; passes < PASS_VALUES; passes++) pass_values.push_back(passes);
+    pass_values.shuffle();
+    foreach (pass_values[index]) begin
+      int passes = pass_values[index];
+      bit legal = dnd_passes_legal(passes, ENGINES) != 0;
+      string what;
+      string outcome;
+      logic [31:0] latency;
+      what = $sformatf("pass count %0d, %0d decode engines", passes, ENGINES);
+      value = base;
+      value.ctrl = (value.ctrl & ~field_mask("CTRL_PASSES")) | put("CTRL_PASSES", passes);
+      check(get("CTRL_PASSES", value.ctrl) == passes, {what, ": the field holds the count"});
+      if (legal) begin
+        accepted_commit(value, what);
+        base = value;
+      end else begin
+        refused_commit(value, put("COMMIT_STATUS_PASSES", 1), what);
+      end
+      expect_read(offset("ACTIVE_CTRL"), base.ctrl, {what, ": ACTIVE_CTRL"});
+      latency = latency_of(get("CTRL_PASSES", base.ctrl));
+      expect_read(offset("LATENCY"), latency, {what, ": LATENCY"});
+      if (legal) outcome = "taken";
+      else outcome = "refused";
+      $display("[regs] %s: commit %s, LATENCY %0d", what, outcome, latency);
+    end
+
+    // Pass count and policy refused together
     value = base;
-    value.ctrl = (value.ctrl & ~field_mask("CTRL_PASSES")) | put("CTRL_PASSES", 0);
-    refused_commit(value, put("COMMIT_STATUS_PASSES", 1), "zero passes");
-    value.ctrl = (value.ctrl & ~field_mask("CTRL_PASSES")) | put("CTRL_PASSES", 7);
-    refused_commit(value, put("COMMIT_STATUS_PASSES", 1), "seven passes");
+    value.ctrl = (value.ctrl & ~field_mask("CTRL_PASSES")) | put("CTRL_PASSES", passes_limit() + 1);
+    value.policy = (value.policy & ~field_mask("POLICY_PASS1")) | put("POLICY_PASS1", 2);
+    refused_commit(value, put("COMMIT_STATUS_PASSES", 1) | put("COMMIT_STATUS_POLICY", 1),
+                   "pass count and policy");
 
     // Policy per pass
-    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+    for (int pass = 0; pass < POLICY_FIELDS; pass++) begin
       for (int policy = 0; policy < 4; policy++) begin
         bit legal;
         string name = $sformatf("POLICY_PASS%0d", pass + 1);
@@ -2710,7 +2771,7 @@ module tb_regs #(
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
-    $display("[regs] seed %0d, %0d streams", seed, STREAMS);
+    $display("[regs] seed %0d, %0d streams, %0d decode engines", seed, STREAMS, ENGINES);
 
     // PREADY stays low in reset
     repeat (3) @(negedge clk);
