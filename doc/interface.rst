@@ -1003,7 +1003,7 @@ Register map
    * - 0x004
      - POLICY
      - RW
-     - 0xAA9
+     - 0xAAAAA9
      - Erasure policy of each pass.
    * - 0x008
      - COMMIT
@@ -1023,7 +1023,7 @@ Register map
    * - 0x014
      - ACTIVE_POLICY
      - RO
-     - 0xAA9
+     - 0xAAAAA9
      - Active copy of POLICY.
    * - 0x018
      - LATENCY
@@ -1241,9 +1241,9 @@ Register map
      - Deliver the received block uncorrected
    * - CTRL
      - PASSES
-     - 6:4
+     - 7:4
      - 0x4
-     - Decoding passes (1 to 6)
+     - Decoding passes (1 to 12 with two engines and 1 to 6 with one)
    * - POLICY
      - PASS1
      - 1:0
@@ -1274,6 +1274,36 @@ Register map
      - 11:10
      - 0x2
      - Third column pass (NONE or FAILED)
+   * - POLICY
+     - PASS7
+     - 13:12
+     - 0x2
+     - Fourth row pass
+   * - POLICY
+     - PASS8
+     - 15:14
+     - 0x2
+     - Fourth column pass (NONE or FAILED)
+   * - POLICY
+     - PASS9
+     - 17:16
+     - 0x2
+     - Fifth row pass
+   * - POLICY
+     - PASS10
+     - 19:18
+     - 0x2
+     - Fifth column pass (NONE or FAILED)
+   * - POLICY
+     - PASS11
+     - 21:20
+     - 0x2
+     - Sixth row pass
+   * - POLICY
+     - PASS12
+     - 23:22
+     - 0x2
+     - Sixth column pass (NONE or FAILED)
    * - COMMIT
      - REQUEST
      - 0
@@ -1283,7 +1313,7 @@ Register map
      - PASSES
      - 0
      - 0x0
-     - Pass count not 1 to 6
+     - Pass count not 1 to 12 (1 to 6 with one engine)
    * - COMMIT_STATUS
      - POLICY
      - 1
@@ -1311,7 +1341,7 @@ Register map
      - Deliver the received block uncorrected
    * - ACTIVE_CTRL
      - PASSES
-     - 6:4
+     - 7:4
      - 0x4
      - Decoding passes
    * - ACTIVE_POLICY
@@ -1344,6 +1374,36 @@ Register map
      - 11:10
      - 0x2
      - Third column pass
+   * - ACTIVE_POLICY
+     - PASS7
+     - 13:12
+     - 0x2
+     - Fourth row pass
+   * - ACTIVE_POLICY
+     - PASS8
+     - 15:14
+     - 0x2
+     - Fourth column pass
+   * - ACTIVE_POLICY
+     - PASS9
+     - 17:16
+     - 0x2
+     - Fifth row pass
+   * - ACTIVE_POLICY
+     - PASS10
+     - 19:18
+     - 0x2
+     - Fifth column pass
+   * - ACTIVE_POLICY
+     - PASS11
+     - 21:20
+     - 0x2
+     - Sixth row pass
+   * - ACTIVE_POLICY
+     - PASS12
+     - 23:22
+     - 0x2
+     - Sixth column pass
    * - INT_STATUS
      - COMMIT_DONE
      - 0
