@@ -2,6 +2,7 @@
 
 module dnd_engine #(
     parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT,
+    parameter bit FIRST_PASS = 1'b1,
     parameter type job_t = dnd_pkg::job_t,
     parameter type result_t = dnd_pkg::result_t
 ) (
@@ -10,9 +11,12 @@ module dnd_engine #(
     // verilator lint_off SYNCASYNCNET
     input  logic    rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic    first_job_valid_i,     // pass-1 rows of the filling block, priority everywhere
+    // Pass-1 rows of the filling block, priority everywhere. Ignored without FIRST_PASS.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic    first_job_valid_i,
     output logic    first_job_ready_o,
     input  job_t    first_job_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic    first_result_valid_o,  // never stalled
     output result_t first_result_o,
     input  logic    job_valid_i,           // later passes
@@ -41,11 +45,11 @@ module dnd_engine #(
   job_t                             kes_job;
   logic                             kes_result_valid;
   kes_result_t                      kes_result;
+  logic                             first_valid;
   logic                             take_first_job;
   logic                             take_later_job;
   logic                             first_room;
   logic                             later_room;
-  pending_t                         kes_first_pending_q;
   pending_t                         kes_later_pending_q;
 
   // Places between the stages
@@ -77,14 +81,11 @@ module dnd_engine #(
   logic        [RESULT_COUNT_W-1:0] result_place_count;
 
   // Reserve a place for the solver's word before it starts
-  assign first_room = int'(first_place_count) + int'(kes_first_pending_q) < FIRST_PLACES;
   assign later_room = int'(later_place_count) + int'(kes_later_pending_q) < LATER_PLACES;
 
-  assign take_first_job = first_job_valid_i && first_room;
-  assign take_later_job = job_valid_i && !first_job_valid_i && later_room;
+  assign take_later_job = job_valid_i && !first_valid && later_room;
   assign kes_job_valid = take_first_job || take_later_job;
-  assign first_job_ready_o = kes_job_ready && first_room;
-  assign job_ready_o = kes_job_ready && later_room && !first_job_valid_i;
+  assign job_ready_o = kes_job_ready && later_room && !first_valid;
 
   // The port decides the class, so a job can never be counted against the wrong place
   always_comb begin
@@ -109,32 +110,63 @@ module dnd_engine #(
   // Count solver words not yet placed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kes_first_pending_q <= '0;
       kes_later_pending_q <= '0;
     end else begin
-      kes_first_pending_q <= kes_first_pending_q
-          + pending_t'(kes_job_valid && kes_job_ready && take_first_job)
-          - pending_t'(kes_result_valid && kes_result.first_pass);
       kes_later_pending_q <= kes_later_pending_q
           + pending_t'(kes_job_valid && kes_job_ready && !take_first_job)
           - pending_t'(kes_result_valid && !kes_result.first_pass);
     end
   end
 
-  dnd_fifo #(
-      .DEPTH (FIRST_PLACES),
-      .data_t(kes_result_t)
-  ) u_first_place (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(kes_result_valid && kes_result.first_pass),
-      .push_ready_o(first_place_ready),
-      .push_data_i (kes_result),
-      .pop_valid_o (first_place_valid),
-      .pop_ready_i (first_place_pop),
-      .pop_data_o  (first_place),
-      .count_o     (first_place_count)
-  );
+  // Pass-1 port, solver place and pending count
+  if (FIRST_PASS) begin : g_first
+    pending_t kes_first_pending_q;
+
+    assign first_valid = first_job_valid_i;
+    assign first_room = int'(first_place_count) + int'(kes_first_pending_q) < FIRST_PLACES;
+    assign take_first_job = first_job_valid_i && first_room;
+    assign first_job_ready_o = kes_job_ready && first_room;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        kes_first_pending_q <= '0;
+      end else begin
+        kes_first_pending_q <= kes_first_pending_q
+            + pending_t'(kes_job_valid && kes_job_ready && take_first_job)
+            - pending_t'(kes_result_valid && kes_result.first_pass);
+      end
+    end
+
+    dnd_fifo #(
+        .DEPTH (FIRST_PLACES),
+        .data_t(kes_result_t)
+    ) u_first_place (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(kes_result_valid && kes_result.first_pass),
+        .push_ready_o(first_place_ready),
+        .push_data_i (kes_result),
+        .pop_valid_o (first_place_valid),
+        .pop_ready_i (first_place_pop),
+        .pop_data_o  (first_place),
+        .count_o     (first_place_count)
+    );
+
+    // Send pass-1 results straight out
+    assign first_result_valid_o = chien_result_valid && chien_result.first_pass;
+    assign first_result_o = chien_result;
+  end else begin : g_no_first
+    assign first_valid = 1'b0;
+    assign first_room = 1'b0;
+    assign take_first_job = 1'b0;
+    assign first_job_ready_o = 1'b0;
+    assign first_place_ready = 1'b1;
+    assign first_place_valid = 1'b0;
+    assign first_place = '0;
+    assign first_place_count = '0;
+    assign first_result_valid_o = 1'b0;
+    assign first_result_o = '0;
+  end
 
   dnd_fifo #(
       .DEPTH (LATER_PLACES),
@@ -184,10 +216,6 @@ module dnd_engine #(
     end
   end
 
-  // Send pass-1 results straight out
-  assign first_result_valid_o = chien_result_valid && chien_result.first_pass;
-  assign first_result_o = chien_result;
-
   assign later_result_valid = chien_result_valid && !chien_result.first_pass;
 
   dnd_fifo #(
@@ -215,23 +243,6 @@ module dnd_engine #(
   localparam int unsigned FIRST_LATENCY = KES_WAIT + BUILD.row_parity + 2 + CHIEN_WAIT
       + ROW_GROUPS + 5;
 
-  int unsigned first_outstanding_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_outstanding_q <= 0;
-    end else begin
-      first_outstanding_q <= first_outstanding_q
-          + 32'(first_job_valid_i && first_job_ready_o) - 32'(first_result_valid_o);
-    end
-  end
-
-  a_first_job_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_job_valid_i && !first_job_ready_o |=> first_job_valid_i && $stable(
-      first_job_i
-  ));
-
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i && !job_ready_o |=> job_valid_i && $stable(
@@ -244,17 +255,9 @@ module dnd_engine #(
       result_o
   ));
 
-  a_first_job_class :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_job_valid_i && first_job_ready_o |-> first_job_i.first_pass);
-
   a_later_job_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i && job_ready_o |-> !job_i.first_pass);
-
-  a_first_place_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kes_result_valid && kes_result.first_pass |-> first_place_ready);
 
   a_later_place_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -264,21 +267,58 @@ module dnd_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       later_result_valid |-> result_place_ready);
 
-  a_kes_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_job_valid_i && first_room |-> ##[0:KES_WAIT-1] first_job_ready_o);
+  // Pass-1 port
+  if (FIRST_PASS) begin : g_first_checks
+    int unsigned first_outstanding_q;
 
-  a_chien_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_place_valid |-> ##[0:CHIEN_WAIT-1] first_place_pop);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_outstanding_q <= 0;
+      end else begin
+        first_outstanding_q <= first_outstanding_q
+            + 32'(first_job_valid_i && first_job_ready_o) - 32'(first_result_valid_o);
+      end
+    end
 
-  a_first_result_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_result_valid_o |-> first_outstanding_q != 0);
+    a_first_job_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first_job_valid_i && !first_job_ready_o |=> first_job_valid_i && $stable(
+        first_job_i
+    ));
 
-  a_first_result_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_job_valid_i && first_job_ready_o |-> ##[1:FIRST_LATENCY] first_result_valid_o);
+    a_first_job_class :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first_job_valid_i && first_job_ready_o |-> first_job_i.first_pass);
+
+    a_first_place_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        kes_result_valid && kes_result.first_pass |-> first_place_ready);
+
+    a_kes_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first_job_valid_i && first_room |-> ##[0:KES_WAIT-1] first_job_ready_o);
+
+    a_chien_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first_place_valid |-> ##[0:CHIEN_WAIT-1] first_place_pop);
+
+    a_first_result_expected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first_result_valid_o |-> first_outstanding_q != 0);
+
+    a_first_result_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first_job_valid_i && first_job_ready_o |-> ##[1:FIRST_LATENCY] first_result_valid_o);
+  end else begin : g_later_checks
+    a_no_first_word :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(kes_result_valid && kes_result.first_pass) && !(chien_result_valid && chien_result.first_pass));
+
+    a_first_port_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !first_room && !first_job_ready_o && !first_result_valid_o && first_place_ready
+        && first_place_count == '0 && !first_place_pop);
+  end
 
   a_ready_low_in_reset :
   assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !first_job_ready_o && !job_ready_o);
