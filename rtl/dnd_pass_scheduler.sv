@@ -2,6 +2,7 @@
 
 module dnd_pass_scheduler #(
     parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT,
+    parameter int unsigned ENGINE = 0,
     parameter type job_t = dnd_pkg::job_t,
     parameter type syndromes_t = dnd_pkg::syndromes_t,
     parameter type row_info_t = dnd_pkg::row_info_t,
@@ -12,14 +13,16 @@ module dnd_pass_scheduler #(
     input  logic clk_i,
     input  logic rst_ni,
     input  dnd_pkg::time_t               now_i,
-    // Hand-off from the ingest
+    // Hand-off from the ingest, taken for this engine's kept blocks
     input  logic                         handoff_valid_i,
     input  handoff_t                     handoff_i,
-    output logic                         engine_release_o,
+    output logic                         engine_release_o,       // idle, or complete now or next
+    output logic                         engine_release_soon_o,  // idle, or complete by ROWS * COLS + 1
     output logic                         bank_release_valid_o,
-    output logic                         bank_release_o,
+    output logic [ dnd_pkg::BANK_W-1:0]  bank_release_o,
     // Store, decoding side
-    output logic                         decode_bank_o,
+    output logic                         decode_valid_o,
+    output logic [ dnd_pkg::BANK_W-1:0]  decode_bank_o,
     output logic                         col_rd_valid_o,
     output logic [dnd_pkg::INDEX_W-1:0]  col_rd_index_o,
     input  syndromes_t                   col_rd_data_i,
@@ -50,7 +53,9 @@ module dnd_pass_scheduler #(
   import dnd_pkg::*;
 
   localparam int unsigned COUNTER_W = INDEX_W + 1;
-  localparam int unsigned TIMER_W = 20;
+  localparam int unsigned BUILD_PASSES = max_passes(BUILD);
+  localparam int unsigned TIMER_W = $clog2(decode_latency(BUILD, BUILD_PASSES) + 1);
+  localparam int unsigned SOON_SPAN = BUILD.rows * BUILD.cols + 1;
   localparam int unsigned GROUP_BITS = 16;
   localparam int unsigned GROUPS = MAX_DIM / GROUP_BITS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
@@ -60,15 +65,23 @@ module dnd_pass_scheduler #(
   localparam int unsigned PASS_SLOTS = 2 ** PASS_W;
 
   // Load the timer so that decode-complete falls on T + L
-  // The last entry only pads the table to the range of the pass count field.
+  // Pass counts that the build does not run only pad the table to the range of the field.
   localparam int unsigned TIMER_LOAD[PASS_SLOTS] = '{
       0,
-      decode_latency(BUILD, 1) - D0 - 1,
-      decode_latency(BUILD, 2) - D0 - 1,
-      decode_latency(BUILD, 3) - D0 - 1,
-      decode_latency(BUILD, 4) - D0 - 1,
-      decode_latency(BUILD, 5) - D0 - 1,
-      decode_latency(BUILD, 6) - D0 - 1,
+      1 <= BUILD_PASSES ? decode_latency(BUILD, 1) - D0 - 1 : 0,
+      2 <= BUILD_PASSES ? decode_latency(BUILD, 2) - D0 - 1 : 0,
+      3 <= BUILD_PASSES ? decode_latency(BUILD, 3) - D0 - 1 : 0,
+      4 <= BUILD_PASSES ? decode_latency(BUILD, 4) - D0 - 1 : 0,
+      5 <= BUILD_PASSES ? decode_latency(BUILD, 5) - D0 - 1 : 0,
+      6 <= BUILD_PASSES ? decode_latency(BUILD, 6) - D0 - 1 : 0,
+      7 <= BUILD_PASSES ? decode_latency(BUILD, 7) - D0 - 1 : 0,
+      8 <= BUILD_PASSES ? decode_latency(BUILD, 8) - D0 - 1 : 0,
+      9 <= BUILD_PASSES ? decode_latency(BUILD, 9) - D0 - 1 : 0,
+      10 <= BUILD_PASSES ? decode_latency(BUILD, 10) - D0 - 1 : 0,
+      11 <= BUILD_PASSES ? decode_latency(BUILD, 11) - D0 - 1 : 0,
+      12 <= BUILD_PASSES ? decode_latency(BUILD, 12) - D0 - 1 : 0,
+      0,
+      0,
       0
   };
 
@@ -103,7 +116,7 @@ module dnd_pass_scheduler #(
   logic         [     PASS_W-1:0]   pass_q;
   erasure_policy_e [MAX_PASSES-1:0] policy_q;
   logic         [   BUF_ID_W-1:0]   buffer_q;
-  logic                             bank_q;
+  logic         [     BANK_W-1:0]   bank_q;
   logic                             raw_q;
   logic         [    INDEX_W:0]     rows_received_q;
   logic                             over_length_q;
@@ -112,14 +125,14 @@ module dnd_pass_scheduler #(
   logic         [     STAT_W-1:0]   symbols_q;
   logic         [     STAT_W-1:0]   erasures_q;
 
-  assign start = handoff_valid_i && !handoff_i.dropped;
+  assign start = handoff_valid_i && !handoff_i.dropped && int'(handoff_i.engine) == ENGINE;
 
   always_comb begin
     passes = handoff_i.passes;
     if (passes == '0) begin
       passes = PASS_W'(1);
-    end else if (int'(passes) > MAX_PASSES) begin
-      passes = PASS_W'(MAX_PASSES);
+    end else if (int'(passes) > BUILD_PASSES) begin
+      passes = PASS_W'(BUILD_PASSES);
     end
   end
 
@@ -381,7 +394,7 @@ module dnd_pass_scheduler #(
     if (!rst_ni) begin
       passes_q   <= PASS_W'(1);
       buffer_q   <= '0;
-      bank_q     <= 1'b0;
+      bank_q     <= '0;
       raw_q      <= 1'b0;
       symbols_q  <= '0;
       erasures_q <= '0;
@@ -509,10 +522,20 @@ module dnd_pass_scheduler #(
   assign fire = timing_q && timer_q == '0;
 
   assign engine_release_o     = !start && (!timing_q || timer_q <= timer_t'(1));
+  assign decode_valid_o       = timing_q;
   assign bank_release_valid_o = fire;
   assign bank_release_o       = bank_q;
   assign decode_done_o        = fire;
   assign completion_valid_o   = fire;
+
+  // A block that starts now completes TIMER_LOAD + 1 cycles later
+  always_comb begin
+    if (start) begin
+      engine_release_soon_o = TIMER_LOAD[passes] + 1 <= SOON_SPAN;
+    end else begin
+      engine_release_soon_o = !timing_q || int'(timer_q) <= SOON_SPAN;
+    end
+  end
 
   always_comb begin
     completion_o                              = '0;
@@ -539,7 +562,7 @@ module dnd_pass_scheduler #(
   assign in_reset = !rst_ni;
 
   initial begin
-    for (int passes_index = 1; passes_index <= MAX_PASSES; passes_index++) begin
+    for (int passes_index = 1; passes_index <= BUILD_PASSES; passes_index++) begin
       automatic int unsigned latency = decode_latency(BUILD, passes_index);
       assert (latency >= D0 + 4 && latency < 2 ** TIMER_W)
       else $fatal(1, "decode latency out of range for %0d passes", passes_index);
@@ -553,7 +576,7 @@ module dnd_pass_scheduler #(
 
   a_passes_legal :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    start |-> handoff_i.passes != '0 && int'(handoff_i.passes) <= MAX_PASSES);
+    start |-> handoff_i.passes != '0 && int'(handoff_i.passes) <= BUILD_PASSES);
 
   a_finished_before_complete :
   assert property (@(posedge clk_i) disable iff (in_reset)
