@@ -22,11 +22,26 @@ enum {
   SCENARIO_COUNT = 13
 };
 
+/* Pass counts of a two-engine build, which the block model may not reach */
+#define SCHED_MAX_PASSES 12
+
+/* Outcome of every pass, corrected mode */
+typedef struct {
+  dnd_matrix_t corrected;
+  uint8_t row_failed[DND_MAX_DIM];
+  uint8_t col_failed[DND_MAX_DIM];
+  dnd_block_stats_t stats;
+  int pass_failures[SCHED_MAX_PASSES + 1];
+} outcome_t;
+
 static dnd_geometry_t geometry;
 static dnd_config_t config;
+static int policy[SCHED_MAX_PASSES];
 static dnd_framed_t framed;
 static dnd_decoded_t first;
-static dnd_decoded_t final_state;
+static dnd_decoded_t model_state;
+static outcome_t final_state;
+static int model_agrees;
 static uint8_t first_row_syndromes[DND_MAX_DIM][DND_MAX_PARITY];
 static uint8_t first_col_syndromes[DND_MAX_DIM][DND_MAX_PARITY];
 static uint8_t final_row_syndromes[DND_MAX_DIM][DND_MAX_PARITY];
@@ -200,6 +215,139 @@ static void damage_block(int scenario) {
   }
 }
 
+
+static int all_zero(const uint8_t *syndromes, int parity) {
+  for (int lane = 0; lane < parity; lane++) {
+    if (syndromes[lane]) return 0;
+  }
+  return 1;
+}
+
+static int nonzero_fixes(const dnd_word_result_t *result) {
+  int count = 0;
+  for (int fix = 0; fix < result->fix_count; fix++) count += result->fix_value[fix] != 0;
+  return count;
+}
+
+/* Run passes 1 to passes of the interface specification's schedule on the framed block */
+static void run_passes(int passes, outcome_t *out) {
+  const int rows = geometry.rows;
+  const int cols = geometry.cols;
+  uint8_t lost[DND_MAX_DIM];
+  uint8_t failed_rows[DND_MAX_DIM];
+  uint8_t failed_cols[DND_MAX_DIM];
+  int failed_row_count = 0;
+  int failed_col_count = 0;
+  int handoff_lost = 0;
+  uint8_t word[DND_MAX_DIM];
+  uint8_t syndromes[DND_MAX_PARITY];
+  dnd_word_result_t result;
+
+  memset(out, 0, sizeof(*out));
+  memcpy(&out->corrected, &framed.stored, sizeof(out->corrected));
+  memcpy(lost, framed.lost, sizeof(lost));
+  for (int row = 0; row < rows; row++) handoff_lost += lost[row] != 0;
+
+  for (int pass = 1; pass <= passes; pass++) {
+    const int choice = policy[pass - 1];
+    int failed = 0;
+
+    if (pass % 2 == 1) {
+      /* Row pass: lost rows fail undecoded, the rest take flags or the failed columns */
+      const int use_list = pass > 1 && choice == DND_ERASE_FAILED && failed_col_count <= geometry.row_parity;
+      uint8_t now_failed[DND_MAX_DIM];
+      for (int row = 0; row < rows; row++) {
+        uint8_t *bytes = out->corrected.byte[row];
+        const uint8_t *erasures = failed_cols;
+        int erasure_count = 0;
+        if (pass == 1) {
+          dnd_word_syndromes(cols, geometry.row_parity, bytes, syndromes);
+          if (lost[row] || !all_zero(syndromes, geometry.row_parity)) out->stats.rows_first_pass_errors++;
+        }
+        if (lost[row]) {
+          now_failed[failed++] = (uint8_t)row;
+          continue;
+        }
+        if (use_list) {
+          erasures = failed_cols;
+          erasure_count = failed_col_count;
+        } else if (choice == DND_ERASE_FLAGS && !framed.flag_overflow[row]) {
+          erasures = framed.flag_pos[row];
+          erasure_count = framed.flag_count[row];
+        }
+        dnd_word_decode(cols, geometry.row_parity, bytes, erasures, erasure_count, &result);
+        out->stats.erasures_used += erasure_count;
+        if (!result.accept) {
+          now_failed[failed++] = (uint8_t)row;
+          continue;
+        }
+        for (int fix = 0; fix < result.fix_count; fix++) bytes[result.fix_pos[fix]] ^= result.fix_value[fix];
+        out->stats.symbols_corrected += nonzero_fixes(&result);
+      }
+      memcpy(failed_rows, now_failed, (size_t)failed);
+      failed_row_count = failed;
+    } else {
+      /* Column pass: the failed rows are erasures while the parity holds them */
+      const int use_list = choice == DND_ERASE_FAILED && failed_row_count <= geometry.col_parity;
+      uint8_t now_failed[DND_MAX_DIM];
+      for (int col = 0; col < cols; col++) {
+        const int erasure_count = use_list ? failed_row_count : 0;
+        for (int row = 0; row < rows; row++) word[row] = out->corrected.byte[row][col];
+        dnd_word_decode(rows, geometry.col_parity, word, failed_rows, erasure_count, &result);
+        out->stats.erasures_used += erasure_count;
+        if (!result.accept) {
+          now_failed[failed++] = (uint8_t)col;
+          continue;
+        }
+        for (int fix = 0; fix < result.fix_count; fix++) {
+          out->corrected.byte[result.fix_pos[fix]][col] ^= result.fix_value[fix];
+        }
+        out->stats.symbols_corrected += nonzero_fixes(&result);
+      }
+      memcpy(failed_cols, now_failed, (size_t)failed);
+      failed_col_count = failed;
+
+      /* Clear the lost marks once the columns hold, unless more rows were lost than they can restore */
+      if (handoff_lost <= geometry.col_parity && failed <= geometry.row_parity) memset(lost, 0, sizeof(lost));
+    }
+    out->pass_failures[pass] = failed;
+  }
+
+  /* Bitmaps and counts of the block as delivered */
+  int lost_left = 0;
+  for (int row = 0; row < rows; row++) lost_left |= lost[row] != 0;
+  for (int row = 0; row < rows; row++) {
+    dnd_word_syndromes(cols, geometry.row_parity, out->corrected.byte[row], syndromes);
+    out->row_failed[row] = (uint8_t)(lost[row] || !all_zero(syndromes, geometry.row_parity));
+    out->stats.rows_uncorrectable += out->row_failed[row];
+  }
+  for (int col = 0; col < cols; col++) {
+    column_syndromes(&out->corrected, col, syndromes);
+    out->col_failed[col] = (uint8_t)(lost_left || !all_zero(syndromes, geometry.col_parity));
+    out->stats.cols_uncorrectable += out->col_failed[col];
+  }
+}
+
+/* Compare the schedule above with the block model's, for the pass counts the model runs */
+static int same_as_model(int passes) {
+  dnd_config_t model_config = config;
+  if (passes > DND_MAX_PASSES) return 1;
+  model_config.raw_mode = 0;
+  dnd_decode_block(&geometry, &model_config, &framed, &model_state);
+  if (memcmp(&model_state.corrected, &final_state.corrected, sizeof(dnd_matrix_t)) != 0) return 0;
+  if (memcmp(&model_state.stats, &final_state.stats, sizeof(dnd_block_stats_t)) != 0) return 0;
+  for (int row = 0; row < geometry.rows; row++) {
+    if (model_state.row_failed[row] != final_state.row_failed[row]) return 0;
+  }
+  for (int col = 0; col < geometry.cols; col++) {
+    if (model_state.col_failed[col] != final_state.col_failed[col]) return 0;
+  }
+  for (int pass = 1; pass <= passes; pass++) {
+    if (model_state.pass_failures[pass] != final_state.pass_failures[pass]) return 0;
+  }
+  return 1;
+}
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -213,7 +361,10 @@ int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy
   config.enable = 1;
   config.passes = passes;
   config.raw_mode = raw_mode;
-  for (int pass = 0; pass < DND_MAX_PASSES; pass++) config.policy[pass] = (policy_bits >> (2 * pass)) & 3;
+  for (int pass = 0; pass < SCHED_MAX_PASSES; pass++) {
+    policy[pass] = (policy_bits >> (2 * pass)) & 3;
+    if (pass < DND_MAX_PASSES) config.policy[pass] = policy[pass];
+  }
 
   random_state = 0x9e3779b97f4a7c15ull ^ (uint64_t)(uint32_t)seed;
   dnd_block_random(&geometry, &random_state, &block);
@@ -249,9 +400,8 @@ int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy
   }
 
   /* Decode in corrected mode, because the counts and the final flags do not depend on the mode */
-  dnd_config_t final_config = config;
-  final_config.raw_mode = 0;
-  dnd_decode_block(&geometry, &final_config, &framed, &final_state);
+  run_passes(passes, &final_state);
+  model_agrees = same_as_model(passes);
   for (int row = 0; row < geometry.rows; row++) {
     dnd_word_syndromes(geometry.cols, geometry.row_parity, final_state.corrected.byte[row],
                        final_row_syndromes[row]);
@@ -368,6 +518,11 @@ int sched_ref_final_stat(int which) {
 
 int sched_ref_pass_failures(int pass) {
   return final_state.pass_failures[pass];
+}
+
+/* Whether the block model, where it runs the pass count, gives the same outcome */
+int sched_ref_model_agrees(void) {
+  return model_agrees;
 }
 
 #ifdef __cplusplus

@@ -7,6 +7,7 @@ module tb_scheduler;
 
   parameter int CHIEN_LANES = 8;
   parameter int BLOCKS = 32;
+  parameter int ENGINE = 0;
 
   localparam build_t BUILD = '{
       rows: BUILD_DEFAULT.rows,
@@ -25,6 +26,9 @@ module tb_scheduler;
   localparam int D0 = handoff_delay(BUILD);
   localparam int unsigned SEED = 32'h5c4e_d001;
   localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int BUILD_PASSES = max_passes(BUILD);
+  localparam int LEGACY_PASSES = MAX_PASSES_ONE_ENGINE;
+  localparam longint SOON_SPAN = longint'(ROWS * COLS + 1);
 
   import "DPI-C" function int sched_ref_block(int seed, int scenario, int passes, int raw_mode,
                                               int policy_bits);
@@ -49,6 +53,7 @@ module tb_scheduler;
   import "DPI-C" function int sched_ref_cleared_rows();
   import "DPI-C" function int sched_ref_cleared_cols();
   import "DPI-C" function int sched_ref_pass_failures(int pass);
+  import "DPI-C" function int sched_ref_model_agrees();
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -66,9 +71,11 @@ module tb_scheduler;
   logic                  handoff_valid = 1'b0;
   handoff_t              handoff = '0;
   logic                  engine_release;
+  logic                  engine_release_soon;
   logic                  bank_release_valid;
-  logic                  bank_release;
-  logic                  decode_bank;
+  logic [BANK_W-1:0]     bank_release;
+  logic                  decode_valid;
+  logic [BANK_W-1:0]     decode_bank;
   logic                  sched_col_rd_valid;
   logic [INDEX_W-1:0]    sched_col_rd_index;
   syndromes_t            sched_col_rd_data;
@@ -118,43 +125,47 @@ module tb_scheduler;
   syndromes_t            corr_row_wr_syndrome;
 
   dnd_pass_scheduler #(
-      .BUILD(BUILD)
+      .BUILD (BUILD),
+      .ENGINE(ENGINE)
   ) u_scheduler (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .now_i               (cycle),
-      .handoff_valid_i     (handoff_valid),
-      .handoff_i           (handoff),
-      .engine_release_o    (engine_release),
-      .bank_release_valid_o(bank_release_valid),
-      .bank_release_o      (bank_release),
-      .decode_bank_o       (decode_bank),
-      .col_rd_valid_o      (sched_col_rd_valid),
-      .col_rd_index_o      (sched_col_rd_index),
-      .col_rd_data_i       (sched_col_rd_data),
-      .row_rd_valid_o      (sched_row_rd_valid),
-      .row_rd_index_o      (sched_row_rd_index),
-      .row_rd_syndrome_i   (sched_row_rd_syndrome),
-      .row_rd_info_i       (sched_row_rd_info),
-      .row_nonzero_i       (row_nonzero),
-      .col_nonzero_i       (col_nonzero),
-      .row_lost_i          (row_lost),
-      .lost_clear_o        (lost_clear),
-      .job_valid_o         (job_valid),
-      .job_ready_i         (job_ready),
-      .job_o               (job),
-      .decode_buffer_o     (decode_buffer),
-      .raw_mode_o          (raw_mode),
-      .done_valid_i        (done_valid),
-      .done_i              (done),
-      .corrector_idle_i    (corrector_idle),
-      .decode_done_o       (decode_done),
-      .completion_valid_o  (completion_valid),
-      .completion_o        (completion)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .now_i                (cycle),
+      .handoff_valid_i      (handoff_valid),
+      .handoff_i            (handoff),
+      .engine_release_o     (engine_release),
+      .engine_release_soon_o(engine_release_soon),
+      .bank_release_valid_o (bank_release_valid),
+      .bank_release_o       (bank_release),
+      .decode_valid_o       (decode_valid),
+      .decode_bank_o        (decode_bank),
+      .col_rd_valid_o       (sched_col_rd_valid),
+      .col_rd_index_o       (sched_col_rd_index),
+      .col_rd_data_i        (sched_col_rd_data),
+      .row_rd_valid_o       (sched_row_rd_valid),
+      .row_rd_index_o       (sched_row_rd_index),
+      .row_rd_syndrome_i    (sched_row_rd_syndrome),
+      .row_rd_info_i        (sched_row_rd_info),
+      .row_nonzero_i        (row_nonzero),
+      .col_nonzero_i        (col_nonzero),
+      .row_lost_i           (row_lost),
+      .lost_clear_o         (lost_clear),
+      .job_valid_o          (job_valid),
+      .job_ready_i          (job_ready),
+      .job_o                (job),
+      .decode_buffer_o      (decode_buffer),
+      .raw_mode_o           (raw_mode),
+      .done_valid_i         (done_valid),
+      .done_i               (done),
+      .corrector_idle_i     (corrector_idle),
+      .decode_done_o        (decode_done),
+      .completion_valid_o   (completion_valid),
+      .completion_o         (completion)
   );
 
   dnd_engine #(
-      .BUILD(BUILD)
+      .BUILD     (BUILD),
+      .FIRST_PASS(ENGINE == 0)
   ) u_engine (
       .clk_i               (clk),
       .rst_ni              (rst_n),
@@ -249,7 +260,7 @@ module tb_scheduler;
   syndromes_t col_store[COLS];
   syndromes_t row_store[ROWS];
   row_info_t  info_store[ROWS];
-  logic       expect_bank = 1'b0;
+  logic [BANK_W-1:0] expect_bank = '0;
   int         store_faults = 0;
 
   always @(posedge clk) begin
@@ -312,6 +323,11 @@ module tb_scheduler;
     if (rst_n && first_result_valid) first_returned++;
   end
 
+  // Hand-offs that this scheduler takes
+  logic start_seen;
+
+  assign start_seen = handoff_valid && !handoff.dropped && int'(handoff.engine) == ENGINE;
+
   // Decode-complete timing
   longint watchdog_mark = 0;
   longint handoff_cycle = -1;
@@ -323,14 +339,19 @@ module tb_scheduler;
   int     block_lost_rows = 0;
   int     completions = 0;
   int     timing_faults = 0;
+  int     soon_at_start[MAX_PASSES+1] = '{default: -1};
 
   always @(posedge clk) begin
     if (rst_n) begin
       automatic bit busy = due_cycle >= 0;
-      automatic bit expect_release = !(handoff_valid && !handoff.dropped)
-          && (!busy || longint'(cycle) >= due_cycle - 1);
+      automatic bit expect_release = !start_seen && (!busy || longint'(cycle) >= due_cycle - 1);
+      automatic bit expect_soon = !busy || due_cycle - longint'(cycle) <= SOON_SPAN;
       if (u_scheduler.counts_ready && ready_cycle < 0) ready_cycle = longint'(cycle);
       if (engine_release != expect_release) timing_faults++;
+      if (engine_release_soon != expect_soon) timing_faults++;
+      if (decode_valid != (busy && !start_seen)) timing_faults++;
+      if (decode_valid && decode_bank != expect_bank) timing_faults++;
+      if (start_seen) soon_at_start[block_passes] = engine_release_soon;
       if (decode_done != (busy && longint'(cycle) == due_cycle)) timing_faults++;
       if (completion_valid != decode_done || bank_release_valid != decode_done) timing_faults++;
       if (decode_done) begin
@@ -362,7 +383,7 @@ module tb_scheduler;
     automatic handoff_t value = '0;
     automatic int fail_total = sched_ref_block(int'(SEED) + index, scenario, passes, raw,
                                                policy_bits);
-    first_phase = phase;
+    first_phase = ENGINE == 0 ? phase : -1;
 
     for (int word = 0; word < WORDS; word++) memory[word] = '0;
     for (int row = 0; row < ROWS; row++) begin
@@ -413,7 +434,8 @@ module tb_scheduler;
     end
 
     value.buffer = BUF_ID_W'($urandom_range(0, BUF_COUNT - 1));
-    value.bank = 1'($urandom_range(0, 1));
+    value.bank = BANK_W'($urandom_range(0, BANK_COUNT - 1));
+    value.engine = ENGINE_W'(ENGINE);
     value.raw_mode = raw;
     value.passes = PASS_W'(passes);
     for (int pass = 0; pass < MAX_PASSES; pass++) begin
@@ -519,6 +541,8 @@ module tb_scheduler;
                     block_uncorrectable));
     total_corrected += block_corrected;
     total_uncorrectable += block_uncorrectable;
+    check(sched_ref_model_agrees() != 0,
+          $sformatf("%s: the reference's pass schedule differs from the block model's", name));
     check(int'(seen.rows_received) == sched_ref_rows_received()
           && seen.lost_rows == (sched_ref_any_lost() != 0) && !seen.over_length,
           $sformatf("%s: hand-off fields", name));
@@ -580,8 +604,8 @@ module tb_scheduler;
   end
 
   // Policies packed two bits per pass
-  localparam int POLICY_DEFAULT = 32'h0aa9;  // flags, then failed lists
-  localparam int POLICY_ROW_FLAGS = 32'h0999;  // later row passes use their own flags
+  localparam int POLICY_DEFAULT = 32'h00aa_aaa9;  // flags, then failed lists
+  localparam int POLICY_ROW_FLAGS = 32'h0099_9999;  // later row passes use their own flags
   localparam int POLICY_NONE = 32'h0000;
 
   // Raw blocks by scenario: lost rows, a truncated block and rows too damaged for pass 1
@@ -596,15 +620,37 @@ module tb_scheduler;
   };
   localparam int KEPT_PASSES[KEPT_BLOCKS] = '{2, 3, 4, 6, 2, 4, 2, 3, 5, 1, 3, 4, 1, 2, 3, 4, 5, 6};
 
+  // Blocks past six passes, which only a two-engine build runs
+  localparam int LONG_BLOCKS = 12;
+  localparam int LONG_SCENARIO[LONG_BLOCKS] = '{1, 2, 3, 4, 5, 7, 12, 6, 11, 9, 1, 8};
+  localparam int LONG_PASSES[LONG_BLOCKS] = '{7, 8, 9, 10, 11, 12, 12, 12, 12, 12, 12, 8};
+
+  // Hand a kept block to the other engine, which this scheduler must ignore
+  task automatic send_other_engine(int passes);
+    automatic longint left = due_cycle - longint'(cycle);
+    repeat ($urandom_range(1, left > 3000 ? 3000 : int'(left) - 2)) @(negedge clk);
+    handoff_valid = 1'b1;
+    handoff = '0;
+    handoff.engine = ENGINE_W'(1 - ENGINE);
+    handoff.passes = PASS_W'(passes);
+    handoff.buffer = ~expect_buffer;
+    handoff.bank = BANK_W'((int'(expect_bank) + 1) % BANK_COUNT);
+    @(negedge clk);
+    handoff_valid = 1'b0;
+    handoff = '0;
+  endtask
+
   initial begin
     automatic int policies[3] = '{POLICY_DEFAULT, POLICY_ROW_FLAGS, POLICY_NONE};
     automatic int sweep_step = 0;
     automatic int expected_blocks = 0;
     void'($urandom(SEED));
     show_passes = $test$plusargs("passes");
-    $display("decode latency for P = %0d: %0d %0d %0d %0d %0d %0d", CHIEN_LANES,
-             decode_latency(BUILD, 1), decode_latency(BUILD, 2), decode_latency(BUILD, 3),
-             decode_latency(BUILD, 4), decode_latency(BUILD, 5), decode_latency(BUILD, 6));
+    $display("engine %0d, decode latency for P = %0d at 1 to %0d passes:", ENGINE, CHIEN_LANES,
+             BUILD_PASSES);
+    for (int passes = 1; passes <= BUILD_PASSES; passes++) begin
+      $display("  %0d passes: %0d cycles", passes, decode_latency(BUILD, passes));
+    end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -612,6 +658,7 @@ module tb_scheduler;
     // A sweep of the next block's row phase, or the regular block list
     if ($value$plusargs("sweep=%d", sweep_step)) begin
       automatic int sweep_passes = 4;
+      automatic int long_step = 0;
       void'($value$plusargs("sweep_passes=%d", sweep_passes));
       for (int phase = 0; phase < COLS; phase += sweep_step) begin
         start_block(phase, 1, sweep_passes, 1'b0, POLICY_DEFAULT, phase);
@@ -619,10 +666,20 @@ module tb_scheduler;
         expected_blocks++;
         repeat ($urandom_range(1, 40)) @(negedge clk);
       end
+
+      // Sweep the phase again at the largest pass count, in coarser steps
+      if ($value$plusargs("sweep_long=%d", long_step)) begin
+        for (int phase = 0; phase < COLS; phase += long_step) begin
+          start_block(COLS + phase, 1, BUILD_PASSES, 1'b0, POLICY_DEFAULT, phase);
+          finish_block($sformatf("sweep phase %0d (%0d passes)", phase, BUILD_PASSES));
+          expected_blocks++;
+          repeat ($urandom_range(1, 40)) @(negedge clk);
+        end
+      end
     end else begin
       for (int index = 0; index < BLOCKS; index++) begin
         automatic int scenario = index % 8;
-        automatic int passes = 1 + (index * 5 + index / 7) % MAX_PASSES;
+        automatic int passes = 1 + (index * 5 + index / 7) % LEGACY_PASSES;
         automatic bit raw = (index % 5) == 3;
         automatic int policy = policies[(index / 3) % 3];
         automatic int phase = (index % 4 == 2) ? -1 : (index * 53) % COLS;
@@ -643,6 +700,7 @@ module tb_scheduler;
           handoff_valid = 1'b0;
           handoff = '0;
         end
+        if (index % 6 == 2 && passes > 1) send_other_engine(1 + index % BUILD_PASSES);
         finish_block(name);
         repeat ($urandom_range(1, 40)) @(negedge clk);
       end
@@ -687,6 +745,26 @@ module tb_scheduler;
         repeat ($urandom_range(1, 40)) @(negedge clk);
       end
 
+      // Blocks of seven to twelve passes, each with the other engine's hand-off in its decode
+      if (BUILD_PASSES > LEGACY_PASSES) begin
+        $display("blocks of seven to twelve passes");
+        for (int index = 0; index < LONG_BLOCKS; index++) begin
+          automatic int scenario = LONG_SCENARIO[index];
+          automatic int passes = LONG_PASSES[index];
+          automatic bit raw = (index % 3) == 2;
+          automatic int policy = policies[index % 3];
+          automatic int phase = (index % 4 == 3) ? -1 : (index * 41) % COLS;
+          automatic string name = $sformatf("long block %0d (scenario %0d, %0d passes%s, phase %0d)",
+                                            index, scenario, passes, raw ? ", raw" : "", phase);
+          start_block(BLOCKS + 2 + RAW_BLOCKS + KEPT_BLOCKS + index, scenario, passes, raw, policy,
+                      phase);
+          send_other_engine(1 + index);
+          finish_block(name);
+          expected_blocks++;
+          repeat ($urandom_range(1, 40)) @(negedge clk);
+        end
+      end
+
       // Reset in the middle of a decode, then decode one more block from the first cycle after it
       $display("reset during a decode");
       start_block(BLOCKS, 2, 4, 1'b0, POLICY_DEFAULT, -1);
@@ -717,6 +795,12 @@ module tb_scheduler;
     $display("%0d corrected and %0d uncorrectable buffer reads", total_corrected,
              total_uncorrectable);
     check(total_corrected > 0 && total_uncorrectable > 0, "no flipped word was read");
+    for (int passes = 1; passes <= MAX_PASSES; passes++) begin
+      if (soon_at_start[passes] >= 0) begin
+        $display("release soon in the hand-off cycle with %0d passes: %0d", passes,
+                 soon_at_start[passes]);
+      end
+    end
     for (int passes = 1; passes <= MAX_PASSES; passes++) begin
       if (worst_margin[passes] < (1 << 30)) begin
         $display("worst completion margin with %0d passes: %0d cycles", passes,
