@@ -5,25 +5,25 @@ module dnd_ingest_col_accum #(
     parameter type release_t = dnd_ingest_pkg::release_t,
     parameter type syndromes_t = dnd_pkg::syndromes_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Released bytes with their fixes
-    input  logic                              in_valid_i,
+    input  logic                                 in_valid_i,
     // Buffer address and block end are the writer's.
     // verilator lint_off UNUSEDSIGNAL
-    input  release_t                          in_i,
+    input  release_t                             in_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic       [  dnd_pkg::SYM_W-1:0] in_data_i,
+    input  logic       [     dnd_pkg::SYM_W-1:0] in_data_i,
     // Filling bank of the syndrome store
-    output logic                              col_rd_valid_o,
-    output logic                              col_rd_bank_o,
-    output logic       [dnd_pkg::INDEX_W-1:0] col_rd_index_o,
-    input  syndromes_t                        col_rd_data_i,
-    output logic                              col_wr_valid_o,
-    output logic                              col_wr_bank_o,
-    output logic       [dnd_pkg::INDEX_W-1:0] col_wr_index_o,
-    output syndromes_t                        col_wr_data_o,
-    output logic       [                 1:0] busy_o
+    output logic                                 col_rd_valid_o,
+    output logic       [    dnd_pkg::BANK_W-1:0] col_rd_bank_o,
+    output logic       [   dnd_pkg::INDEX_W-1:0] col_rd_index_o,
+    input  syndromes_t                           col_rd_data_i,
+    output logic                                 col_wr_valid_o,
+    output logic       [    dnd_pkg::BANK_W-1:0] col_wr_bank_o,
+    output logic       [   dnd_pkg::INDEX_W-1:0] col_wr_index_o,
+    output syndromes_t                           col_wr_data_o,
+    output logic       [dnd_pkg::BANK_COUNT-1:0] busy_o
 );
 
   localparam int unsigned ROWS = BUILD.rows;
@@ -36,11 +36,11 @@ module dnd_ingest_col_accum #(
   typedef logic [LANES-1:0][SYM_W-1:0] lanes_t;
 
   typedef struct packed {
-    logic               valid;
-    logic               bank;
-    logic [INDEX_W-1:0] col;
-    logic [SYM_W-1:0]   data;
-    lanes_t             lanes;
+    logic                       valid;
+    logic [dnd_pkg::BANK_W-1:0] bank;
+    logic [INDEX_W-1:0]         col;
+    logic [SYM_W-1:0]           data;
+    lanes_t                     lanes;
   } stage_t;
 
   // Reduce an exponent modulo 255; 256 is congruent to 1
@@ -53,21 +53,21 @@ module dnd_ingest_col_accum #(
     return folded[SYM_W-1:0];
   endfunction
 
-  logic       [  SYM_W-1:0] distance;
-  lanes_t                   exponent;
-  stage_t                   exponent_q;
-  stage_t                   weight_q;
-  logic                     product_valid_q;
-  logic                     product_bank_q;
-  logic       [INDEX_W-1:0] product_col_q;
-  lanes_t                   product_lanes_q;
-  lanes_t                   weight;
-  lanes_t                   product;
-  syndromes_t               previous;
-  logic                     last_valid_q;
-  logic                     last_bank_q;
-  logic       [INDEX_W-1:0] last_col_q;
-  syndromes_t               last_data_q;
+  logic       [          SYM_W-1:0] distance;
+  lanes_t                           exponent;
+  stage_t                           exponent_q;
+  stage_t                           weight_q;
+  logic                             product_valid_q;
+  logic       [dnd_pkg::BANK_W-1:0] product_bank_q;
+  logic       [        INDEX_W-1:0] product_col_q;
+  lanes_t                           product_lanes_q;
+  lanes_t                           weight;
+  lanes_t                           product;
+  syndromes_t                       previous;
+  logic                             last_valid_q;
+  logic       [dnd_pkg::BANK_W-1:0] last_bank_q;
+  logic       [        INDEX_W-1:0] last_col_q;
+  syndromes_t                       last_data_q;
 
   // Weight of row r for lane j is alpha^(j*(ROWS-1-r))
   assign distance = SYM_W'(ROWS - 1) - in_i.row;
@@ -96,7 +96,7 @@ module dnd_ingest_col_accum #(
       exponent_q      <= '0;
       weight_q        <= '0;
       product_valid_q <= 1'b0;
-      product_bank_q  <= 1'b0;
+      product_bank_q  <= '0;
       product_col_q   <= '0;
       product_lanes_q <= '0;
     end else begin
@@ -140,7 +140,7 @@ module dnd_ingest_col_accum #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_valid_q <= 1'b0;
-      last_bank_q  <= 1'b0;
+      last_bank_q  <= '0;
       last_col_q   <= '0;
       last_data_q  <= '0;
     end else begin
@@ -153,10 +153,10 @@ module dnd_ingest_col_accum #(
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_busy
-    assign busy_o[bank] = (exponent_q.valid && exponent_q.bank == bank[0])
-                       || (weight_q.valid && weight_q.bank == bank[0])
-                       || (product_valid_q && product_bank_q == bank[0]);
+  for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_busy
+    assign busy_o[bank] = (exponent_q.valid && exponent_q.bank == dnd_pkg::BANK_W'(bank))
+                       || (weight_q.valid && weight_q.bank == dnd_pkg::BANK_W'(bank))
+                       || (product_valid_q && product_bank_q == dnd_pkg::BANK_W'(bank));
   end
 
   // Assertions

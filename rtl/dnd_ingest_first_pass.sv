@@ -14,47 +14,47 @@ module dnd_ingest_first_pass #(
     parameter int unsigned PENDING_DEPTH = 4,
     parameter int unsigned FIX_DEPTH = 4
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
     // Row ends and block state per bank
-    input  logic                               event_valid_i,
-    input  row_event_t                         event_i,
-    input  logic        [                 1:0] squash_i,
-    input  logic        [                 1:0] use_flags_i,
+    input  logic                                  event_valid_i,
+    input  row_event_t                            event_i,
+    input  logic        [dnd_pkg::BANK_COUNT-1:0] squash_i,
+    input  logic        [dnd_pkg::BANK_COUNT-1:0] use_flags_i,
     // Engine
-    output logic                               job_valid_o,
-    input  logic                               job_ready_i,
-    output job_t                               job_o,
-    input  logic                               result_valid_i,
-    input  result_t                            result_i,
+    output logic                                  job_valid_o,
+    input  logic                                  job_ready_i,
+    output job_t                                  job_o,
+    input  logic                                  result_valid_i,
+    input  result_t                               result_i,
     // Fixes toward the row FIFO
-    output logic                               fix_valid_o,
-    input  logic                               fix_pop_i,
-    output row_fix_t                           fix_o,
+    output logic                                  fix_valid_o,
+    input  logic                                  fix_pop_i,
+    output row_fix_t                              fix_o,
     // Syndrome store
-    output logic                               row_wr_valid_o,
-    output logic                               row_wr_bank_o,
-    output logic        [dnd_pkg::INDEX_W-1:0] row_wr_index_o,
-    output syndromes_t                         row_wr_syndrome_o,
-    output row_info_t                          row_wr_info_o,
-    output logic                               missing_valid_o,
-    output logic                               missing_bank_o,
-    output logic        [  dnd_pkg::INDEX_W:0] missing_from_o,
-    output logic                               range_valid_o,
-    output lost_range_t                        range_o,
+    output logic                                  row_wr_valid_o,
+    output logic        [    dnd_pkg::BANK_W-1:0] row_wr_bank_o,
+    output logic        [   dnd_pkg::INDEX_W-1:0] row_wr_index_o,
+    output syndromes_t                            row_wr_syndrome_o,
+    output row_info_t                             row_wr_info_o,
+    output logic                                  missing_valid_o,
+    output logic        [    dnd_pkg::BANK_W-1:0] missing_bank_o,
+    output logic        [     dnd_pkg::INDEX_W:0] missing_from_o,
+    output logic                                  range_valid_o,
+    output lost_range_t                           range_o,
     // Block tallies
-    output logic                               tally_valid_o,
-    output logic                               tally_bank_o,
-    output logic        [  dnd_pkg::INDEX_W:0] tally_first_errors_o,
-    output logic        [dnd_pkg::COUNT_W-1:0] tally_erasures_o,
-    output logic                               tally_lost_o,
-    output logic                               tally_last_o,
-    output logic        [  dnd_pkg::INDEX_W:0] tally_rows_received_o,
-    output logic                               symbols_valid_o,
-    output logic                               symbols_bank_o,
-    output logic        [dnd_pkg::COUNT_W-1:0] symbols_o,
+    output logic                                  tally_valid_o,
+    output logic        [    dnd_pkg::BANK_W-1:0] tally_bank_o,
+    output logic        [     dnd_pkg::INDEX_W:0] tally_first_errors_o,
+    output logic        [   dnd_pkg::COUNT_W-1:0] tally_erasures_o,
+    output logic                                  tally_lost_o,
+    output logic                                  tally_last_o,
+    output logic        [     dnd_pkg::INDEX_W:0] tally_rows_received_o,
+    output logic                                  symbols_valid_o,
+    output logic        [    dnd_pkg::BANK_W-1:0] symbols_bank_o,
+    output logic        [   dnd_pkg::COUNT_W-1:0] symbols_o,
     // Rows of each bank still in the engine or waiting to be written
-    output logic        [                 1:0] busy_o
+    output logic        [dnd_pkg::BANK_COUNT-1:0] busy_o
 );
 
   localparam int unsigned ROWS = BUILD.rows;
@@ -63,30 +63,30 @@ module dnd_ingest_first_pass #(
   localparam int unsigned FIX_W = dnd_pkg::COUNT_W;
   localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
 
-  logic                                          live;
-  logic                                          intact;
-  logic                                          nonzero;
-  logic         [FIX_W-1:0]                      erasures;
-  job_t                                          job;
-  pending_row_t                                  pending;
-  logic                                          job_push_ready;
-  logic                                          pending_push_ready;
-  logic                                          pending_valid;
-  pending_row_t                                  pending_head;
-  logic         [INDEX_W:0]                      next_row;
+  logic                                                        live;
+  logic                                                        intact;
+  logic                                                        nonzero;
+  logic         [              FIX_W-1:0]                      erasures;
+  job_t                                                        job;
+  pending_row_t                                                pending;
+  logic                                                        job_push_ready;
+  logic                                                        pending_push_ready;
+  logic                                                        pending_valid;
+  pending_row_t                                                pending_head;
+  logic         [              INDEX_W:0]                      next_row;
 
-  logic                                          result_valid_q;
-  result_t                                       result_q;
-  logic                                          result_live;
-  logic                                          fix_push_ready;
-  row_fix_t                                      fix;
-  logic         [FIX_W-1:0]                      nonzero_fixes;
+  logic                                                        result_valid_q;
+  result_t                                                     result_q;
+  logic                                                        result_live;
+  logic                                                        fix_push_ready;
+  row_fix_t                                                    fix;
+  logic         [              FIX_W-1:0]                      nonzero_fixes;
 
-  logic                                          lost_write;
-  logic                                          hold_valid_q;
-  pending_row_t                                  hold_q;
+  logic                                                        lost_write;
+  logic                                                        hold_valid_q;
+  pending_row_t                                                hold_q;
 
-  logic         [      1:0][PENDING_COUNT_W-1:0] pending_count_q;
+  logic         [dnd_pkg::BANK_COUNT-1:0][PENDING_COUNT_W-1:0] pending_count_q;
 
   assign live = event_valid_i && !squash_i[event_i.frame.bank];
   assign intact = !event_i.frame.lost;
@@ -224,7 +224,7 @@ module dnd_ingest_first_pass #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_wr_valid_o    <= 1'b0;
-      row_wr_bank_o     <= 1'b0;
+      row_wr_bank_o     <= '0;
       row_wr_index_o    <= '0;
       row_wr_syndrome_o <= '0;
       row_wr_info_o     <= '0;
@@ -250,7 +250,7 @@ module dnd_ingest_first_pass #(
       range_valid_o   <= 1'b0;
       range_o         <= '0;
       missing_valid_o <= 1'b0;
-      missing_bank_o  <= 1'b0;
+      missing_bank_o  <= '0;
       missing_from_o  <= '0;
     end else begin
       range_valid_o   <= 1'b0;
@@ -273,14 +273,14 @@ module dnd_ingest_first_pass #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tally_valid_o         <= 1'b0;
-      tally_bank_o          <= 1'b0;
+      tally_bank_o          <= '0;
       tally_first_errors_o  <= '0;
       tally_erasures_o      <= '0;
       tally_lost_o          <= 1'b0;
       tally_last_o          <= 1'b0;
       tally_rows_received_o <= '0;
       symbols_valid_o       <= 1'b0;
-      symbols_bank_o        <= 1'b0;
+      symbols_bank_o        <= '0;
       symbols_o             <= '0;
     end else begin
       tally_valid_o   <= event_valid_i;
@@ -305,19 +305,19 @@ module dnd_ingest_first_pass #(
     if (!rst_ni) begin
       pending_count_q <= '0;
     end else begin
-      for (int bank = 0; bank < 2; bank++) begin
+      for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
         pending_count_q[bank] <= pending_count_q[bank]
-            + PENDING_COUNT_W'(live && intact && event_i.frame.bank == bank[0])
-            - PENDING_COUNT_W'(result_valid_q && pending_head.bank == bank[0]);
+            + PENDING_COUNT_W'(live && intact && event_i.frame.bank == dnd_pkg::BANK_W'(bank))
+            - PENDING_COUNT_W'(result_valid_q && pending_head.bank == dnd_pkg::BANK_W'(bank));
       end
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_busy
+  for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_busy
     assign busy_o[bank] = pending_count_q[bank] != '0
-                       || (hold_valid_q && hold_q.bank == bank[0])
-                       || (row_wr_valid_o && row_wr_bank_o == bank[0])
-                       || (range_valid_o && range_o.bank == bank[0]);
+                       || (hold_valid_q && hold_q.bank == dnd_pkg::BANK_W'(bank))
+                       || (row_wr_valid_o && row_wr_bank_o == dnd_pkg::BANK_W'(bank))
+                       || (range_valid_o && range_o.bank == dnd_pkg::BANK_W'(bank));
   end
 
   // Assertions

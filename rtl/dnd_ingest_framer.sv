@@ -5,27 +5,27 @@ module dnd_ingest_framer #(
     parameter type placed_byte_t = dnd_ingest_pkg::placed_byte_t,
     parameter type row_end_t = dnd_ingest_pkg::row_end_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // Beat as it arrives
-    input  logic                              beat_valid_i,
-    input  logic         [dnd_pkg::SYM_W-1:0] beat_data_i,
-    input  logic                              beat_erasure_i,
-    input  logic                              beat_mark_i,
-    input  logic                              beat_last_i,
-    input  logic                              beat_first_i,
-    input  logic                              beat_store_i,
-    input  logic                              beat_bank_i,
+    input  logic                               beat_valid_i,
+    input  logic         [ dnd_pkg::SYM_W-1:0] beat_data_i,
+    input  logic                               beat_erasure_i,
+    input  logic                               beat_mark_i,
+    input  logic                               beat_last_i,
+    input  logic                               beat_first_i,
+    input  logic                               beat_store_i,
+    input  logic         [dnd_pkg::BANK_W-1:0] beat_bank_i,
     // Placed bytes and row ends, two cycles later
-    output logic                              placed_valid_o,
-    output placed_byte_t                      placed_o,
-    output logic                              before_valid_o,
-    output row_end_t                          before_o,
-    output logic                              after_valid_o,
-    output row_end_t                          after_o,
-    output logic                              over_length_o,
-    output logic                              over_length_bank_o,
-    output logic                              over_length_event_o
+    output logic                               placed_valid_o,
+    output placed_byte_t                       placed_o,
+    output logic                               before_valid_o,
+    output row_end_t                           before_o,
+    output logic                               after_valid_o,
+    output row_end_t                           after_o,
+    output logic                               over_length_o,
+    output logic         [dnd_pkg::BANK_W-1:0] over_length_bank_o,
+    output logic                               over_length_event_o
 );
 
   localparam int unsigned ROWS = BUILD.rows;
@@ -114,68 +114,68 @@ module dnd_ingest_framer #(
   endfunction
 
   // Registered beat
-  logic                           valid_q;
-  logic      [dnd_pkg::SYM_W-1:0] data_q;
-  logic                           erasure_q;
-  logic                           mark_q;
-  logic                           last_q;
-  logic                           first_q;
-  logic                           store_q;
-  logic                           bank_q;
+  logic                            valid_q;
+  logic      [ dnd_pkg::SYM_W-1:0] data_q;
+  logic                            erasure_q;
+  logic                            mark_q;
+  logic                            last_q;
+  logic                            first_q;
+  logic                            store_q;
+  logic      [dnd_pkg::BANK_W-1:0] bank_q;
 
   // Framing state of the current block
-  logic                           block_bank_q;
-  logic                           open_q;
-  logic      [       INDEX_W-1:0] row_q;
-  logic      [       COUNT_W-1:0] count_q;
-  logic                           intact_q;
-  distance_t                      from_accepted_q;
-  logic                           held_q;
-  distance_t                      from_held_q;
-  logic                           held_nearer_q;
-  logic                           has_previous_q;
-  grid_t                          from_previous_q;
-  logic      [       INDEX_W-1:0] row_gap_q;
-  logic      [       PHASE_W-1:0] anchor_gap_q;
-  logic                           reanchor_ok_q;
-  logic                           unanchored_q;
-  logic      [       BEATS_W-1:0] beats_left_q;
-  logic                           over_next_q;
+  logic      [dnd_pkg::BANK_W-1:0] block_bank_q;
+  logic                            open_q;
+  logic      [        INDEX_W-1:0] row_q;
+  logic      [        COUNT_W-1:0] count_q;
+  logic                            intact_q;
+  distance_t                       from_accepted_q;
+  logic                            held_q;
+  distance_t                       from_held_q;
+  logic                            held_nearer_q;
+  logic                            has_previous_q;
+  grid_t                           from_previous_q;
+  logic      [        INDEX_W-1:0] row_gap_q;
+  logic      [        PHASE_W-1:0] anchor_gap_q;
+  logic                            reanchor_ok_q;
+  logic                            unanchored_q;
+  logic      [        BEATS_W-1:0] beats_left_q;
+  logic                            over_next_q;
 
-  logic                           open_d;
-  logic      [       INDEX_W-1:0] row_d;
-  logic      [       COUNT_W-1:0] count_d;
-  logic                           intact_d;
-  distance_t                      from_accepted_d;
-  logic                           held_d;
-  distance_t                      from_held_d;
-  logic                           held_nearer_d;
-  logic                           has_previous_d;
-  grid_t                          from_previous_d;
-  logic      [       INDEX_W-1:0] row_gap_d;
-  logic      [       PHASE_W-1:0] anchor_gap_d;
-  logic                           reanchor_ok_d;
-  logic                           unanchored_d;
-  logic      [       BEATS_W-1:0] beats_left_d;
-  logic                           over_next_d;
-  logic                           bank;
+  logic                            open_d;
+  logic      [        INDEX_W-1:0] row_d;
+  logic      [        COUNT_W-1:0] count_d;
+  logic                            intact_d;
+  distance_t                       from_accepted_d;
+  logic                            held_d;
+  distance_t                       from_held_d;
+  logic                            held_nearer_d;
+  logic                            has_previous_d;
+  grid_t                           from_previous_d;
+  logic      [        INDEX_W-1:0] row_gap_d;
+  logic      [        PHASE_W-1:0] anchor_gap_d;
+  logic                            reanchor_ok_d;
+  logic                            unanchored_d;
+  logic      [        BEATS_W-1:0] beats_left_d;
+  logic                            over_next_d;
+  logic      [dnd_pkg::BANK_W-1:0] bank;
 
   // Outcome of this beat
-  logic                           place;
-  logic      [       INDEX_W-1:0] place_col;
-  logic                           mark_end;
-  row_end_t                       mark_row;
-  logic                           last_end;
-  row_end_t                       last_row;
-  logic                           over_length;
+  logic                            place;
+  logic      [        INDEX_W-1:0] place_col;
+  logic                            mark_end;
+  row_end_t                        mark_row;
+  logic                            last_end;
+  row_end_t                        last_row;
+  logic                            over_length;
 
-  logic                           accept_held;
-  logic                           accept_direct;
-  logic                           reanchor;
-  logic                           first_mark;
-  logic                           first_in_row0;
-  logic      [        CALC_W-1:0] new_row;
-  logic                           past_end;
+  logic                            accept_held;
+  logic                            accept_direct;
+  logic                            reanchor;
+  logic                            first_mark;
+  logic                            first_in_row0;
+  logic      [         CALC_W-1:0] new_row;
+  logic                            past_end;
 
   // Capture the beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,7 +187,7 @@ module dnd_ingest_framer #(
       last_q    <= 1'b0;
       first_q   <= 1'b0;
       store_q   <= 1'b0;
-      bank_q    <= 1'b0;
+      bank_q    <= '0;
     end else begin
       valid_q <= beat_valid_i;
       if (beat_valid_i) begin
@@ -351,7 +351,7 @@ module dnd_ingest_framer #(
   // Framing state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      block_bank_q    <= 1'b0;
+      block_bank_q    <= '0;
       open_q          <= 1'b0;
       row_q           <= '0;
       count_q         <= '0;
@@ -401,7 +401,7 @@ module dnd_ingest_framer #(
       after_valid_o       <= 1'b0;
       after_o             <= '0;
       over_length_o       <= 1'b0;
-      over_length_bank_o  <= 1'b0;
+      over_length_bank_o  <= '0;
       over_length_event_o <= 1'b0;
     end else begin
       placed_valid_o      <= place;

@@ -4,27 +4,27 @@ module dnd_ingest_lost_walker #(
     parameter int unsigned DEPTH = 4,
     parameter type lost_range_t = dnd_ingest_pkg::lost_range_t
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               range_valid_i,
-    input  lost_range_t                        range_i,
-    output logic                               lost_valid_o,
-    output logic                               lost_bank_o,
-    output logic        [dnd_pkg::INDEX_W-1:0] lost_index_o,
-    output logic        [                 1:0] busy_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  range_valid_i,
+    input  lost_range_t                           range_i,
+    output logic                                  lost_valid_o,
+    output logic        [    dnd_pkg::BANK_W-1:0] lost_bank_o,
+    output logic        [   dnd_pkg::INDEX_W-1:0] lost_index_o,
+    output logic        [dnd_pkg::BANK_COUNT-1:0] busy_o
 );
 
   localparam int unsigned COUNT_W = dnd_ingest_pkg::COUNT_ROW_W;
   localparam int unsigned RANGE_COUNT_W = $clog2(DEPTH + 1);
 
-  logic                                         push_ready;
-  logic                                         head_valid;
-  lost_range_t                                  head;
-  logic                                         head_pop;
-  logic                                         started_q;
-  logic        [COUNT_W-1:0]                    next_q;
-  logic        [COUNT_W-1:0]                    row;
-  logic        [        1:0][RANGE_COUNT_W-1:0] ranges_q;
+  logic                                                     push_ready;
+  logic                                                     head_valid;
+  lost_range_t                                              head;
+  logic                                                     head_pop;
+  logic                                                     started_q;
+  logic        [            COUNT_W-1:0]                    next_q;
+  logic        [            COUNT_W-1:0]                    row;
+  logic        [dnd_pkg::BANK_COUNT-1:0][RANGE_COUNT_W-1:0] ranges_q;
 
   dnd_fifo #(
       .DEPTH (DEPTH),
@@ -61,7 +61,7 @@ module dnd_ingest_lost_walker #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_valid_o <= 1'b0;
-      lost_bank_o  <= 1'b0;
+      lost_bank_o  <= '0;
       lost_index_o <= '0;
     end else begin
       lost_valid_o <= head_valid;
@@ -77,16 +77,16 @@ module dnd_ingest_lost_walker #(
     if (!rst_ni) begin
       ranges_q <= '0;
     end else begin
-      for (int bank = 0; bank < 2; bank++) begin
+      for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
         ranges_q[bank] <= ranges_q[bank]
-            + RANGE_COUNT_W'(range_valid_i && range_i.bank == bank[0])
-            - RANGE_COUNT_W'(head_pop && head.bank == bank[0]);
+            + RANGE_COUNT_W'(range_valid_i && range_i.bank == dnd_pkg::BANK_W'(bank))
+            - RANGE_COUNT_W'(head_pop && head.bank == dnd_pkg::BANK_W'(bank));
       end
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_busy
-    assign busy_o[bank] = ranges_q[bank] != '0 || (lost_valid_o && lost_bank_o == bank[0]);
+  for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_busy
+    assign busy_o[bank] = ranges_q[bank] != '0 || (lost_valid_o && lost_bank_o == dnd_pkg::BANK_W'(bank));
   end
 
   // Assertions

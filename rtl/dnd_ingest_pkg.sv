@@ -9,7 +9,7 @@ package dnd_ingest_pkg;
 
   // Byte placed by the framer
   typedef struct packed {
-    logic                        bank;
+    logic [dnd_pkg::BANK_W-1:0]  bank;
     logic [dnd_pkg::INDEX_W-1:0] row;
     logic [dnd_pkg::INDEX_W-1:0] col;
     logic [dnd_pkg::SYM_W-1:0]   data;
@@ -18,7 +18,7 @@ package dnd_ingest_pkg;
 
   // End of a row as framed
   typedef struct packed {
-    logic                        bank;
+    logic [dnd_pkg::BANK_W-1:0]  bank;
     logic [dnd_pkg::INDEX_W-1:0] row;
     logic [COUNT_ROW_W-1:0]      stored;
     logic                        lost;
@@ -36,7 +36,7 @@ package dnd_ingest_pkg;
 
   // Row waiting in the row FIFO
   typedef struct packed {
-    logic                        bank;
+    logic [dnd_pkg::BANK_W-1:0]  bank;
     logic [dnd_pkg::INDEX_W-1:0] row;
     logic [BYTE_ADDR_W-1:0]      base;
     logic [COUNT_ROW_W-1:0]      stored;
@@ -47,7 +47,7 @@ package dnd_ingest_pkg;
 
   // Pass-1 outcome of an intact row
   typedef struct packed {
-    logic                        bank;
+    logic [dnd_pkg::BANK_W-1:0]  bank;
     logic [dnd_pkg::INDEX_W-1:0] row;
     logic                        accept;
     logic [dnd_pkg::COUNT_W-1:0] fix_count;
@@ -57,7 +57,7 @@ package dnd_ingest_pkg;
 
   // Row still in the engine
   typedef struct packed {
-    logic                        bank;
+    logic [dnd_pkg::BANK_W-1:0]  bank;
     logic [dnd_pkg::INDEX_W-1:0] row;
     dnd_pkg::syndromes_t         syndrome;
     dnd_pkg::row_info_t          info;
@@ -67,7 +67,7 @@ package dnd_ingest_pkg;
   typedef struct packed {
     logic                        has_byte;
     logic                        block_end;
-    logic                        bank;
+    logic [dnd_pkg::BANK_W-1:0]  bank;
     logic [dnd_pkg::INDEX_W-1:0] row;
     logic [dnd_pkg::INDEX_W-1:0] col;
     logic [BYTE_ADDR_W-1:0]      addr;
@@ -76,7 +76,7 @@ package dnd_ingest_pkg;
 
   // Row outcome for the failure list, in row order
   typedef struct packed {
-    logic                        bank;
+    logic [dnd_pkg::BANK_W-1:0]  bank;
     logic [dnd_pkg::INDEX_W-1:0] row;
     logic                        failed;
     logic [COUNT_ROW_W-1:0]      skip;
@@ -84,7 +84,7 @@ package dnd_ingest_pkg;
 
   // Lost rows to mark, first to last - 1
   typedef struct packed {
-    logic                   bank;
+    logic [dnd_pkg::BANK_W-1:0] bank;
     logic [COUNT_ROW_W-1:0] first;
     logic [COUNT_ROW_W-1:0] last;
   } lost_range_t;

@@ -11,29 +11,29 @@ module dnd_ingest_row_fifo #(
     parameter type release_t = dnd_ingest_pkg::release_t,
     parameter type row_outcome_t = dnd_ingest_pkg::row_outcome_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // Bytes and row ends in arrival order
-    input  logic                              placed_valid_i,
+    input  logic                                   placed_valid_i,
     // Only the data byte and the framing of a row end are queued.
     // verilator lint_off UNUSEDSIGNAL
-    input  placed_byte_t                      placed_i,
-    input  logic                              event_valid_i,
-    input  row_event_t                        event_i,
+    input  placed_byte_t                           placed_i,
+    input  logic                                   event_valid_i,
+    input  row_event_t                             event_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic         [               1:0] squash_i,
+    input  logic         [dnd_pkg::BANK_COUNT-1:0] squash_i,
     // Pass-1 fixes in row order
-    input  logic                              fix_valid_i,
-    input  row_fix_t                          fix_i,
-    output logic                              fix_pop_o,
+    input  logic                                   fix_valid_i,
+    input  row_fix_t                               fix_i,
+    output logic                                   fix_pop_o,
     // Released bytes, one cycle after the release
-    output logic                              out_valid_o,
-    output release_t                          out_o,
-    output logic         [dnd_pkg::SYM_W-1:0] out_data_o,
+    output logic                                   out_valid_o,
+    output release_t                               out_o,
+    output logic         [     dnd_pkg::SYM_W-1:0] out_data_o,
     // Row outcomes in row order
-    output logic                              outcome_valid_o,
-    output row_outcome_t                      outcome_o,
-    output logic         [               1:0] busy_o
+    output logic                                   outcome_valid_o,
+    output row_outcome_t                           outcome_o,
+    output logic         [dnd_pkg::BANK_COUNT-1:0] busy_o
 );
 
   localparam int unsigned COLS = BUILD.cols;
@@ -45,31 +45,31 @@ module dnd_ingest_row_fifo #(
   localparam int unsigned POINTER_W = $clog2(DEPTH);
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
 
-  logic      [     POINTER_W-1:0]                  write_q;
-  logic      [     POINTER_W-1:0]                  read_q;
-  logic      [       POINTER_W:0]                  fill_q;
-  logic      [       POINTER_W:0]                  fill_d;
+  logic      [          POINTER_W-1:0]                  write_q;
+  logic      [          POINTER_W-1:0]                  read_q;
+  logic      [            POINTER_W:0]                  fill_q;
+  logic      [            POINTER_W:0]                  fill_d;
 
-  row_desc_t                                       desc;
-  logic                                            desc_push_ready;
-  logic                                            head_valid;
-  row_desc_t                                       head;
-  logic                                            head_pop;
+  row_desc_t                                            desc;
+  logic                                                 desc_push_ready;
+  logic                                                 head_valid;
+  row_desc_t                                            head;
+  logic                                                 head_pop;
 
-  logic      [       COUNT_W-1:0]                  col_q;
-  logic      [         FIX_W-1:0]                  fix_index_q;
-  logic      [    FIX_SLOT_W-1:0]                  fix_slot;
-  logic                                            squashed;
-  logic                                            fix_match;
-  logic                                            release_byte;
-  logic                                            discard;
-  logic                                            last_byte;
-  logic      [       COUNT_W-1:0]                  remaining;
-  logic                                            fix_hit;
-  logic      [dnd_pkg::SYM_W-1:0]                  fix_value;
-  logic      [     POINTER_W-1:0]                  read_step;
+  logic      [            COUNT_W-1:0]                  col_q;
+  logic      [              FIX_W-1:0]                  fix_index_q;
+  logic      [         FIX_SLOT_W-1:0]                  fix_slot;
+  logic                                                 squashed;
+  logic                                                 fix_match;
+  logic                                                 release_byte;
+  logic                                                 discard;
+  logic                                                 last_byte;
+  logic      [            COUNT_W-1:0]                  remaining;
+  logic                                                 fix_hit;
+  logic      [     dnd_pkg::SYM_W-1:0]                  fix_value;
+  logic      [          POINTER_W-1:0]                  read_step;
 
-  logic      [               1:0][ROW_COUNT_W-1:0] rows_q;
+  logic      [dnd_pkg::BANK_COUNT-1:0][ROW_COUNT_W-1:0] rows_q;
 
   // Queue the byte
   dnd_ram_1r1w #(
@@ -190,16 +190,16 @@ module dnd_ingest_row_fifo #(
     if (!rst_ni) begin
       rows_q <= '0;
     end else begin
-      for (int bank = 0; bank < 2; bank++) begin
+      for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
         rows_q[bank] <= rows_q[bank]
-            + ROW_COUNT_W'(event_valid_i && event_i.frame.bank == bank[0])
-            - ROW_COUNT_W'(head_pop && head.bank == bank[0]);
+            + ROW_COUNT_W'(event_valid_i && event_i.frame.bank == dnd_pkg::BANK_W'(bank))
+            - ROW_COUNT_W'(head_pop && head.bank == dnd_pkg::BANK_W'(bank));
       end
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_busy
-    assign busy_o[bank] = rows_q[bank] != '0 || (out_valid_o && out_o.bank == bank[0]);
+  for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_busy
+    assign busy_o[bank] = rows_q[bank] != '0 || (out_valid_o && out_o.bank == dnd_pkg::BANK_W'(bank));
   end
 
   // Elaboration checks

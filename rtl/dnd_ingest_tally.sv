@@ -7,33 +7,33 @@ module dnd_ingest_tally #(
     input logic clk_i,
     input logic rst_ni,
     input logic bind_i,
-    input logic bind_bank_i,
+    input logic [dnd_pkg::BANK_W-1:0] bind_bank_i,
     // Row ends
     input logic row_valid_i,
-    input logic row_bank_i,
+    input logic [dnd_pkg::BANK_W-1:0] row_bank_i,
     input logic [dnd_pkg::INDEX_W:0] row_first_errors_i,
     input logic [dnd_pkg::COUNT_W-1:0] row_erasures_i,
     input logic row_lost_i,
     input logic row_last_i,
     input logic [dnd_pkg::INDEX_W:0] row_received_i,
     input logic symbols_valid_i,
-    input logic symbols_bank_i,
+    input logic [dnd_pkg::BANK_W-1:0] symbols_bank_i,
     input logic [dnd_pkg::COUNT_W-1:0] symbols_i,
     input logic over_length_i,
-    input logic over_length_bank_i,
+    input logic [dnd_pkg::BANK_W-1:0] over_length_bank_i,
     // Row outcomes in row order
     input logic outcome_valid_i,
     input row_outcome_t outcome_i,
     // Per bank
-    output logic [1:0][dnd_pkg::STAT_W-1:0] first_errors_o,
-    output logic [1:0][dnd_pkg::STAT_W-1:0] symbols_o,
-    output logic [1:0][dnd_pkg::STAT_W-1:0] erasures_o,
-    output logic [1:0] lost_rows_o,
-    output logic [1:0] over_length_o,
-    output logic [1:0][dnd_pkg::INDEX_W:0] rows_received_o,
-    output logic [1:0][dnd_pkg::INDEX_W:0] fail_count_o,
-    output logic [1:0][dnd_pkg::MAX_PARITY-1:0][dnd_pkg::INDEX_W-1:0] fail_rows_o,
-    output logic [1:0] busy_o
+    output logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::STAT_W-1:0] first_errors_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::STAT_W-1:0] symbols_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::STAT_W-1:0] erasures_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0] lost_rows_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0] over_length_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::INDEX_W:0] rows_received_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::INDEX_W:0] fail_count_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::MAX_PARITY-1:0][dnd_pkg::INDEX_W-1:0] fail_rows_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0] busy_o
 );
 
   localparam int unsigned INDEX_W = dnd_pkg::INDEX_W;
@@ -42,18 +42,18 @@ module dnd_ingest_tally #(
   localparam int unsigned COUNT_W = dnd_ingest_pkg::COUNT_ROW_W;
   localparam int unsigned OUTCOME_COUNT_W = $clog2(DEPTH + 1);
 
-  logic                                            push_ready;
-  logic                                            head_valid;
-  row_outcome_t                                    head;
-  logic                                            head_pop;
-  logic                                            walking_q;
-  logic         [COUNT_W-1:0]                      walk_row_q;
-  logic         [COUNT_W-1:0]                      walk_left_q;
-  logic                                            list_full;
-  logic                                            append;
-  logic         [INDEX_W-1:0]                      append_row;
-  logic         [COUNT_W-1:0]                      count_add;
-  logic         [        1:0][OUTCOME_COUNT_W-1:0] outcomes_q;
+  logic                                                        push_ready;
+  logic                                                        head_valid;
+  row_outcome_t                                                head;
+  logic                                                        head_pop;
+  logic                                                        walking_q;
+  logic         [            COUNT_W-1:0]                      walk_row_q;
+  logic         [            COUNT_W-1:0]                      walk_left_q;
+  logic                                                        list_full;
+  logic                                                        append;
+  logic         [            INDEX_W-1:0]                      append_row;
+  logic         [            COUNT_W-1:0]                      count_add;
+  logic         [dnd_pkg::BANK_COUNT-1:0][OUTCOME_COUNT_W-1:0] outcomes_q;
 
   dnd_fifo #(
       .DEPTH (DEPTH),
@@ -165,15 +165,17 @@ module dnd_ingest_tally #(
     if (!rst_ni) begin
       outcomes_q <= '0;
     end else begin
-      for (int bank = 0; bank < 2; bank++) begin
+      for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
         outcomes_q[bank] <= outcomes_q[bank]
-            + OUTCOME_COUNT_W'(outcome_valid_i && outcome_i.bank == bank[0])
-            - OUTCOME_COUNT_W'(head_pop && head.bank == bank[0]);
+            + OUTCOME_COUNT_W'(outcome_valid_i && outcome_i.bank == dnd_pkg::BANK_W'(bank))
+            - OUTCOME_COUNT_W'(head_pop && head.bank == dnd_pkg::BANK_W'(bank));
       end
     end
   end
 
-  assign busy_o = {outcomes_q[1] != '0, outcomes_q[0] != '0};
+  for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_busy
+    assign busy_o[bank] = outcomes_q[bank] != '0;
+  end
 
   // Assertions
   a_outcome_room :
@@ -182,8 +184,10 @@ module dnd_ingest_tally #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bind_i |-> !busy_o[bind_bank_i] && !(row_valid_i && row_bank_i == bind_bank_i)
                  && !(symbols_valid_i && symbols_bank_i == bind_bank_i));
-  a_fail_count_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(fail_count_o[0]) <= dnd_pkg::MAX_DIM && int'(fail_count_o[1]) <= dnd_pkg::MAX_DIM);
+  for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_bounded
+    a_fail_count_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(fail_count_o[bank]) <= dnd_pkg::MAX_DIM);
+  end
 
 endmodule

@@ -5,20 +5,20 @@ module dnd_ingest_writer #(
     parameter type inject_cfg_t = dnd_pkg::inject_cfg_t,
     parameter type buf_write_t  = dnd_pkg::buf_write_t
 ) (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
-    input  logic                                                    in_valid_i,
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic                                                         in_valid_i,
     // Row and column are the accumulator's.
     // verilator lint_off UNUSEDSIGNAL
-    input  release_t                                                in_i,
+    input  release_t                                                     in_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [dnd_pkg::SYM_W-1:0]                        in_data_i,
-    input  logic        [               1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
-    input  logic        [               1:0]                        raw_mode_i,
-    input  inject_cfg_t [               1:0]                        inject_i,
-    output logic                                                    write_valid_o,
-    output buf_write_t                                              write_o,
-    output logic        [               1:0]                        busy_o
+    input  logic        [     dnd_pkg::SYM_W-1:0]                        in_data_i,
+    input  logic        [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
+    input  logic        [dnd_pkg::BANK_COUNT-1:0]                        raw_mode_i,
+    input  inject_cfg_t [dnd_pkg::BANK_COUNT-1:0]                        inject_i,
+    output logic                                                         write_valid_o,
+    output buf_write_t                                                   write_o,
+    output logic        [dnd_pkg::BANK_COUNT-1:0]                        busy_o
 );
 
   localparam int unsigned LANE_W = dnd_ingest_pkg::LANE_W;
@@ -30,7 +30,7 @@ module dnd_ingest_writer #(
 
   logic                                              word_valid_q;
   logic                                              word_end_q;
-  logic                                              word_bank_q;
+  logic        [     dnd_pkg::BANK_W-1:0]            word_bank_q;
   logic        [         WORD_ADDR_W-1:0]            word_addr_q;
   logic        [ dnd_pkg::WORD_BYTES-1:0][SYM_W-1:0] word_data_q;
 
@@ -39,7 +39,7 @@ module dnd_ingest_writer #(
   logic        [              LANE_W-1:0]            lane;
   logic        [               SYM_W-1:0]            value;
   logic                                              emit;
-  logic                                              write_bank_q;
+  logic        [     dnd_pkg::BANK_W-1:0]            write_bank_q;
   logic        [   dnd_pkg::BUF_ID_W-1:0]            buffer;
   logic        [dnd_pkg::BUF_CHECK_W-1:0]            check;
   inject_cfg_t                                       inject;
@@ -59,7 +59,7 @@ module dnd_ingest_writer #(
     if (!rst_ni) begin
       word_valid_q <= 1'b0;
       word_end_q   <= 1'b0;
-      word_bank_q  <= 1'b0;
+      word_bank_q  <= '0;
       word_addr_q  <= '0;
       word_data_q  <= '0;
     end else begin
@@ -109,7 +109,7 @@ module dnd_ingest_writer #(
     if (!rst_ni) begin
       write_valid_o <= 1'b0;
       write_o       <= '0;
-      write_bank_q  <= 1'b0;
+      write_bank_q  <= '0;
     end else begin
       write_valid_o <= emit;
       if (emit) begin
@@ -121,9 +121,9 @@ module dnd_ingest_writer #(
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_busy
-    assign busy_o[bank] = (word_valid_q && word_bank_q == bank[0])
-                       || (write_valid_o && write_bank_q == bank[0]);
+  for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_busy
+    assign busy_o[bank] = (word_valid_q && word_bank_q == dnd_pkg::BANK_W'(bank))
+                       || (write_valid_o && write_bank_q == dnd_pkg::BANK_W'(bank));
   end
 
   // Assertions
