@@ -45,25 +45,25 @@ module dnd_ingest #(
     output logic [dnd_pkg::BUF_ID_W-1:0] fill_buffer_o,
     // Syndrome store, filling side (see store ports)
     output logic bind_valid_o,
-    output logic bind_bank_o,
+    output logic [dnd_pkg::BANK_W-1:0] bind_bank_o,
     output logic col_rd_valid_o,
-    output logic col_rd_bank_o,
+    output logic [dnd_pkg::BANK_W-1:0] col_rd_bank_o,
     output logic [dnd_pkg::INDEX_W-1:0] col_rd_index_o,
     input syndromes_t col_rd_data_i,
     output logic col_wr_valid_o,
-    output logic col_wr_bank_o,
+    output logic [dnd_pkg::BANK_W-1:0] col_wr_bank_o,
     output logic [dnd_pkg::INDEX_W-1:0] col_wr_index_o,
     output syndromes_t col_wr_data_o,
     output logic row_wr_valid_o,
-    output logic row_wr_bank_o,
+    output logic [dnd_pkg::BANK_W-1:0] row_wr_bank_o,
     output logic [dnd_pkg::INDEX_W-1:0] row_wr_index_o,
     output syndromes_t row_wr_syndrome_o,
     output row_info_t row_wr_info_o,
     output logic lost_valid_o,
-    output logic lost_bank_o,
+    output logic [dnd_pkg::BANK_W-1:0] lost_bank_o,
     output logic [dnd_pkg::INDEX_W-1:0] lost_index_o,
     output logic missing_valid_o,
-    output logic missing_bank_o,
+    output logic [dnd_pkg::BANK_W-1:0] missing_bank_o,
     output logic [dnd_pkg::INDEX_W:0] missing_from_o,
     // Engine, first pass
     output logic first_job_valid_o,
@@ -71,10 +71,11 @@ module dnd_ingest #(
     output job_t first_job_o,
     input logic first_result_valid_i,
     input result_t first_result_i,
-    // Pass scheduler
-    input  logic                         engine_release_i,     // no block decoding, or its decode-complete is this cycle or the next
-    input logic bank_release_valid_i,  // a decoding bank is free again
-    input logic bank_release_i,
+    // Pass schedulers, one entry per engine
+    input logic [dnd_pkg::MAX_ENGINES-1:0] engine_release_i,  // complete by the cycle after this one
+    input logic [dnd_pkg::MAX_ENGINES-1:0] engine_release_soon_i,  // complete by ROWS * COLS + 1
+    input logic [dnd_pkg::MAX_ENGINES-1:0] bank_release_valid_i,  // a decoding bank is free again
+    input logic [dnd_pkg::MAX_ENGINES-1:0][dnd_pkg::BANK_W-1:0] bank_release_i,
     output logic handoff_valid_o,  // at T + D0 for kept and dropped-at-tlast blocks
     output handoff_t handoff_o,
     // Output DMA, one entry per block that leaves a record
@@ -92,8 +93,17 @@ module dnd_ingest #(
   localparam int unsigned ROW_FIFO_DEPTH = 2 ** $clog2(HANDOFF_DELAY);
   localparam int unsigned TIMER_W = $clog2(HANDOFF_DELAY + 1);
   localparam int unsigned BUF_ID_W = dnd_pkg::BUF_ID_W;
+  localparam int unsigned BANK_W = dnd_pkg::BANK_W;
+  localparam int unsigned BANKS = dnd_pkg::BANK_COUNT;
+  localparam int unsigned ENGINES = BUILD.engines;
+  localparam int unsigned ENGINE_W = dnd_pkg::ENGINE_W;
+
+  // One bank fills and each engine decodes one
+  localparam logic [BANKS-1:0] BUILT_BANKS = BANKS'((1 << (ENGINES + 1)) - 1);
 
   typedef logic [TIMER_W-1:0] timer_t;
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ENGINE_W-1:0] engine_t;
 
   // Block framing and admission
   logic ready;
@@ -101,32 +111,42 @@ module dnd_ingest #(
   logic first;
   logic in_block_q;
   logic store_q;
-  logic bank_q;
+  bank_t bank_q;
   logic beat_store;
-  logic beat_bank;
+  bank_t beat_bank;
   logic header_found;
   logic header_stale;
   logic stream_ok;
-  logic free_bank;
+  bank_t free_bank;
   logic admit;
   logic record_drop;
   logic block_end;
   logic keep;
 
+  // Engine choice at tlast
+  engine_t last_engine_q;
+  engine_t preferred;
+  engine_t other;
+  logic handoff_clear;
+  logic take_preferred;
+  logic take_other;
+  engine_t chosen;
+
   // Per-bank block state
-  logic [1:0] bank_busy_q;
-  logic [1:0][BUF_ID_W-1:0] buffer_q;
-  logic [1:0] raw_mode_q;
-  dnd_pkg::inject_cfg_t [1:0] inject_q;
-  logic [1:0][dnd_pkg::PASS_W-1:0] passes_q;
-  dnd_pkg::erasure_policy_e [1:0][dnd_pkg::MAX_PASSES-1:0] policy_q;
-  logic [1:0] use_flags;
-  logic [1:0] timer_active_q;
-  timer_t [1:0] timer_q;
-  logic [1:0] kept_q;
-  logic [1:0] squash_q;
-  logic [1:0] fire;
-  logic fire_bank;
+  logic [BANKS-1:0] bank_busy_q;
+  logic [BANKS-1:0][BUF_ID_W-1:0] buffer_q;
+  logic [BANKS-1:0] raw_mode_q;
+  dnd_pkg::inject_cfg_t [BANKS-1:0] inject_q;
+  logic [BANKS-1:0][dnd_pkg::PASS_W-1:0] passes_q;
+  dnd_pkg::erasure_policy_e [BANKS-1:0][dnd_pkg::MAX_PASSES-1:0] policy_q;
+  logic [BANKS-1:0] use_flags;
+  logic [BANKS-1:0] timer_active_q;
+  timer_t [BANKS-1:0] timer_q;
+  logic [BANKS-1:0] kept_q;
+  engine_t [BANKS-1:0] engine_q;
+  logic [BANKS-1:0] squash_q;
+  logic [BANKS-1:0] fire;
+  bank_t fire_bank;
 
   // Pipeline links
   logic placed_valid;
@@ -136,7 +156,7 @@ module dnd_ingest #(
   logic after_valid;
   row_end_t last_end;
   logic over_length;
-  logic over_length_bank;
+  bank_t over_length_bank;
   logic over_length_event;
   logic event_valid;
   row_event_t row_event;
@@ -151,32 +171,32 @@ module dnd_ingest #(
   logic range_valid;
   lost_range_t range;
   logic tally_valid;
-  logic tally_bank;
+  bank_t tally_bank;
   logic [dnd_pkg::INDEX_W:0] tally_first_errors;
   logic [dnd_pkg::COUNT_W-1:0] tally_erasures;
   logic tally_lost;
   logic tally_last;
   logic [dnd_pkg::INDEX_W:0] tally_rows_received;
   logic symbols_valid;
-  logic symbols_bank;
+  bank_t symbols_bank;
   logic [dnd_pkg::COUNT_W-1:0] symbols;
 
   // Per-bank results
-  logic [1:0][dnd_pkg::STAT_W-1:0] first_errors;
-  logic [1:0][dnd_pkg::STAT_W-1:0] symbols_corrected;
-  logic [1:0][dnd_pkg::STAT_W-1:0] erasures_used;
-  logic [1:0] lost_rows;
-  logic [1:0] block_over_length;
-  logic [1:0][dnd_pkg::INDEX_W:0] rows_received;
-  logic [1:0][dnd_pkg::INDEX_W:0] fail_count;
-  logic [1:0][dnd_pkg::MAX_PARITY-1:0][dnd_pkg::INDEX_W-1:0] fail_rows;
-  logic [1:0] first_pass_busy;
-  logic [1:0] row_fifo_busy;
-  logic [1:0] col_accum_busy;
-  logic [1:0] writer_busy;
-  logic [1:0] walker_busy;
-  logic [1:0] tally_busy;
-  logic [1:0] bank_busy_work;
+  logic [BANKS-1:0][dnd_pkg::STAT_W-1:0] first_errors;
+  logic [BANKS-1:0][dnd_pkg::STAT_W-1:0] symbols_corrected;
+  logic [BANKS-1:0][dnd_pkg::STAT_W-1:0] erasures_used;
+  logic [BANKS-1:0] lost_rows;
+  logic [BANKS-1:0] block_over_length;
+  logic [BANKS-1:0][dnd_pkg::INDEX_W:0] rows_received;
+  logic [BANKS-1:0][dnd_pkg::INDEX_W:0] fail_count;
+  logic [BANKS-1:0][dnd_pkg::MAX_PARITY-1:0][dnd_pkg::INDEX_W-1:0] fail_rows;
+  logic [BANKS-1:0] first_pass_busy;
+  logic [BANKS-1:0] row_fifo_busy;
+  logic [BANKS-1:0] col_accum_busy;
+  logic [BANKS-1:0] writer_busy;
+  logic [BANKS-1:0] walker_busy;
+  logic [BANKS-1:0] tally_busy;
+  logic [BANKS-1:0] bank_busy_work;
 
   assign ready = rst_ni;
   assign data_rsp_o.tready = ready;
@@ -203,7 +223,7 @@ module dnd_ingest #(
       .now_i          (now_i),
       .free_valid_i   (free_valid_i),
       .free_buffer_i  (free_buffer_i),
-      .bank_busy_i    (bank_busy_q),
+      .bank_busy_i    (bank_busy_q | ~BUILT_BANKS),
       .drop_room_i    (drop_room_i),
       .admit_o        (admit),
       .free_bank_o    (free_bank),
@@ -222,14 +242,31 @@ module dnd_ingest #(
   assign block_end = beat && data_req_i.tlast;
   assign block_end_o = block_end;
 
-  // Keep a block at tlast only if the engine is free and no kept block waits for its hand-off
-  assign keep = engine_release_i && !(timer_active_q[!beat_bank] && kept_q[!beat_bank]);
+  // Choose the engine at tlast, the one the last kept block did not take first
+  // The engine not taken must complete by T + ROWS * COLS + 1, the earliest tlast of a full block
+  // behind this one, so that a short block never takes the last free engine from it.
+  assign handoff_clear = !(|(timer_active_q & kept_q));
+  assign preferred = ENGINES > 1 ? !last_engine_q : '0;
+  assign other = !preferred;
+  assign take_preferred = engine_release_i[preferred]
+                       && (ENGINES == 1 || engine_release_soon_i[other]);
+  assign take_other = ENGINES > 1 && engine_release_i[other] && engine_release_soon_i[preferred];
+  assign keep = handoff_clear && (take_preferred || take_other);
+  assign chosen = take_preferred ? preferred : other;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_engine_q <= '1;
+    end else if (block_end && beat_store && keep) begin
+      last_engine_q <= chosen;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_block_q <= 1'b0;
       store_q    <= 1'b0;
-      bank_q     <= 1'b0;
+      bank_q     <= '0;
     end else if (beat) begin
       in_block_q <= !data_req_i.tlast;
       store_q    <= beat_store;
@@ -254,15 +291,22 @@ module dnd_ingest #(
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_use_flags
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_use_flags
     assign use_flags[bank] = policy_q[bank][0] == dnd_pkg::ERASE_FLAGS;
   end
 
   // Bind, hand-off timers, drops and bank ownership
-  for (genvar bank = 0; bank < 2; bank++) begin : g_fire
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_fire
     assign fire[bank] = timer_active_q[bank] && timer_q[bank] == timer_t'(1);
   end
-  assign fire_bank = fire[1];
+
+  // Tlasts are at least a cycle apart, so at most one timer fires
+  always_comb begin
+    fire_bank = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (fire[bank]) fire_bank = bank_t'(bank);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,9 +314,10 @@ module dnd_ingest #(
       timer_active_q <= '0;
       timer_q        <= '0;
       kept_q         <= '0;
+      engine_q       <= '0;
       squash_q       <= '0;
     end else begin
-      for (int bank = 0; bank < 2; bank++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
         if (timer_active_q[bank]) begin
           timer_q[bank] <= timer_q[bank] - 1'b1;
         end
@@ -283,8 +328,10 @@ module dnd_ingest #(
           end
         end
       end
-      if (bank_release_valid_i) begin
-        bank_busy_q[bank_release_i] <= 1'b0;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (bank_release_valid_i[engine]) begin
+          bank_busy_q[bank_release_i[engine]] <= 1'b0;
+        end
       end
       if (admit) begin
         bank_busy_q[free_bank] <= 1'b1;
@@ -294,6 +341,7 @@ module dnd_ingest #(
         timer_active_q[beat_bank] <= 1'b1;
         timer_q[beat_bank]        <= timer_t'(HANDOFF_DELAY - 1);
         kept_q[beat_bank]         <= keep;
+        engine_q[beat_bank]       <= chosen;
         squash_q[beat_bank]       <= !keep;
       end
     end
@@ -302,7 +350,7 @@ module dnd_ingest #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bind_valid_o <= 1'b0;
-      bind_bank_o  <= 1'b0;
+      bind_bank_o  <= '0;
     end else begin
       bind_valid_o <= admit;
       if (admit) begin
@@ -522,6 +570,7 @@ module dnd_ingest #(
         fill_buffer_o                    <= buffer_q[fire_bank];
         handoff_o.buffer                 <= buffer_q[fire_bank];
         handoff_o.bank                   <= fire_bank;
+        handoff_o.engine                 <= engine_q[fire_bank];
         handoff_o.dropped                <= !kept_q[fire_bank];
         handoff_o.raw_mode               <= raw_mode_q[fire_bank];
         handoff_o.passes                 <= passes_q[fire_bank];
@@ -560,30 +609,62 @@ module dnd_ingest #(
     else $error("dnd_ingest needs a hand-off delay of at least two cycles");
     assert (ROW_FIFO_DEPTH >= BUILD.cols + 2)
     else $error("dnd_ingest row FIFO shorter than a row");
+    assert (ENGINES >= 1 && ENGINES <= dnd_pkg::MAX_ENGINES && ENGINES + 1 <= BANKS)
+    else $error("dnd_ingest takes one or two engines");
   end
 
   // Assertions
   a_one_fire :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fire[0] && fire[1]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fire));
   a_all_landed_at_handoff :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handoff_valid_o |-> !bank_busy_work[handoff_o.bank]);
   a_no_write_after_handoff :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      buf_write_valid_o |-> bank_busy_q[0] || bank_busy_q[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_write_valid_o |-> |bank_busy_q);
   a_store_writes_bound_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (col_wr_valid_o |-> bank_busy_q[col_wr_bank_o])
       and (row_wr_valid_o |-> bank_busy_q[row_wr_bank_o])
       and (lost_valid_o |-> bank_busy_q[lost_bank_o]));
-  a_release_busy_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bank_release_valid_i |-> bank_busy_q[bank_release_i] && !timer_active_q[bank_release_i]);
+  a_banks_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_busy_q & ~BUILT_BANKS) == '0);
   a_tlast_has_timer_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       block_end && beat_store |-> !timer_active_q[beat_bank]);
   a_handoff_with_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handoff_valid_o |-> fill_done_o != fill_drop_o && fill_buffer_o == handoff_o.buffer);
+  a_kept_engine_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      block_end && beat_store && keep |->
+      int'(chosen) < ENGINES && engine_release_i[chosen] && handoff_clear);
+  a_handoff_engine_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handoff_valid_o && !handoff_o.dropped |-> int'(handoff_o.engine) < ENGINES);
+
+  // Bank releases, from each engine and from a drop at tlast
+  for (genvar engine = 0; engine < dnd_pkg::MAX_ENGINES; engine++) begin : g_release_checks
+    if (engine < ENGINES) begin : g_built
+      a_release_busy_bank :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          bank_release_valid_i[engine] |->
+          bank_busy_q[bank_release_i[engine]] && !timer_active_q[bank_release_i[engine]]
+          && !fire[bank_release_i[engine]]);
+    end
+  end
+
+  // Engine choice and releases with two engines
+  if (ENGINES > 1) begin : g_two_engines
+    a_releases_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_release_valid_i[0] && bank_release_valid_i[1] |-> bank_release_i[0] != bank_release_i[1]);
+    a_not_taken_completes_soon :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        block_end && beat_store && keep |-> engine_release_soon_i[!chosen]);
+    a_kept_engine_alternates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        block_end && beat_store && keep && engine_release_i[preferred] && chosen != preferred
+        |-> !engine_release_soon_i[other]);
+  end
 
 endmodule

@@ -20,10 +20,10 @@ module dnd_ingest_admission #(
     input dnd_pkg::time_t now_i,
     input logic free_valid_i,
     input logic [dnd_pkg::BUF_ID_W-1:0] free_buffer_i,
-    input logic [1:0] bank_busy_i,
+    input logic [dnd_pkg::BANK_COUNT-1:0] bank_busy_i,  // banks not built read as busy
     input logic drop_room_i,
     output logic admit_o,
-    output logic free_bank_o,
+    output logic [dnd_pkg::BANK_W-1:0] free_bank_o,
     output logic record_drop_o,
     output logic header_found_o,
     output logic stream_ok_o,
@@ -43,7 +43,7 @@ module dnd_ingest_admission #(
   logic [STREAM_W-1:0] stream;
   logic stream_ok;
   logic bank_free;
-  logic free_bank;
+  logic [dnd_pkg::BANK_W-1:0] free_bank;
   logic admit;
   logic record_drop;
   logic record_room;
@@ -69,8 +69,16 @@ module dnd_ingest_admission #(
   assign stream_tag = header[dnd_pkg::HEADER_STREAM_LSB+:dnd_pkg::HEADER_STREAM_W];
   assign stream = STREAM_W'(stream_tag);
   assign stream_ok = int'(stream_tag) < int'(BUILD.streams) && cfg_i.ring[stream].slots != '0;
-  assign bank_free = !(bank_busy_i[0] && bank_busy_i[1]);
-  assign free_bank = bank_busy_i[0];
+  assign bank_free = !(&bank_busy_i);
+
+  // Take the lowest free bank
+  always_comb begin
+    free_bank = '0;
+    for (int bank = dnd_pkg::BANK_COUNT - 1; bank >= 0; bank--) begin
+      if (!bank_busy_i[bank]) free_bank = dnd_pkg::BANK_W'(bank);
+    end
+  end
+
   assign record_drop = first && cfg_i.enable && header_found && stream_ok
                     && !(free_valid_i && bank_free);
   assign admit = first && cfg_i.enable && header_found && stream_ok && free_valid_i && bank_free;
