@@ -43,7 +43,18 @@ endef
 
 CODEC_C := dv/model/dnd_codec.c
 
-$(eval $(call VL_TEST,ingest,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),,+seed=$(SEED)))
+# Ingest: the default build and a one-engine build, each with a second run of the engine choice cases
+define INGEST_ENGINE_CASES
+.PHONY: run-$(1)_engine_cases
+run-$(1)_engine_cases:
+	@echo "[run] $(1), engine choice cases"
+	@mkdir -p $$(COVERAGE_DATA)
+	$$(BUILD_DIR)/test/$(1)/sim $$(VL_RUN_ARGS) +verilator+coverage+file+$$(COVERAGE_DATA)/$(1)_engine_cases.dat \
+	  +seed=$$(SEED) +engine_cases
+endef
+$(eval $(call VL_TEST,ingest,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),,+seed=$(SEED),,run-ingest_engine_cases))
+$(eval $(call VL_TEST,ingest_one_engine,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),-GENGINES=1,+seed=$(SEED),,run-ingest_one_engine_engine_cases))
+$(foreach name,ingest ingest_one_engine,$(eval $(call INGEST_ENGINE_CASES,$(name))))
 
 # Framing rules of the ingest reference against every single fault
 .PHONY: test-framing_sweep

@@ -729,3 +729,41 @@ DPI_EXPORT int ingest_ref_decode_field(int field) {
                                                                   : 0;
   }
 }
+
+/* Engine choice at tlast T, from the decode-complete cycle of each engine's last block (-1 when the
+   engine has none). An engine is free if its block completes by T + 1. The block takes the engine that
+   the last kept block did not take, else the other one, and only while the engine it leaves completes
+   by T + ROWS * COLS + 1. Returns the engine, or -1 for a drop. */
+static int choice_engines = 2;
+static int choice_last = 1;
+
+DPI_EXPORT void ingest_ref_engines(int engines) {
+  choice_engines = engines;
+  choice_last = 1;
+}
+
+static int engine_free(int64_t tlast, int64_t done) { return done < 0 || done <= tlast + 1; }
+
+static int engine_soon(int64_t tlast, int64_t done) {
+  return done < 0 || done <= tlast + (int64_t)ROWS * COLS + 1;
+}
+
+DPI_EXPORT int ingest_ref_choose(int handoff_waiting, int64_t tlast, int64_t done_0, int64_t done_1) {
+  const int64_t done[2] = {done_0, done_1};
+  int preferred;
+  int chosen = -1;
+
+  if (handoff_waiting) return -1;
+  if (choice_engines == 1) {
+    chosen = engine_free(tlast, done[0]) ? 0 : -1;
+  } else {
+    preferred = 1 - choice_last;
+    if (engine_free(tlast, done[preferred]) && engine_soon(tlast, done[1 - preferred])) {
+      chosen = preferred;
+    } else if (engine_free(tlast, done[1 - preferred]) && engine_soon(tlast, done[preferred])) {
+      chosen = 1 - preferred;
+    }
+  }
+  if (chosen >= 0) choice_last = chosen;
+  return chosen;
+}

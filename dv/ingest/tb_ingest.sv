@@ -1,10 +1,20 @@
 // Ingest unit testbench
 
-module tb_ingest;
+module tb_ingest #(
+    parameter int ENGINES = dnd_pkg::BUILD_DEFAULT.engines
+);
 
   import dnd_pkg::*;
 
-  localparam build_t BUILD = BUILD_DEFAULT;
+  localparam build_t BUILD = '{
+      rows: BUILD_DEFAULT.rows,
+      cols: BUILD_DEFAULT.cols,
+      row_parity: BUILD_DEFAULT.row_parity,
+      col_parity: BUILD_DEFAULT.col_parity,
+      chien_lanes: BUILD_DEFAULT.chien_lanes,
+      streams: BUILD_DEFAULT.streams,
+      engines: ENGINES
+  };
   localparam int ROWS = BUILD.rows;
   localparam int COLS = BUILD.cols;
   localparam int WORDS = buffer_words(BUILD);
@@ -13,6 +23,8 @@ module tb_ingest;
   localparam longint WATCHDOG_CYCLES = 2_500_000;
   localparam int CODE_CHUNKS = (BUF_CODE_W + 31) / 32;
   localparam int WEIGHT_3_COLUMNS = 84;
+  localparam int BANKS = ENGINES + 1;
+  localparam longint SOON_SPAN = longint'(ROWS * COLS + 1);
 
   // Block kinds and reference fields, kept in step with ingest_ref.c
   localparam int KIND_CLEAN = 0;
@@ -160,6 +172,13 @@ module tb_ingest;
   );
   import "DPI-C" function int ingest_ref_decode(input int erasure_count);
   import "DPI-C" function int ingest_ref_decode_field(input int field);
+  import "DPI-C" function void ingest_ref_engines(input int engines);
+  import "DPI-C" function int ingest_ref_choose(
+    input int handoff_waiting,
+    input longint tlast,
+    input longint done_0,
+    input longint done_1
+  );
 
   // Clock, reset and time
   logic clk = 1'b0;
@@ -201,34 +220,35 @@ module tb_ingest;
   logic                             fill_drop;
   logic           [   BUF_ID_W-1:0] fill_buffer;
   logic                             bind_valid;
-  logic                             bind_bank;
+  logic           [     BANK_W-1:0] bind_bank;
   logic                             col_rd_valid;
-  logic                             col_rd_bank;
+  logic           [     BANK_W-1:0] col_rd_bank;
   logic           [    INDEX_W-1:0] col_rd_index;
   syndromes_t                       col_rd_data;
   logic                             col_wr_valid;
-  logic                             col_wr_bank;
+  logic           [     BANK_W-1:0] col_wr_bank;
   logic           [    INDEX_W-1:0] col_wr_index;
   syndromes_t                       col_wr_data;
   logic                             row_wr_valid;
-  logic                             row_wr_bank;
+  logic           [     BANK_W-1:0] row_wr_bank;
   logic           [    INDEX_W-1:0] row_wr_index;
   syndromes_t                       row_wr_syndrome;
   row_info_t                        row_wr_info;
   logic                             lost_valid;
-  logic                             lost_bank;
+  logic           [     BANK_W-1:0] lost_bank;
   logic           [    INDEX_W-1:0] lost_index;
   logic                             missing_valid;
-  logic                             missing_bank;
+  logic           [     BANK_W-1:0] missing_bank;
   logic           [      INDEX_W:0] missing_from;
   logic                             first_job_valid;
   logic                             first_job_ready;
   job_t                             first_job;
   logic                             first_result_valid;
   result_t                          first_result;
-  logic                             engine_release;
-  logic                             bank_release_valid;
-  logic                             bank_release;
+  logic           [MAX_ENGINES-1:0] engine_release;
+  logic           [MAX_ENGINES-1:0] engine_release_soon;
+  logic           [MAX_ENGINES-1:0] bank_release_valid;
+  logic           [MAX_ENGINES-1:0][BANK_W-1:0] bank_release;
   logic                             handoff_valid;
   handoff_t                         handoff;
   logic                             arrival_valid;
@@ -246,62 +266,63 @@ module tb_ingest;
   dnd_ingest #(
       .BUILD(BUILD)
   ) u_dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .data_req_i          (data_req),
-      .data_rsp_o          (data_rsp),
-      .header_req_i        (header_req),
-      .header_rsp_o        (header_rsp),
-      .cfg_i               (cfg),
-      .ring_pending_i      (ring_pending),
-      .ring_epoch_i        (ring_epoch),
-      .block_open_o        (block_open),
-      .block_end_o         (block_end),
-      .now_i               (now),
-      .free_valid_i        (free_valid),
-      .free_buffer_i       (free_buffer),
-      .alloc_o             (alloc),
-      .buf_write_valid_o   (buf_write_valid),
-      .buf_write_o         (buf_write),
-      .fill_done_o         (fill_done),
-      .fill_drop_o         (fill_drop),
-      .fill_buffer_o       (fill_buffer),
-      .bind_valid_o        (bind_valid),
-      .bind_bank_o         (bind_bank),
-      .col_rd_valid_o      (col_rd_valid),
-      .col_rd_bank_o       (col_rd_bank),
-      .col_rd_index_o      (col_rd_index),
-      .col_rd_data_i       (col_rd_data),
-      .col_wr_valid_o      (col_wr_valid),
-      .col_wr_bank_o       (col_wr_bank),
-      .col_wr_index_o      (col_wr_index),
-      .col_wr_data_o       (col_wr_data),
-      .row_wr_valid_o      (row_wr_valid),
-      .row_wr_bank_o       (row_wr_bank),
-      .row_wr_index_o      (row_wr_index),
-      .row_wr_syndrome_o   (row_wr_syndrome),
-      .row_wr_info_o       (row_wr_info),
-      .lost_valid_o        (lost_valid),
-      .lost_bank_o         (lost_bank),
-      .lost_index_o        (lost_index),
-      .missing_valid_o     (missing_valid),
-      .missing_bank_o      (missing_bank),
-      .missing_from_o      (missing_from),
-      .first_job_valid_o   (first_job_valid),
-      .first_job_ready_i   (first_job_ready),
-      .first_job_o         (first_job),
-      .first_result_valid_i(first_result_valid),
-      .first_result_i      (first_result),
-      .engine_release_i    (engine_release),
-      .bank_release_valid_i(bank_release_valid),
-      .bank_release_i      (bank_release),
-      .handoff_valid_o     (handoff_valid),
-      .handoff_o           (handoff),
-      .drop_room_i         (drop_room),
-      .arrival_valid_o     (arrival_valid),
-      .arrival_o           (arrival),
-      .ring_capture_o      (ring_capture),
-      .events_o            (events)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .data_req_i           (data_req),
+      .data_rsp_o           (data_rsp),
+      .header_req_i         (header_req),
+      .header_rsp_o         (header_rsp),
+      .cfg_i                (cfg),
+      .ring_pending_i       (ring_pending),
+      .ring_epoch_i         (ring_epoch),
+      .block_open_o         (block_open),
+      .block_end_o          (block_end),
+      .now_i                (now),
+      .free_valid_i         (free_valid),
+      .free_buffer_i        (free_buffer),
+      .alloc_o              (alloc),
+      .buf_write_valid_o    (buf_write_valid),
+      .buf_write_o          (buf_write),
+      .fill_done_o          (fill_done),
+      .fill_drop_o          (fill_drop),
+      .fill_buffer_o        (fill_buffer),
+      .bind_valid_o         (bind_valid),
+      .bind_bank_o          (bind_bank),
+      .col_rd_valid_o       (col_rd_valid),
+      .col_rd_bank_o        (col_rd_bank),
+      .col_rd_index_o       (col_rd_index),
+      .col_rd_data_i        (col_rd_data),
+      .col_wr_valid_o       (col_wr_valid),
+      .col_wr_bank_o        (col_wr_bank),
+      .col_wr_index_o       (col_wr_index),
+      .col_wr_data_o        (col_wr_data),
+      .row_wr_valid_o       (row_wr_valid),
+      .row_wr_bank_o        (row_wr_bank),
+      .row_wr_index_o       (row_wr_index),
+      .row_wr_syndrome_o    (row_wr_syndrome),
+      .row_wr_info_o        (row_wr_info),
+      .lost_valid_o         (lost_valid),
+      .lost_bank_o          (lost_bank),
+      .lost_index_o         (lost_index),
+      .missing_valid_o      (missing_valid),
+      .missing_bank_o       (missing_bank),
+      .missing_from_o       (missing_from),
+      .first_job_valid_o    (first_job_valid),
+      .first_job_ready_i    (first_job_ready),
+      .first_job_o          (first_job),
+      .first_result_valid_i (first_result_valid),
+      .first_result_i       (first_result),
+      .engine_release_i     (engine_release),
+      .engine_release_soon_i(engine_release_soon),
+      .bank_release_valid_i (bank_release_valid),
+      .bank_release_i       (bank_release),
+      .handoff_valid_o      (handoff_valid),
+      .handoff_o            (handoff),
+      .drop_room_i          (drop_room),
+      .arrival_valid_o      (arrival_valid),
+      .arrival_o            (arrival),
+      .ring_capture_o       (ring_capture),
+      .events_o             (events)
   );
 
   // Pass and fail bookkeeping
@@ -479,6 +500,17 @@ module tb_ingest;
     inject_cfg_t         inject;
     int                  inject_flips;
     bit                  inject_written;
+    int                  beats;
+    int                  beats_seen;
+    bit                  recorded;
+    bit                  started;
+    longint              first_cycle;
+    drop_reason_e        expect_reason;
+    int                  expect_bank;
+    int                  expect_engine;
+    longint              span;
+    longint              free_from;
+    int                  tune[MAX_ENGINES];
   } block_t;
 
   block_t blocks          [$];
@@ -554,14 +586,14 @@ module tb_ingest;
     end
   end
 
-  // Syndrome store model: two banks, invalid entries read as zero
-  syndromes_t col_syndrome[2] [ROWS];
-  bit         col_valid   [2] [ROWS];
-  syndromes_t row_syndrome[2] [ROWS];
-  row_info_t  row_info    [2] [ROWS];
-  bit         row_valid   [2] [ROWS];
-  bit         row_lost    [2] [ROWS];
-  bit         bank_bound  [2];
+  // Syndrome store model: three banks, invalid entries read as zero
+  syndromes_t col_syndrome[BANK_COUNT] [ROWS];
+  bit         col_valid   [BANK_COUNT] [ROWS];
+  syndromes_t row_syndrome[BANK_COUNT] [ROWS];
+  row_info_t  row_info    [BANK_COUNT] [ROWS];
+  bit         row_valid   [BANK_COUNT] [ROWS];
+  bit         row_lost    [BANK_COUNT] [ROWS];
+  bit         bank_bound  [BANK_COUNT];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -591,7 +623,7 @@ module tb_ingest;
         end
       end
       if (bind_valid) begin
-        if (bank_bound[bind_bank]) check(1'b0, "bind of a bank in use");
+        if (bank_bound[bind_bank] || int'(bind_bank) >= BANKS) check(1'b0, "bind of a bank in use");
         bank_bound[bind_bank] = 1'b1;
         for (int index = 0; index < ROWS; index++) begin
           col_valid[bind_bank][index] = 1'b0;
@@ -602,22 +634,186 @@ module tb_ingest;
     end
   end
 
-  // Scheduler model: a kept block decodes for a while, then frees its bank
-  bit     decoding = 1'b0;
-  int     decoding_bank = 0;
-  longint decode_end = 0;
+  // Scheduler model: each engine decodes its block for the block's span, then frees its bank. Its
+  // state changes only at clock edges, so the unit samples it as it would sample the schedulers.
+  bit     engine_busy_q [MAX_ENGINES] = '{default: 1'b0};
+  longint engine_done_q [MAX_ENGINES] = '{default: 0};
+  int     engine_bank_q [MAX_ENGINES] = '{default: 0};
+  int     engine_block_q[MAX_ENGINES] = '{default: 0};
+  longint bank_span_q   [ BANK_COUNT] = '{default: 0};
 
-  assign engine_release = !decoding;
-
-  always @(posedge clk) begin
-    bank_release_valid <= 1'b0;
-    if (rst_n && decoding && cycle >= decode_end) begin
-      decoding = 1'b0;
-      bank_release_valid <= 1'b1;
-      bank_release <= decoding_bank[0];
-      bank_bound[decoding_bank] = 1'b0;
+  for (genvar engine = 0; engine < MAX_ENGINES; engine++) begin : g_engine_model
+    logic start;
+    assign start = handoff_valid && !handoff.dropped && int'(handoff.engine) == engine;
+    if (engine < ENGINES) begin : g_built
+      assign engine_release[engine] = !start
+          && (!engine_busy_q[engine] || engine_done_q[engine] <= cycle + 1);
+      assign engine_release_soon[engine] = start ? bank_span_q[handoff.bank] <= SOON_SPAN
+          : !engine_busy_q[engine] || engine_done_q[engine] <= cycle + SOON_SPAN;
+      assign bank_release_valid[engine] = engine_busy_q[engine] && engine_done_q[engine] == cycle;
+      assign bank_release[engine] = BANK_W'(engine_bank_q[engine]);
+    end else begin : g_tied
+      assign engine_release[engine] = 1'b1;
+      assign engine_release_soon[engine] = 1'b1;
+      assign bank_release_valid[engine] = 1'b0;
+      assign bank_release[engine] = '0;
     end
   end
+
+  // Span of the next block sent, and the decode-complete cycles relative to its tlast that the engines
+  // are moved to one cycle before it (-1 leaves an engine alone)
+  longint next_span = 0;
+  int     next_tune [MAX_ENGINES] = '{default: -1};
+
+  // Whether a bank is held in cycle at, by blocks admitted before it and not yet free
+  function automatic bit bank_in_use(input int bank, input longint at);
+    foreach (blocks[index]) begin
+      if (blocks[index].started && blocks[index].expect_reason == DROP_NONE && blocks[index].recorded
+          && blocks[index].expect_bank == bank && blocks[index].first_cycle < at
+          && (blocks[index].free_from < 0 || at < blocks[index].free_from)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Follow the blocks cycle by cycle: hand-offs, first beats, tlasts and completions
+  bit in_block_tb = 1'b0;
+  int current = -1;
+
+  always @(posedge clk) begin
+    bit     busy_next [MAX_ENGINES];
+    longint done_next [MAX_ENGINES];
+    int     bank_next [MAX_ENGINES];
+    int     block_next[MAX_ENGINES];
+    busy_next  = engine_busy_q;
+    done_next  = engine_done_q;
+    bank_next  = engine_bank_q;
+    block_next = engine_block_q;
+    if (!rst_n) begin
+      in_block_tb = 1'b0;
+      current = -1;
+      busy_next = '{default: 1'b0};
+      ingest_ref_engines(ENGINES);
+    end else begin
+      automatic bit beat_now = data_req.tvalid;
+
+      // A kept block handed off in this cycle starts its engine
+      if (handoff_valid) begin
+        automatic int index = -1;
+        foreach (blocks[candidate]) begin
+          if (index < 0 && !blocks[candidate].done && blocks[candidate].ended
+              && blocks[candidate].bank == int'(handoff.bank)) begin
+            index = candidate;
+          end
+        end
+        if (index < 0) begin
+          check(1'b0, "hand-off without a block");
+        end else begin
+          check_handoff(index);
+          if (!handoff.dropped && int'(handoff.engine) < ENGINES) begin
+            busy_next[handoff.engine]  = 1'b1;
+            done_next[handoff.engine]  = cycle + blocks[index].span;
+            bank_next[handoff.engine]  = int'(handoff.bank);
+            block_next[handoff.engine] = index;
+          end
+        end
+      end
+
+      // A first beat opens the next block, which takes the lowest free bank
+      if (beat_now && !in_block_tb) begin
+        current = -1;
+        foreach (blocks[index]) if (current < 0 && !blocks[index].started) current = index;
+        if (current < 0) begin
+          check(1'b0, "first beat without a block");
+        end else begin
+          blocks[current].started = 1'b1;
+          blocks[current].first_cycle = cycle;
+          blocks[current].beats_seen = 0;
+          blocks[current].expect_reason = DROP_NONE;
+          blocks[current].expect_bank = -1;
+          if (blocks[current].first_outcome == FIRST_NO_BUFFER) begin
+            blocks[current].expect_reason = DROP_NO_BUFFER;
+          end else begin
+            for (int bank = BANKS - 1; bank >= 0; bank--) begin
+              if (!bank_in_use(bank, cycle)) blocks[current].expect_bank = bank;
+            end
+            if (blocks[current].expect_bank < 0) blocks[current].expect_reason = DROP_NO_BANK;
+          end
+        end
+      end
+
+      // Move the engines one cycle before the tlast of a block that asks for it
+      if (beat_now && current >= 0) begin
+        blocks[current].beats_seen++;
+        if (blocks[current].beats_seen == blocks[current].beats - 1) begin
+          for (int engine = 0; engine < ENGINES; engine++) begin
+            if (blocks[current].tune[engine] >= 0) begin
+              if (!busy_next[engine]) check(1'b0, $sformatf("engine %0d idle when moved", engine));
+              done_next[engine] = cycle + 1 + longint'(blocks[current].tune[engine]);
+            end
+          end
+        end
+      end
+
+      // The block's engine is chosen at its tlast from what the engines showed in this cycle
+      if (beat_now && data_req.tlast && current >= 0) begin
+        automatic block_t block = blocks[current];
+        blocks[current].ended = 1'b1;
+        blocks[current].tlast_cycle = cycle;
+        blocks[current].expect_keep = 1'b0;
+        blocks[current].expect_engine = -1;
+        if (block.beats_seen != block.beats) check(1'b0, "tlast at an unexpected beat");
+        if (block.recorded && block.expect_reason == DROP_NONE) begin
+          automatic longint done[MAX_ENGINES];
+          automatic int waiting = 0;
+          foreach (blocks[other]) begin
+            if (other != current && blocks[other].ended && blocks[other].expect_keep
+                && cycle > blocks[other].tlast_cycle
+                && cycle < blocks[other].tlast_cycle + longint'(HANDOFF_DELAY)) begin
+              waiting = 1;
+            end
+          end
+          for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+            if (handoff_valid && !handoff.dropped && int'(handoff.engine) == engine) begin
+              done[engine] = done_next[engine];
+            end else if (engine_busy_q[engine]) begin
+              done[engine] = engine_done_q[engine];
+            end else begin
+              done[engine] = -1;
+            end
+          end
+          blocks[current].expect_engine = ingest_ref_choose(waiting, cycle, done[0], done[1]);
+          blocks[current].expect_keep = blocks[current].expect_engine >= 0;
+          if (!blocks[current].expect_keep) begin
+            blocks[current].free_from = cycle + longint'(HANDOFF_DELAY);
+          end
+          bank_span_q[block.expect_bank] <= block.span;
+        end
+      end
+      if (beat_now) in_block_tb = !data_req.tlast;
+
+      // Engines that complete in this cycle free their banks from the next
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (engine_busy_q[engine] && engine_done_q[engine] == cycle) begin
+          busy_next[engine] = 1'b0;
+          blocks[engine_block_q[engine]].free_from = cycle + 1;
+          bank_bound[engine_bank_q[engine]] = 1'b0;
+        end
+      end
+    end
+    engine_busy_q  <= busy_next;
+    engine_done_q  <= done_next;
+    engine_bank_q  <= bank_next;
+    engine_block_q <= block_next;
+  end
+
+  // Wait until every block is handed off and both engines are done
+  task automatic wait_engines_idle();
+    drain();
+    while (engine_busy_q[0] || engine_busy_q[1]) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
 
   // Engine model: decode in the C codec, answer in order after a fixed latency
   typedef struct {
@@ -708,26 +904,17 @@ module tb_ingest;
     end
   endtask
 
-  // Arrival records
+  // Arrival records, against the admission worked out at the first beat
   always @(posedge clk) begin
     bit found;
-    bit in_use[2];
     drop_reason_e reason;
     string wanted;
     if (rst_n && arrival_valid) begin
       found = 1'b0;
-      in_use[0] = decoding && decoding_bank == 0;
-      in_use[1] = decoding && decoding_bank == 1;
-      foreach (blocks[index]) begin
-        if (blocks[index].arrived && blocks[index].bank >= 0 && !blocks[index].done) begin
-          in_use[blocks[index].bank] = 1'b1;
-        end
-      end
-      reason = in_use[0] && in_use[1] ? DROP_NO_BANK : DROP_NONE;
       foreach (blocks[index]) begin
         if (!blocks[index].arrived && !found) begin
           found = 1'b1;
-          if (blocks[index].first_outcome == FIRST_NO_BUFFER) reason = DROP_NO_BUFFER;
+          reason = blocks[index].expect_reason;
           blocks[index].arrived = 1'b1;
           blocks[index].buffer = int'(arrival.buffer);
           blocks[index].bank = reason == DROP_NONE ? int'(arrival.bank) : -1;
@@ -739,14 +926,17 @@ module tb_ingest;
                 && arrival.ring_change == blocks[index].ring_change
                 && arrival.ring_epoch == blocks[index].ring_epoch
                 && arrival.inject == blocks[index].inject
+                && (reason != DROP_NONE || int'(arrival.bank) == blocks[index].expect_bank)
                 && capture_last == (blocks[index].ring_change
                     && (reason == DROP_NONE || drop_room_last) ?
                     MAX_STREAMS'(1) << blocks[index].header[63:56] : '0),
               $sformatf(
-              "arrival of block %0d, drop reason %0d expected %0d",
+              "arrival of block %0d, drop reason %0d expected %0d, bank %0d expected %0d",
               blocks[index].number,
               arrival.drop_reason,
-              reason
+              reason,
+              arrival.bank,
+              blocks[index].expect_bank
               ));
           if (reason != DROP_NONE) begin
             wanted = reason == DROP_NO_BUFFER ? "buffer" : "bank";
@@ -793,25 +983,6 @@ module tb_ingest;
     end
   end
 
-  // Hand-off checks
-  always @(posedge clk) begin
-    int index;
-    if (rst_n && handoff_valid) begin
-      index = -1;
-      foreach (blocks[candidate]) begin
-        if (index < 0 && !blocks[candidate].done && blocks[candidate].ended
-            && blocks[candidate].bank == int'(handoff.bank)) begin
-          index = candidate;
-        end
-      end
-      if (index < 0) begin
-        check(1'b0, "hand-off without a block");
-      end else begin
-        check_handoff(index);
-      end
-    end
-  end
-
   task automatic check_handoff(input int index);
     block_t block = blocks[index];
     int slot = block.slot;
@@ -830,15 +1001,14 @@ module tb_ingest;
 
     // Free the pool buffer and the bank
     pool_state[buffer]   = POOL_HELD;
-    pool_free_at[buffer] = cycle + (block.expect_keep ? longint'(decode_cycles) + 100 : 300);
+    pool_free_at[buffer] = cycle + (block.expect_keep ? block.span + 100 : 300);
     if (handoff.dropped) begin
       bank_bound[handoff.bank] = 1'b0;
       $display("[ingest] %s dropped at its tlast as expected", name);
       return;
     end
-    decoding = 1'b1;
-    decoding_bank = int'(handoff.bank);
-    decode_end = cycle + longint'(decode_cycles);
+    check(int'(handoff.engine) == block.expect_engine, $sformatf(
+          "%s hand-off to engine %0d, expected %0d", name, handoff.engine, block.expect_engine));
 
     // Hand-off fields
     errors = 0;
@@ -1019,7 +1189,20 @@ module tb_ingest;
     block.done = !leaves_record;
     block.first_outcome = first_outcome;
     block.expect_keep = 1'b0;
+    block.expect_engine = -1;
+    block.expect_reason = DROP_NONE;
+    block.expect_bank = -1;
     block.tlast_cycle = 0;
+    block.beats = beats;
+    block.beats_seen = 0;
+    block.recorded = leaves_record;
+    block.started = 1'b0;
+    block.first_cycle = 0;
+    block.free_from = -1;
+    block.span = next_span > 0 ? next_span : longint'(decode_cycles);
+    block.tune = next_tune;
+    next_span = 0;
+    next_tune = '{default: -1};
     block.ring_change = 1'($urandom()) || change_forced;
     block.ring_epoch = 1'($urandom());
     block_count++;
@@ -1106,19 +1289,6 @@ module tb_ingest;
       header_req.tdata <= block.header;
       @(posedge clk);
       buffers_withheld = 1'b0;
-      if (value[10]) begin
-        int last = blocks.size() - 1;
-        int other_waiting = 0;
-        blocks[last].tlast_cycle = cycle;
-        blocks[last].ended = 1'b1;
-        foreach (blocks[other]) begin
-          if (other != last && blocks[other].ended && !blocks[other].done
-              && blocks[other].expect_keep && blocks[other].bank >= 0) begin
-            other_waiting = 1;
-          end
-        end
-        blocks[last].expect_keep = engine_release && other_waiting == 0;
-      end
     end
     data_req.tvalid   <= 1'b0;
     header_req.tvalid <= 1'b0;
@@ -1173,6 +1343,129 @@ module tb_ingest;
     end
   endtask
 
+  // Outcome of a block at its tlast: -1 dropped, else its engine
+  function automatic int outcome_of(input int number);
+    foreach (blocks[index]) begin
+      if (blocks[index].number == number) return blocks[index].expect_keep ? blocks[index].expect_engine : -1;
+    end
+    return -2;
+  endfunction
+
+  function automatic drop_reason_e reason_of(input int number);
+    foreach (blocks[index]) if (blocks[index].number == number) return blocks[index].expect_reason;
+    return DROP_NONE;
+  endfunction
+
+  // Decode spans of the engine choice cases, as a scheduler has them
+  localparam int CASE_PASSES[3] = '{12, 8, 6};
+
+  function automatic longint span_of(input int passes);
+    return longint'(decode_latency(BUILD, passes)) - longint'(HANDOFF_DELAY);
+  endfunction
+
+  // Full block A, short block B straight behind it, then full blocks C and D. When A's engine completes
+  // later than a full block could follow B, B must not take the other engine from C. At twelve and
+  // eight passes B is dropped and C and D are kept. At six passes B is kept.
+  task automatic full_block_after_short(input int passes);
+    int first = block_count;
+    if (passes > int'(max_passes(BUILD))) return;
+    $display("[ingest] engine choice: full block, short block, two full blocks at %0d passes", passes);
+    for (int index = 0; index < 4; index++) begin
+      next_span = span_of(passes);
+      send_block(index == 1 ? KIND_SHORT : KIND_CLEAN, 64, 1, 0, 0, 0);
+    end
+    drain();
+    $display("[ingest]   outcomes %0d %0d %0d %0d", outcome_of(first), outcome_of(first + 1),
+             outcome_of(first + 2), outcome_of(first + 3));
+    if (ENGINES > 1) begin
+      for (int index = 0; index < 4; index++) begin
+        check(reason_of(first + index) == DROP_NONE, $sformatf(
+              "%0d passes: block %0d found no bank or buffer", passes, first + index));
+      end
+      check(outcome_of(first) >= 0 && (outcome_of(first + 1) < 0) == (passes > 6)
+              && outcome_of(first + 2) >= 0 && outcome_of(first + 3) >= 0, $sformatf(
+            "%0d passes: the reference keeps the short block %0d and the full blocks %0d and %0d",
+            passes, outcome_of(first + 1) >= 0, outcome_of(first + 2) >= 0, outcome_of(first + 3) >= 0));
+    end
+    wait_engines_idle();
+  endtask
+
+  // Two full blocks at twelve passes hold both engines and two banks. A short block behind them takes
+  // the third bank and is dropped because both engines are busy, and a one-beat block straight after it
+  // finds all three banks held.
+  task automatic three_banks_held();
+    int first = block_count;
+    $display("[ingest] engine choice: both engines busy, then all banks held");
+    for (int index = 0; index < 2; index++) begin
+      next_span = span_of(max_passes(BUILD));
+      send_block(KIND_CLEAN, 64, 1, 0, 0, 0);
+    end
+    send_block(KIND_SHORT, 64, 1, 0, 0, 0);
+    send_block(KIND_TINY, 1, 1, 0, 1, 0);
+    drain();
+    $display("[ingest]   outcomes %0d %0d %0d, last block's drop reason %0d", outcome_of(first),
+             outcome_of(first + 1), outcome_of(first + 2), reason_of(first + 3));
+    if (ENGINES > 1) begin
+      check(outcome_of(first) >= 0 && outcome_of(first + 1) >= 0 && outcome_of(first + 2) == -1
+              && reason_of(first + 2) == DROP_NONE && reason_of(first + 3) == DROP_NO_BANK,
+            {"the reference keeps two full blocks, drops the short one for a busy engine and the ",
+             "next for want of a bank"});
+    end
+    wait_engines_idle();
+  endtask
+
+  // Blocks Y1 and Y2 take one engine each, then block X prefers Y1's engine. One cycle before X's
+  // tlast the engines are moved to complete late_first and late_second cycles after it (-1 leaves an
+  // engine as it is). A completion at T or T + 1 frees an engine, one at T + 2 does not.
+  task automatic completion_at_tlast(input longint span_first, input longint span_second,
+                                     input int late_first, input int late_second);
+    int first = block_count;
+    int expected;
+    $display("[ingest] engine choice: decode spans %0d and %0d, engines complete at T + %0d and T + %0d",
+             span_first, span_second, late_first, late_second);
+    next_span = span_first;
+    send_block(KIND_SHORT, 64, 1, 0, 0, 0);
+    next_span = span_second;
+    send_block(KIND_SHORT, 64, 1, 0, 0, 0);
+    @(posedge clk);
+    if (outcome_of(first) >= 0 && outcome_of(first + 1) >= 0) begin
+      next_tune[outcome_of(first)] = late_first;
+      next_tune[outcome_of(first + 1)] = late_second;
+    end
+    send_block(KIND_SHORT, 64, 1, 0, 0, 0);
+    drain();
+
+    // The preferred engine if it is free at T + 1, else the other one if it is
+    if (late_first < 0 || late_first <= 1) expected = outcome_of(first);
+    else if (late_second < 0 || late_second <= 1) expected = outcome_of(first + 1);
+    else expected = -1;
+    $display("[ingest]   blocks on engines %0d and %0d, the third on %0d", outcome_of(first),
+             outcome_of(first + 1), outcome_of(first + 2));
+    check(outcome_of(first) >= 0 && outcome_of(first + 1) >= 0 && outcome_of(first) != outcome_of(first + 1)
+            && outcome_of(first + 2) == expected, $sformatf(
+          "the reference puts the third block on %0d, the rule gives %0d", outcome_of(first + 2),
+          expected));
+    wait_engines_idle();
+  endtask
+
+  // Check the run's totals and end it
+  task automatic finish_run(input int flips_expected);
+    repeat (50) @(posedge clk);
+    check(over_length_events == over_length_expected, $sformatf(
+          "%0d blocks counted as over-length in the run, the reference gives %0d",
+          over_length_events,
+          over_length_expected
+          ));
+    check(named_flips_sent == flips_expected && named_flips_checked == named_flips_sent, $sformatf(
+          "%0d named test flips checked of %0d sent, expected %0d", named_flips_checked,
+          named_flips_sent, flips_expected));
+    $display("[ingest] run ends at cycle %0d of the %0d the watchdog allows", cycle,
+             WATCHDOG_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "ingest test failed");
+    $finish;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("engine_latency=%d", engine_latency));
@@ -1187,7 +1480,6 @@ module tb_ingest;
     cfg.passes = PASS_W'(4);
     for (int stream = 0; stream < MAX_STREAMS; stream++) cfg.ring[stream].slots = 16'd8;
     first_result = '0;
-    bank_release = 1'b0;
     for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
       pool_state[buffer] = POOL_FREE;
       for (int word = 0; word < WORDS; word++) begin
@@ -1195,13 +1487,26 @@ module tb_ingest;
         written[buffer][word] = 1'b0;
       end
     end
-    bank_bound[0] = 1'b0;
-    bank_bound[1] = 1'b0;
+    for (int bank = 0; bank < BANK_COUNT; bank++) bank_bound[bank] = 1'b0;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     check_code_columns();
+
+    // Engine choice in a run of its own: the second engine's plan cases, three banks held with both
+    // engines busy, and engines that complete at or just after a tlast
+    if ($test$plusargs("engine_cases")) begin
+      $display("[ingest] engine choice cases with %0d engines", ENGINES);
+      for (int index = 0; index < 3; index++) full_block_after_short(CASE_PASSES[index]);
+      three_banks_held();
+      if (ENGINES > 1) begin
+        for (int late = 0; late <= 2; late++) completion_at_tlast(3000, 3000, 100, late);
+        for (int late = 0; late <= 1; late++) completion_at_tlast(100, 3000, -1, late);
+        for (int late = 1; late <= 2; late++) completion_at_tlast(3000, 100, late, -1);
+      end
+      finish_run(0);
+    end
 
     // Clean and corrupted blocks, then every framing fault
     // The first blocks carry named test flips: one and two data bits, one and two check bits, a data
@@ -1303,10 +1608,10 @@ module tb_ingest;
     send_block(KIND_ERRORS, 1, 1, 0, 1, 0);
     drain();
 
-    // A short block behind a kept one is dropped by the engine rule
+    // Short blocks behind a kept one take the other engine, and the next is dropped by the engine rule
     repeat (decode_cycles + 200) @(posedge clk);
     send_block(KIND_SHORT, 64, 1, 0, 0, 0);
-    send_block(KIND_SHORT, 1, 1, 0, 1, 0);
+    repeat (ENGINES) send_block(KIND_SHORT, 1, 1, 0, 1, 0);
 
     // The tiny block is dropped for want of a bank while the output queue has no room, so it carries
     // its stream's pending ring change but captures nothing
@@ -1329,11 +1634,11 @@ module tb_ingest;
     send_refused_block(KIND_FULL_TLAST_MARK, FIRST_NO_BUFFER, 64);
     drain();
 
-    // A short block dropped at its tlast holds the second bank, so the over-length block straight
+    // A short block dropped at its tlast holds the last bank, so the over-length block straight
     // behind finds none
     repeat (decode_cycles + 200) @(posedge clk);
     send_block(KIND_SHORT, 64, 1, 0, 0, 0);
-    send_block(KIND_SHORT, 1, 1, 0, 1, 0);
+    repeat (ENGINES) send_block(KIND_SHORT, 1, 1, 0, 1, 0);
     send_refused_block(KIND_OVER_LENGTH, FIRST_NO_BANK, 1);
     drain();
 
@@ -1346,20 +1651,7 @@ module tb_ingest;
     send_block(KIND_CLEAN, 0, 1, 0, 1, 0);
     drain();
 
-    repeat (50) @(posedge clk);
-    check(over_length_events == over_length_expected, $sformatf(
-          "%0d blocks counted as over-length in the run, the reference gives %0d",
-          over_length_events,
-          over_length_expected
-          ));
-    check(named_flips_sent == 10 && named_flips_checked == named_flips_sent, $sformatf(
-          "%0d named test flips checked of %0d sent, expected 10", named_flips_checked,
-          named_flips_sent));
-    $display("[ingest] run ends at cycle %0d of the %0d the watchdog allows", cycle,
-             WATCHDOG_CYCLES);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "ingest test failed");
-    $finish;
+    finish_run(10);
   end
 
 endmodule
