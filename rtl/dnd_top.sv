@@ -67,8 +67,8 @@ module dnd_top #(
   logic                                             fill_done;
   logic                                             fill_drop;
   logic           [   BUF_ID_W-1:0]                 fill_buffer;
-  logic                                             decode_done;
-  logic           [   BUF_ID_W-1:0]                 decode_buffer;
+  logic           [MAX_ENGINES-1:0]                 decode_done;
+  logic           [MAX_ENGINES-1:0][  BUF_ID_W-1:0] decode_buffer;
   logic                                             drain_done;
   logic           [   BUF_ID_W-1:0]                 drain_buffer;
   buf_state_e     [  BUF_COUNT-1:0]                 buffer_state;
@@ -76,87 +76,83 @@ module dnd_top #(
   // Buffer accesses
   logic                                             ingest_write_valid;
   buf_write_t                                       ingest_write;
-  logic                                             corr_buf_valid;
-  buf_access_t                                      corr_buf;
-  logic           [ BUF_CODE_W-1:0]                 corr_buf_rdata;
+  logic           [MAX_ENGINES-1:0]                 corr_buf_valid;
+  buf_access_t    [MAX_ENGINES-1:0]                 corr_buf;
   logic                                             dma_buf_valid;
   buf_access_t                                      dma_buf;
   logic           [ BUF_CODE_W-1:0]                 dma_buf_rdata;
 
   // Store, filling side
   logic                                             bind_valid;
-  logic                                             bind_bank;
+  logic           [     BANK_W-1:0]                 bind_bank;
   logic                                             fill_col_rd_valid;
-  logic                                             fill_col_rd_bank;
+  logic           [     BANK_W-1:0]                 fill_col_rd_bank;
   logic           [    INDEX_W-1:0]                 fill_col_rd_index;
   syndromes_t                                       fill_col_rd_data;
   logic                                             fill_col_wr_valid;
-  logic                                             fill_col_wr_bank;
+  logic           [     BANK_W-1:0]                 fill_col_wr_bank;
   logic           [    INDEX_W-1:0]                 fill_col_wr_index;
   syndromes_t                                       fill_col_wr_data;
   logic                                             fill_row_wr_valid;
-  logic                                             fill_row_wr_bank;
+  logic           [     BANK_W-1:0]                 fill_row_wr_bank;
   logic           [    INDEX_W-1:0]                 fill_row_wr_index;
   syndromes_t                                       fill_row_wr_syndrome;
   row_info_t                                        fill_row_wr_info;
   logic                                             fill_lost_valid;
-  logic                                             fill_lost_bank;
+  logic           [     BANK_W-1:0]                 fill_lost_bank;
   logic           [    INDEX_W-1:0]                 fill_lost_index;
   logic                                             fill_missing_valid;
-  logic                                             fill_missing_bank;
+  logic           [     BANK_W-1:0]                 fill_missing_bank;
   logic           [      INDEX_W:0]                 fill_missing_from;
 
-  // Store, decoding side
-  logic                                             decode_bank;
-  logic                                             sched_col_rd_valid;
-  logic           [    INDEX_W-1:0]                 sched_col_rd_index;
-  syndromes_t                                       sched_col_rd_data;
-  logic                                             sched_row_rd_valid;
-  logic           [    INDEX_W-1:0]                 sched_row_rd_index;
-  syndromes_t                                       sched_row_rd_syndrome;
-  row_info_t                                        sched_row_rd_info;
-  logic                                             corr_col_rd_valid;
-  logic           [    INDEX_W-1:0]                 corr_col_rd_index;
-  syndromes_t                                       corr_col_rd_data;
-  logic                                             corr_col_wr_valid;
-  logic           [    INDEX_W-1:0]                 corr_col_wr_index;
-  syndromes_t                                       corr_col_wr_data;
-  logic                                             corr_row_rd_valid;
-  logic           [    INDEX_W-1:0]                 corr_row_rd_index;
-  syndromes_t                                       corr_row_rd_syndrome;
-  logic                                             corr_row_wr_valid;
-  logic           [    INDEX_W-1:0]                 corr_row_wr_index;
-  syndromes_t                                       corr_row_wr_syndrome;
-  logic                                             lost_clear;
-  bitmap_t                                          row_nonzero;
-  bitmap_t                                          col_nonzero;
-  bitmap_t                                          row_lost;
+  // Store, decoding side, one port set per engine
+  logic           [MAX_ENGINES-1:0]                 decode_valid;
+  logic           [MAX_ENGINES-1:0][    BANK_W-1:0] decode_bank;
+  logic           [MAX_ENGINES-1:0]                 sched_col_rd_valid;
+  logic           [MAX_ENGINES-1:0][   INDEX_W-1:0] sched_col_rd_index;
+  logic           [MAX_ENGINES-1:0]                 sched_row_rd_valid;
+  logic           [MAX_ENGINES-1:0][   INDEX_W-1:0] sched_row_rd_index;
+  logic           [MAX_ENGINES-1:0]                 corr_col_rd_valid;
+  logic           [MAX_ENGINES-1:0][   INDEX_W-1:0] corr_col_rd_index;
+  logic           [MAX_ENGINES-1:0]                 corr_col_wr_valid;
+  logic           [MAX_ENGINES-1:0][   INDEX_W-1:0] corr_col_wr_index;
+  syndromes_t     [MAX_ENGINES-1:0]                 corr_col_wr_data;
+  logic           [MAX_ENGINES-1:0]                 corr_row_rd_valid;
+  logic           [MAX_ENGINES-1:0][   INDEX_W-1:0] corr_row_rd_index;
+  logic           [MAX_ENGINES-1:0]                 corr_row_wr_valid;
+  logic           [MAX_ENGINES-1:0][   INDEX_W-1:0] corr_row_wr_index;
+  syndromes_t     [MAX_ENGINES-1:0]                 corr_row_wr_syndrome;
+  logic           [MAX_ENGINES-1:0]                 lost_clear;
 
-  // Engine
+  // Read data and flags of each engine's buffer and bank, of which a one-engine build reads entry 0
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [MAX_ENGINES-1:0][BUF_CODE_W-1:0] corr_buf_rdata;
+  syndromes_t     [MAX_ENGINES-1:0]                 sched_col_rd_data;
+  syndromes_t     [MAX_ENGINES-1:0]                 sched_row_rd_syndrome;
+  row_info_t      [MAX_ENGINES-1:0]                 sched_row_rd_info;
+  syndromes_t     [MAX_ENGINES-1:0]                 corr_col_rd_data;
+  syndromes_t     [MAX_ENGINES-1:0]                 corr_row_rd_syndrome;
+  bitmap_t        [MAX_ENGINES-1:0]                 row_nonzero;
+  bitmap_t        [MAX_ENGINES-1:0]                 col_nonzero;
+  bitmap_t        [MAX_ENGINES-1:0]                 row_lost;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Pass-1 rows, which only engine 0 takes
   logic                                             first_job_valid;
   logic                                             first_job_ready;
   job_t                                             first_job;
   logic                                             first_result_valid;
   result_t                                          first_result;
-  logic                                             job_valid;
-  logic                                             job_ready;
-  job_t                                             job;
-  logic                                             result_valid;
-  logic                                             result_ready;
-  result_t                                          result;
 
-  // Scheduler and corrector
-  logic                                             engine_release;
-  logic                                             bank_release_valid;
-  logic                                             bank_release;
+  // Schedulers
+  logic           [MAX_ENGINES-1:0]                 engine_release;
+  logic           [MAX_ENGINES-1:0]                 engine_release_soon;
+  logic           [MAX_ENGINES-1:0]                 bank_release_valid;
+  logic           [MAX_ENGINES-1:0][    BANK_W-1:0] bank_release;
   logic                                             handoff_valid;
   handoff_t                                         handoff;
-  logic                                             raw_mode;
-  logic                                             done_valid;
-  cw_done_t                                         done;
-  logic                                             corrector_idle;
-  logic                                             completion_valid;
-  completion_t                                      completion;
+  logic           [MAX_ENGINES-1:0]                 completion_valid;
+  completion_t    [MAX_ENGINES-1:0]                 completion;
 
   // Output DMA
   logic                                             arrival_valid;
@@ -196,62 +192,63 @@ module dnd_top #(
       .header_req_t(header_req_t),
       .stream_rsp_t(stream_rsp_t)
   ) u_ingest (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .data_req_i          (data_req_i),
-      .data_rsp_o          (data_rsp_o),
-      .header_req_i        (header_req_i),
-      .header_rsp_o        (header_rsp_o),
-      .cfg_i               (cfg),
-      .ring_pending_i      (ring_pending),
-      .ring_epoch_i        (ring_epoch),
-      .block_open_o        (block_open),
-      .block_end_o         (block_end),
-      .now_i               (now),
-      .free_valid_i        (free_valid),
-      .free_buffer_i       (free_buffer),
-      .alloc_o             (alloc),
-      .buf_write_valid_o   (ingest_write_valid),
-      .buf_write_o         (ingest_write),
-      .fill_done_o         (fill_done),
-      .fill_drop_o         (fill_drop),
-      .fill_buffer_o       (fill_buffer),
-      .bind_valid_o        (bind_valid),
-      .bind_bank_o         (bind_bank),
-      .col_rd_valid_o      (fill_col_rd_valid),
-      .col_rd_bank_o       (fill_col_rd_bank),
-      .col_rd_index_o      (fill_col_rd_index),
-      .col_rd_data_i       (fill_col_rd_data),
-      .col_wr_valid_o      (fill_col_wr_valid),
-      .col_wr_bank_o       (fill_col_wr_bank),
-      .col_wr_index_o      (fill_col_wr_index),
-      .col_wr_data_o       (fill_col_wr_data),
-      .row_wr_valid_o      (fill_row_wr_valid),
-      .row_wr_bank_o       (fill_row_wr_bank),
-      .row_wr_index_o      (fill_row_wr_index),
-      .row_wr_syndrome_o   (fill_row_wr_syndrome),
-      .row_wr_info_o       (fill_row_wr_info),
-      .lost_valid_o        (fill_lost_valid),
-      .lost_bank_o         (fill_lost_bank),
-      .lost_index_o        (fill_lost_index),
-      .missing_valid_o     (fill_missing_valid),
-      .missing_bank_o      (fill_missing_bank),
-      .missing_from_o      (fill_missing_from),
-      .first_job_valid_o   (first_job_valid),
-      .first_job_ready_i   (first_job_ready),
-      .first_job_o         (first_job),
-      .first_result_valid_i(first_result_valid),
-      .first_result_i      (first_result),
-      .engine_release_i    (engine_release),
-      .bank_release_valid_i(bank_release_valid),
-      .bank_release_i      (bank_release),
-      .handoff_valid_o     (handoff_valid),
-      .handoff_o           (handoff),
-      .drop_room_i         (drop_room),
-      .arrival_valid_o     (arrival_valid),
-      .arrival_o           (arrival),
-      .ring_capture_o      (ring_capture),
-      .events_o            (ingest_events)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .data_req_i           (data_req_i),
+      .data_rsp_o           (data_rsp_o),
+      .header_req_i         (header_req_i),
+      .header_rsp_o         (header_rsp_o),
+      .cfg_i                (cfg),
+      .ring_pending_i       (ring_pending),
+      .ring_epoch_i         (ring_epoch),
+      .block_open_o         (block_open),
+      .block_end_o          (block_end),
+      .now_i                (now),
+      .free_valid_i         (free_valid),
+      .free_buffer_i        (free_buffer),
+      .alloc_o              (alloc),
+      .buf_write_valid_o    (ingest_write_valid),
+      .buf_write_o          (ingest_write),
+      .fill_done_o          (fill_done),
+      .fill_drop_o          (fill_drop),
+      .fill_buffer_o        (fill_buffer),
+      .bind_valid_o         (bind_valid),
+      .bind_bank_o          (bind_bank),
+      .col_rd_valid_o       (fill_col_rd_valid),
+      .col_rd_bank_o        (fill_col_rd_bank),
+      .col_rd_index_o       (fill_col_rd_index),
+      .col_rd_data_i        (fill_col_rd_data),
+      .col_wr_valid_o       (fill_col_wr_valid),
+      .col_wr_bank_o        (fill_col_wr_bank),
+      .col_wr_index_o       (fill_col_wr_index),
+      .col_wr_data_o        (fill_col_wr_data),
+      .row_wr_valid_o       (fill_row_wr_valid),
+      .row_wr_bank_o        (fill_row_wr_bank),
+      .row_wr_index_o       (fill_row_wr_index),
+      .row_wr_syndrome_o    (fill_row_wr_syndrome),
+      .row_wr_info_o        (fill_row_wr_info),
+      .lost_valid_o         (fill_lost_valid),
+      .lost_bank_o          (fill_lost_bank),
+      .lost_index_o         (fill_lost_index),
+      .missing_valid_o      (fill_missing_valid),
+      .missing_bank_o       (fill_missing_bank),
+      .missing_from_o       (fill_missing_from),
+      .first_job_valid_o    (first_job_valid),
+      .first_job_ready_i    (first_job_ready),
+      .first_job_o          (first_job),
+      .first_result_valid_i (first_result_valid),
+      .first_result_i       (first_result),
+      .engine_release_i     (engine_release),
+      .engine_release_soon_i(engine_release_soon),
+      .bank_release_valid_i (bank_release_valid),
+      .bank_release_i       (bank_release),
+      .handoff_valid_o      (handoff_valid),
+      .handoff_o            (handoff),
+      .drop_room_i          (drop_room),
+      .arrival_valid_o      (arrival_valid),
+      .arrival_o            (arrival),
+      .ring_capture_o       (ring_capture),
+      .events_o             (ingest_events)
   );
 
   // Block buffers
@@ -266,6 +263,7 @@ module dnd_top #(
       .fill_done_i    (fill_done),
       .fill_drop_i    (fill_drop),
       .fill_buffer_i  (fill_buffer),
+      .fill_engine_i  (handoff.engine),
       .decode_done_i  (decode_done),
       .decode_buffer_i(decode_buffer),
       .drain_done_i   (drain_done),
@@ -308,6 +306,7 @@ module dnd_top #(
       .fill_missing_valid_i   (fill_missing_valid),
       .fill_missing_bank_i    (fill_missing_bank),
       .fill_missing_from_i    (fill_missing_from),
+      .decode_valid_i         (decode_valid),
       .decode_bank_i          (decode_bank),
       .sched_col_rd_valid_i   (sched_col_rd_valid),
       .sched_col_rd_index_i   (sched_col_rd_index),
@@ -334,91 +333,159 @@ module dnd_top #(
       .row_lost_o             (row_lost)
   );
 
-  // Decode engine
-  dnd_engine #(
-      .BUILD(BUILD)
-  ) u_engine (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .first_job_valid_i   (first_job_valid),
-      .first_job_ready_o   (first_job_ready),
-      .first_job_i         (first_job),
-      .first_result_valid_o(first_result_valid),
-      .first_result_o      (first_result),
-      .job_valid_i         (job_valid),
-      .job_ready_o         (job_ready),
-      .job_i               (job),
-      .result_valid_o      (result_valid),
-      .result_ready_i      (result_ready),
-      .result_o            (result)
-  );
+  // Decode engines, each a solver and Chien stage, a pass scheduler and a corrector
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    logic     job_valid;
+    logic     job_ready;
+    job_t     job;
+    logic     result_valid;
+    logic     result_ready;
+    result_t  result;
+    logic     raw_mode;
+    logic     done_valid;
+    cw_done_t done;
+    logic     corrector_idle;
+    logic     first_valid;
+    job_t     first;
+    // Engines past the first hold their pass-1 outputs low, and nothing reads them.
+    // verilator lint_off UNUSEDSIGNAL
+    logic     first_ready;
+    logic     first_done_valid;
+    result_t  first_done;
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Later passes and decode-complete
-  dnd_pass_scheduler #(
-      .BUILD(BUILD)
-  ) u_pass_scheduler (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .now_i               (now),
-      .handoff_valid_i     (handoff_valid),
-      .handoff_i           (handoff),
-      .engine_release_o    (engine_release),
-      .bank_release_valid_o(bank_release_valid),
-      .bank_release_o      (bank_release),
-      .decode_bank_o       (decode_bank),
-      .col_rd_valid_o      (sched_col_rd_valid),
-      .col_rd_index_o      (sched_col_rd_index),
-      .col_rd_data_i       (sched_col_rd_data),
-      .row_rd_valid_o      (sched_row_rd_valid),
-      .row_rd_index_o      (sched_row_rd_index),
-      .row_rd_syndrome_i   (sched_row_rd_syndrome),
-      .row_rd_info_i       (sched_row_rd_info),
-      .row_nonzero_i       (row_nonzero),
-      .col_nonzero_i       (col_nonzero),
-      .row_lost_i          (row_lost),
-      .lost_clear_o        (lost_clear),
-      .job_valid_o         (job_valid),
-      .job_ready_i         (job_ready),
-      .job_o               (job),
-      .decode_buffer_o     (decode_buffer),
-      .raw_mode_o          (raw_mode),
-      .done_valid_i        (done_valid),
-      .done_i              (done),
-      .corrector_idle_i    (corrector_idle),
-      .decode_done_o       (decode_done),
-      .completion_valid_o  (completion_valid),
-      .completion_o        (completion)
-  );
+    // Send pass-1 rows to engine 0 alone
+    if (engine == 0) begin : g_first_pass
+      assign first_valid        = first_job_valid;
+      assign first              = first_job;
+      assign first_job_ready    = first_ready;
+      assign first_result_valid = first_done_valid;
+      assign first_result       = first_done;
+    end else begin : g_later_only
+      assign first_valid = 1'b0;
+      assign first       = '0;
+    end
 
-  dnd_corrector #(
-      .BUILD(BUILD)
-  ) u_corrector (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .buffer_i         (decode_buffer),
-      .raw_mode_i       (raw_mode),
-      .result_valid_i   (result_valid),
-      .result_ready_o   (result_ready),
-      .result_i         (result),
-      .buf_valid_o      (corr_buf_valid),
-      .buf_o            (corr_buf),
-      .buf_rdata_i      (corr_buf_rdata),
-      .col_rd_valid_o   (corr_col_rd_valid),
-      .col_rd_index_o   (corr_col_rd_index),
-      .col_rd_data_i    (corr_col_rd_data),
-      .col_wr_valid_o   (corr_col_wr_valid),
-      .col_wr_index_o   (corr_col_wr_index),
-      .col_wr_data_o    (corr_col_wr_data),
-      .row_rd_valid_o   (corr_row_rd_valid),
-      .row_rd_index_o   (corr_row_rd_index),
-      .row_rd_syndrome_i(corr_row_rd_syndrome),
-      .row_wr_valid_o   (corr_row_wr_valid),
-      .row_wr_index_o   (corr_row_wr_index),
-      .row_wr_syndrome_o(corr_row_wr_syndrome),
-      .done_valid_o     (done_valid),
-      .done_o           (done),
-      .idle_o           (corrector_idle)
-  );
+    dnd_engine #(
+        .BUILD     (BUILD),
+        .FIRST_PASS(engine == 0)
+    ) u_engine (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_n),
+        .first_job_valid_i   (first_valid),
+        .first_job_ready_o   (first_ready),
+        .first_job_i         (first),
+        .first_result_valid_o(first_done_valid),
+        .first_result_o      (first_done),
+        .job_valid_i         (job_valid),
+        .job_ready_o         (job_ready),
+        .job_i               (job),
+        .result_valid_o      (result_valid),
+        .result_ready_i      (result_ready),
+        .result_o            (result)
+    );
+
+    // Later passes and decode-complete
+    dnd_pass_scheduler #(
+        .BUILD (BUILD),
+        .ENGINE(engine)
+    ) u_pass_scheduler (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_n),
+        .now_i                (now),
+        .handoff_valid_i      (handoff_valid),
+        .handoff_i            (handoff),
+        .engine_release_o     (engine_release[engine]),
+        .engine_release_soon_o(engine_release_soon[engine]),
+        .bank_release_valid_o (bank_release_valid[engine]),
+        .bank_release_o       (bank_release[engine]),
+        .decode_valid_o       (decode_valid[engine]),
+        .decode_bank_o        (decode_bank[engine]),
+        .col_rd_valid_o       (sched_col_rd_valid[engine]),
+        .col_rd_index_o       (sched_col_rd_index[engine]),
+        .col_rd_data_i        (sched_col_rd_data[engine]),
+        .row_rd_valid_o       (sched_row_rd_valid[engine]),
+        .row_rd_index_o       (sched_row_rd_index[engine]),
+        .row_rd_syndrome_i    (sched_row_rd_syndrome[engine]),
+        .row_rd_info_i        (sched_row_rd_info[engine]),
+        .row_nonzero_i        (row_nonzero[engine]),
+        .col_nonzero_i        (col_nonzero[engine]),
+        .row_lost_i           (row_lost[engine]),
+        .lost_clear_o         (lost_clear[engine]),
+        .job_valid_o          (job_valid),
+        .job_ready_i          (job_ready),
+        .job_o                (job),
+        .decode_buffer_o      (decode_buffer[engine]),
+        .raw_mode_o           (raw_mode),
+        .done_valid_i         (done_valid),
+        .done_i               (done),
+        .corrector_idle_i     (corrector_idle),
+        .decode_done_o        (decode_done[engine]),
+        .completion_valid_o   (completion_valid[engine]),
+        .completion_o         (completion[engine])
+    );
+
+    dnd_corrector #(
+        .BUILD(BUILD)
+    ) u_corrector (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .buffer_i         (decode_buffer[engine]),
+        .raw_mode_i       (raw_mode),
+        .result_valid_i   (result_valid),
+        .result_ready_o   (result_ready),
+        .result_i         (result),
+        .buf_valid_o      (corr_buf_valid[engine]),
+        .buf_o            (corr_buf[engine]),
+        .buf_rdata_i      (corr_buf_rdata[engine]),
+        .col_rd_valid_o   (corr_col_rd_valid[engine]),
+        .col_rd_index_o   (corr_col_rd_index[engine]),
+        .col_rd_data_i    (corr_col_rd_data[engine]),
+        .col_wr_valid_o   (corr_col_wr_valid[engine]),
+        .col_wr_index_o   (corr_col_wr_index[engine]),
+        .col_wr_data_o    (corr_col_wr_data[engine]),
+        .row_rd_valid_o   (corr_row_rd_valid[engine]),
+        .row_rd_index_o   (corr_row_rd_index[engine]),
+        .row_rd_syndrome_i(corr_row_rd_syndrome[engine]),
+        .row_wr_valid_o   (corr_row_wr_valid[engine]),
+        .row_wr_index_o   (corr_row_wr_index[engine]),
+        .row_wr_syndrome_o(corr_row_wr_syndrome[engine]),
+        .done_valid_o     (done_valid),
+        .done_o           (done),
+        .idle_o           (corrector_idle)
+    );
+  end
+
+  // Tie off the engine that a one-engine build leaves out, released and with every request low
+  for (genvar engine = ENGINES; engine < MAX_ENGINES; engine++) begin : g_absent
+    assign engine_release[engine]       = 1'b1;
+    assign engine_release_soon[engine]  = 1'b1;
+    assign bank_release_valid[engine]   = 1'b0;
+    assign bank_release[engine]         = '0;
+    assign decode_valid[engine]         = 1'b0;
+    assign decode_bank[engine]          = '0;
+    assign sched_col_rd_valid[engine]   = 1'b0;
+    assign sched_col_rd_index[engine]   = '0;
+    assign sched_row_rd_valid[engine]   = 1'b0;
+    assign sched_row_rd_index[engine]   = '0;
+    assign lost_clear[engine]           = 1'b0;
+    assign decode_buffer[engine]        = '0;
+    assign decode_done[engine]          = 1'b0;
+    assign completion_valid[engine]     = 1'b0;
+    assign completion[engine]           = '0;
+    assign corr_buf_valid[engine]       = 1'b0;
+    assign corr_buf[engine]             = '0;
+    assign corr_col_rd_valid[engine]    = 1'b0;
+    assign corr_col_rd_index[engine]    = '0;
+    assign corr_col_wr_valid[engine]    = 1'b0;
+    assign corr_col_wr_index[engine]    = '0;
+    assign corr_col_wr_data[engine]     = '0;
+    assign corr_row_rd_valid[engine]    = 1'b0;
+    assign corr_row_rd_index[engine]    = '0;
+    assign corr_row_wr_valid[engine]    = 1'b0;
+    assign corr_row_wr_index[engine]    = '0;
+    assign corr_row_wr_syndrome[engine] = '0;
+  end
 
   // Output DMA
   dnd_dma #(
@@ -551,14 +618,41 @@ module dnd_top #(
     assert property (@(posedge clk_i) disable iff (!rst_n)
         ingest_write_valid && ingest_write.buffer == buffer_index
         |-> buffer_state[buffer_index] == BUF_FILLING);
-    a_corrector_owns :
-    assert property (@(posedge clk_i) disable iff (!rst_n)
-        corr_buf_valid && corr_buf.buffer == buffer_index
-        |-> buffer_state[buffer_index] == BUF_DECODING);
     a_dma_owns :
     assert property (@(posedge clk_i) disable iff (!rst_n)
         dma_buf_valid && dma_buf.buffer == buffer_index
         |-> buffer_state[buffer_index] == BUF_DRAINING);
+  end
+
+  // Each engine works in its own decoding buffer and bank
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine_owns
+    a_corrector_owns :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        corr_buf_valid[engine] |->
+        buffer_state[corr_buf[engine].buffer] == BUF_DECODING && decode_valid[engine]
+        && corr_buf[engine].buffer == decode_buffer[engine]);
+    a_store_access_decoding :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        sched_col_rd_valid[engine] || sched_row_rd_valid[engine] || corr_col_rd_valid[engine]
+        || corr_col_wr_valid[engine] || corr_row_rd_valid[engine] || corr_row_wr_valid[engine]
+        || lost_clear[engine] |-> decode_valid[engine]);
+    a_fill_apart_from_decoding :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        decode_valid[engine] |->
+        !(fill_col_wr_valid && fill_col_wr_bank == decode_bank[engine])
+        && !(fill_row_wr_valid && fill_row_wr_bank == decode_bank[engine])
+        && !(fill_lost_valid && fill_lost_bank == decode_bank[engine]));
+    a_complete_while_decoding :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        decode_done[engine] |-> decode_valid[engine] && completion_valid[engine]
+        && buffer_state[decode_buffer[engine]] == BUF_DECODING);
+  end
+
+  if (ENGINES > 1) begin : g_engines_apart
+    a_engines_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        decode_valid[0] && decode_valid[1] |->
+        decode_bank[0] != decode_bank[1] && decode_buffer[0] != decode_buffer[1]);
   end
 
   a_no_ready_in_reset :
