@@ -10,7 +10,8 @@
 #define INV_MAX_DIM 256
 #define INV_MAX_PARITY 16
 #define INV_WORD_BYTES 16
-#define INV_BANKS 2
+#define INV_BANKS 3
+#define INV_SLOTS 2
 #define INV_MAX_REPORTS 8
 #define INV_MAX_WORDS ((INV_MAX_DIM * INV_MAX_DIM + INV_WORD_BYTES - 1) / INV_WORD_BYTES)
 #define INV_DATA_BITS 128
@@ -21,9 +22,23 @@ enum { ENTRY_BUFFER = 0, ENTRY_ROW = 1, ENTRY_COL = 2, ENTRY_CHECK = 3 };
 
 typedef struct {
   uint8_t accepted[INV_MAX_DIM];
+  uint8_t pass_accepted[2][INV_MAX_DIM];
   uint8_t fix[INV_MAX_DIM][INV_MAX_DIM];
   uint8_t raw_image[INV_MAX_DIM][INV_MAX_DIM];
 } bank_state_t;
+
+/* Buffer and store as read at one engine's boundary */
+typedef struct {
+  uint8_t buffer_bytes[INV_MAX_DIM * INV_MAX_DIM + INV_WORD_BYTES];
+  uint16_t check_bits[INV_MAX_WORDS];
+  uint8_t row_entry[INV_MAX_DIM][INV_MAX_PARITY];
+  uint8_t col_entry[INV_MAX_DIM][INV_MAX_PARITY];
+  uint8_t row_valid[INV_MAX_DIM];
+  uint8_t row_nonzero[INV_MAX_DIM];
+  uint8_t row_lost[INV_MAX_DIM];
+  uint8_t col_valid[INV_MAX_DIM];
+  uint8_t col_nonzero[INV_MAX_DIM];
+} snapshot_t;
 
 static int rows;
 static int cols;
@@ -34,18 +49,8 @@ static uint8_t gf_exp[512];
 static int gf_log[256];
 
 static bank_state_t banks[INV_BANKS];
-static uint8_t pass_accepted[2][INV_MAX_DIM];
-
-static uint8_t buffer_bytes[INV_MAX_DIM * INV_MAX_DIM + INV_WORD_BYTES];
+static snapshot_t snapshots[INV_SLOTS];
 static uint8_t decoded_bytes[INV_MAX_DIM * INV_MAX_DIM + INV_WORD_BYTES];
-static uint16_t check_bits[INV_MAX_WORDS];
-static uint8_t row_entry[INV_MAX_DIM][INV_MAX_PARITY];
-static uint8_t col_entry[INV_MAX_DIM][INV_MAX_PARITY];
-static uint8_t row_valid[INV_MAX_DIM];
-static uint8_t row_nonzero[INV_MAX_DIM];
-static uint8_t row_lost[INV_MAX_DIM];
-static uint8_t col_valid[INV_MAX_DIM];
-static uint8_t col_nonzero[INV_MAX_DIM];
 
 static uint8_t image[INV_MAX_DIM][INV_MAX_DIM];
 
@@ -175,7 +180,6 @@ void tb_inv_init(int geometry_rows, int geometry_cols, int geometry_row_parity, 
   build_field();
   build_code();
   memset(banks, 0, sizeof(banks));
-  memset(pass_accepted, 0, sizeof(pass_accepted));
   barriers = words_checked = accepted_checked = lost_marks_seen = raw_barriers = failures = 0;
   buffer_words_checked = words_corrected = words_uncorrectable = barriers_off = blocks_off = 0;
 }
@@ -183,18 +187,17 @@ void tb_inv_init(int geometry_rows, int geometry_cols, int geometry_row_parity, 
 /* Drop the lists of a block cut short by reset */
 void tb_inv_reset(void) {
   memset(banks, 0, sizeof(banks));
-  memset(pass_accepted, 0, sizeof(pass_accepted));
 }
 
 /* Clear a bank taken by a new block */
 void tb_inv_bind(int bank) {
-  memset(&banks[bank & 1], 0, sizeof(banks[0]));
+  memset(&banks[bank % INV_BANKS], 0, sizeof(banks[0]));
 }
 
 /* Record a pass-1 row result */
 void tb_inv_first_pass(int bank, int row, int accept, int count, const svBitVecVal *positions,
                        const svBitVecVal *values) {
-  bank_state_t *state = &banks[bank & 1];
+  bank_state_t *state = &banks[bank % INV_BANKS];
   if (!accept || row >= rows) return;
   state->accepted[row] = 1;
   for (int fix = 0; fix < count && fix < INV_MAX_PARITY; fix++) {
@@ -207,7 +210,7 @@ void tb_inv_first_pass(int bank, int row, int accept, int count, const svBitVecV
 /* Record the fixes of a later-pass word */
 void tb_inv_fixes(int bank, int kind, int index, int count, const svBitVecVal *positions,
                   const svBitVecVal *values) {
-  bank_state_t *state = &banks[bank & 1];
+  bank_state_t *state = &banks[bank % INV_BANKS];
   for (int fix = 0; fix < count && fix < INV_MAX_PARITY; fix++) {
     int position = (int)((positions[fix / 4] >> (8 * (fix % 4))) & 0xFF);
     uint8_t value = (uint8_t)((values[fix / 4] >> (8 * (fix % 4))) & 0xFF);
@@ -217,31 +220,32 @@ void tb_inv_fixes(int bank, int kind, int index, int count, const svBitVecVal *p
   }
 }
 
-/* Record a finished codeword */
-void tb_inv_done(int kind, int index, int accept) {
-  if (accept && index < INV_MAX_DIM) pass_accepted[kind & 1][index] = 1;
+/* Record a finished codeword of the block in a bank */
+void tb_inv_done(int bank, int kind, int index, int accept) {
+  if (accept && index < INV_MAX_DIM) banks[bank % INV_BANKS].pass_accepted[kind & 1][index] = 1;
 }
 
 /* Copy a memory word or tile slice */
-void tb_inv_entry(int which, int index, int lsb, int width, const svBitVecVal *bits) {
+void tb_inv_entry(int slot, int which, int index, int lsb, int width, const svBitVecVal *bits) {
+  snapshot_t *snap = &snapshots[slot % INV_SLOTS];
   for (int bit = 0; bit < width; bit++) {
     int target = lsb + bit;
     int value = (int)((bits[bit / 32] >> (bit % 32)) & 1u);
     uint8_t *byte;
     if (which == ENTRY_CHECK) {
       if (target >= INV_CHECK_BITS || index >= INV_MAX_WORDS) continue;
-      if (value) check_bits[index] = (uint16_t)(check_bits[index] | (1u << target));
-      else check_bits[index] = (uint16_t)(check_bits[index] & ~(1u << target));
+      if (value) snap->check_bits[index] = (uint16_t)(snap->check_bits[index] | (1u << target));
+      else snap->check_bits[index] = (uint16_t)(snap->check_bits[index] & ~(1u << target));
       continue;
     }
     if (which == ENTRY_BUFFER) {
-      byte = &buffer_bytes[index * INV_WORD_BYTES + target / 8];
+      byte = &snap->buffer_bytes[index * INV_WORD_BYTES + target / 8];
     } else if (target / 8 >= INV_MAX_PARITY) {
       continue;
     } else if (which == ENTRY_ROW) {
-      byte = &row_entry[index][target / 8];
+      byte = &snap->row_entry[index][target / 8];
     } else {
-      byte = &col_entry[index][target / 8];
+      byte = &snap->col_entry[index][target / 8];
     }
     if (value) {
       *byte = (uint8_t)(*byte | (1u << (target % 8)));
@@ -252,20 +256,22 @@ void tb_inv_entry(int which, int index, int lsb, int width, const svBitVecVal *b
 }
 
 /* Copy the store flags of one entry */
-void tb_inv_flags(int which, int index, int valid, int nonzero, int lost) {
+void tb_inv_flags(int slot, int which, int index, int valid, int nonzero, int lost) {
+  snapshot_t *snap = &snapshots[slot % INV_SLOTS];
   if (which == ENTRY_ROW) {
-    row_valid[index] = (uint8_t)valid;
-    row_nonzero[index] = (uint8_t)nonzero;
-    row_lost[index] = (uint8_t)lost;
+    snap->row_valid[index] = (uint8_t)valid;
+    snap->row_nonzero[index] = (uint8_t)nonzero;
+    snap->row_lost[index] = (uint8_t)lost;
   } else {
-    col_valid[index] = (uint8_t)valid;
-    col_nonzero[index] = (uint8_t)nonzero;
+    snap->col_valid[index] = (uint8_t)valid;
+    snap->col_nonzero[index] = (uint8_t)nonzero;
   }
 }
 
 /* Compare the store with the buffer, returning the mismatch count */
-int tb_inv_check(int pass, int bank, int buffer, int raw) {
-  bank_state_t *state = &banks[bank & 1];
+int tb_inv_check(int slot, int pass, int bank, int buffer, int raw) {
+  bank_state_t *state = &banks[bank % INV_BANKS];
+  snapshot_t *snap = &snapshots[slot % INV_SLOTS];
   int reported = 0;
   int checked = 0;
   int lost_count = 0;
@@ -274,17 +280,17 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
   const int off = tb_buffer_invariants_off(buffer);
 
   // Decode every word, correcting one flip, and find the words whose check bits are wrong
-  memcpy(decoded_bytes, buffer_bytes, (size_t)words * INV_WORD_BYTES);
+  memcpy(decoded_bytes, snap->buffer_bytes, (size_t)words * INV_WORD_BYTES);
   for (int word = 0; word < words; word++) {
     uint8_t *data = &decoded_bytes[word * INV_WORD_BYTES];
-    const uint16_t syndrome = (uint16_t)(encode_word(data) ^ check_bits[word]);
+    const uint16_t syndrome = (uint16_t)(encode_word(data) ^ snap->check_bits[word]);
     int bit;
     if (syndrome == 0) continue;
 
     // Only a word that the test flipped may hold a flip or a poisoned word
     if (!tb_buffer_word_flipped(buffer, word)) {
       report(&reported, "pass %d buffer %d: word %d has check bits 0x%03x, the data gives 0x%03x, and the test flipped "
-             "no bit of it", pass, buffer, word, check_bits[word], encode_word(data));
+             "no bit of it", pass, buffer, word, snap->check_bits[word], encode_word(data));
     }
     bit = flipped_bit(syndrome);
     if (bit < 0) {
@@ -313,7 +319,7 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
     raw_barriers++;
     for (int row = 0; row < rows; row++) {
       for (int col = 0; col < cols; col++) {
-        uint8_t stored = buffer_bytes[row * cols + col];
+        uint8_t stored = snap->buffer_bytes[row * cols + col];
         if (pass == 1) {
           state->raw_image[row][col] = stored;
         } else if (stored != state->raw_image[row][col]) {
@@ -326,8 +332,8 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
 
   // Compare the rows
   for (int row = 0; row < rows; row++) {
-    const uint8_t *stored = row_entry[row];
-    int valid = row_valid[row];
+    const uint8_t *stored = snap->row_entry[row];
+    int valid = snap->row_valid[row];
     syndromes_of(image[row], 1, cols, row_parity, syndromes);
 
     // Hold the flag to the stored syndromes where the buffer no longer matches them
@@ -338,22 +344,22 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
       uint8_t held = valid ? stored[j] : 0;
       if (held != syndromes[j]) {
         report(&reported, "pass %d bank %d: row %d syndrome %d is 0x%02x, recomputed 0x%02x%s", pass, bank, row, j,
-               held, syndromes[j], row_lost[row] ? " (lost row)" : "");
+               held, syndromes[j], snap->row_lost[row] ? " (lost row)" : "");
         break;
       }
     }
-    if (row_nonzero[row] != any_nonzero(syndromes, row_parity)) {
+    if (snap->row_nonzero[row] != any_nonzero(syndromes, row_parity)) {
       report(&reported, "pass %d bank %d: row %d nonzero flag is %d, recomputed syndromes give %d", pass, bank, row,
-             row_nonzero[row], any_nonzero(syndromes, row_parity));
+             snap->row_nonzero[row], any_nonzero(syndromes, row_parity));
     }
-    if (row_lost[row]) lost_count++;
+    if (snap->row_lost[row]) lost_count++;
     checked++;
   }
 
   // Compare the columns
   for (int col = 0; col < cols; col++) {
-    const uint8_t *stored = col_entry[col];
-    int valid = col_valid[col];
+    const uint8_t *stored = snap->col_entry[col];
+    int valid = snap->col_valid[col];
     syndromes_of(&image[0][col], INV_MAX_DIM, rows, col_parity, syndromes);
     if (off) {
       for (int j = 0; j < col_parity; j++) syndromes[j] = valid ? stored[j] : 0;
@@ -366,21 +372,21 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
         break;
       }
     }
-    if (col_nonzero[col] != any_nonzero(syndromes, col_parity)) {
+    if (snap->col_nonzero[col] != any_nonzero(syndromes, col_parity)) {
       report(&reported, "pass %d bank %d: column %d nonzero flag is %d, recomputed syndromes give %d", pass, bank,
-             col, col_nonzero[col], any_nonzero(syndromes, col_parity));
+             col, snap->col_nonzero[col], any_nonzero(syndromes, col_parity));
     }
     checked++;
   }
 
   // Check the words accepted in the pass
   int row_pass = pass % 2 == 1;
-  const uint8_t *accepted = pass == 1 ? state->accepted : pass_accepted[row_pass ? KIND_ROW : KIND_COL];
+  const uint8_t *accepted = pass == 1 ? state->accepted : state->pass_accepted[row_pass ? KIND_ROW : KIND_COL];
   int limit = row_pass ? rows : cols;
   for (int index = 0; index < limit; index++) {
     if (!accepted[index]) continue;
     if (off) {
-      if (row_pass && row_lost[index]) {
+      if (row_pass && snap->row_lost[index]) {
         report(&reported, "pass %d bank %d: row %d carries a lost mark but was accepted", pass, bank, index);
       }
       continue;
@@ -395,12 +401,12 @@ int tb_inv_check(int pass, int bank, int buffer, int raw) {
              row_pass ? "row" : "column", index);
     }
     // A lost row fails every row pass without being decoded
-    if (row_pass && row_lost[index]) {
+    if (row_pass && snap->row_lost[index]) {
       report(&reported, "pass %d bank %d: row %d carries a lost mark but was accepted", pass, bank, index);
     }
     accepted_checked++;
   }
-  memset(pass_accepted, 0, sizeof(pass_accepted));
+  memset(state->pass_accepted, 0, sizeof(state->pass_accepted));
 
   if (checked == 0) report(&reported, "pass %d bank %d: barrier reached but no word was checked", pass, bank);
   if (reported > INV_MAX_REPORTS) {

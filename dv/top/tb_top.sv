@@ -1601,11 +1601,11 @@ module tb #(
     return 1'b0;
   endfunction
 
-  logic [1:0] corr_read_q;
+  logic [MAX_ENGINES-1:0][1:0] corr_read_q;
   logic [1:0] dma_read_q;
-  logic [BUF_ID_W-1:0] corr_buffer_q[2];
+  logic [BUF_ID_W-1:0] corr_buffer_q[MAX_ENGINES][2];
   logic [BUF_ID_W-1:0] dma_buffer_q[2];
-  logic [BUF_ADDR_W-1:0] corr_addr_q[2];
+  logic [BUF_ADDR_W-1:0] corr_addr_q[MAX_ENGINES][2];
   logic [BUF_ADDR_W-1:0] dma_addr_q[2];
   bit poisoned_word[BUF_COUNT][2 ** BUF_ADDR_W];
   bit raw_buffer[BUF_COUNT];
@@ -1629,12 +1629,15 @@ module tb #(
       reads_uncorrectable_seen = 0;
     end else begin
 
-      // Follow the two-cycle read latency of both ports
-      corr_read_q <= {corr_read_q[0], dut.u_buffer_pool.corr_valid_i && !dut.u_buffer_pool.corr_i.write};
-      corr_buffer_q[1] <= corr_buffer_q[0];
-      corr_buffer_q[0] <= dut.u_buffer_pool.corr_i.buffer;
-      corr_addr_q[1] <= corr_addr_q[0];
-      corr_addr_q[0] <= dut.u_buffer_pool.corr_i.addr;
+      // Follow the two-cycle read latency of every port
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        corr_read_q[engine] <= {corr_read_q[engine][0],
+                                dut.u_buffer_pool.corr_valid_i[engine] && !dut.u_buffer_pool.corr_i[engine].write};
+        corr_buffer_q[engine][1] <= corr_buffer_q[engine][0];
+        corr_buffer_q[engine][0] <= dut.u_buffer_pool.corr_i[engine].buffer;
+        corr_addr_q[engine][1] <= corr_addr_q[engine][0];
+        corr_addr_q[engine][0] <= dut.u_buffer_pool.corr_i[engine].addr;
+      end
       dma_read_q <= {dma_read_q[0], dut.u_buffer_pool.dma_valid_i};
       dma_buffer_q[1] <= dma_buffer_q[0];
       dma_buffer_q[0] <= dut.u_buffer_pool.dma_i.buffer;
@@ -1642,28 +1645,37 @@ module tb #(
       dma_addr_q[0] <= dut.u_buffer_pool.dma_i.addr;
 
       // Note the mode of each block at its hand-off
-      if (invariants.handoff) raw_buffer[invariants.snapshot_buffer] <= invariants.snapshot_raw;
+      if (invariants.handoff) raw_buffer[invariants.handoff_buffer] <= invariants.handoff_raw;
 
       // Mark a word that the corrector writes back poisoned, and forget it when the word is rewritten
       if (dut.u_buffer_pool.ingest_valid_i) poisoned_word[dut.u_buffer_pool.ingest_i.buffer][dut.u_buffer_pool.ingest_i.addr] <= 1'b0;
-      if (dut.u_buffer_pool.corr_valid_i && dut.u_buffer_pool.corr_i.write) begin
-        poisoned_word[dut.u_buffer_pool.corr_i.buffer][dut.u_buffer_pool.corr_i.addr]
-            <= code_syndrome(dut.u_buffer_pool.corr_i.data) == 9'h003;
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        if (dut.u_buffer_pool.corr_valid_i[engine] && dut.u_buffer_pool.corr_i[engine].write) begin
+          poisoned_word[dut.u_buffer_pool.corr_i[engine].buffer][dut.u_buffer_pool.corr_i[engine].addr]
+              <= code_syndrome(dut.u_buffer_pool.corr_i[engine].data) == 9'h003;
+        end
       end
       if (dut.u_buffer_pool.drain_done_i) begin
         for (int word = 0; word < 2 ** BUF_ADDR_W; word++) poisoned_word[dut.u_buffer_pool.drain_buffer_i][word] <= 1'b0;
       end
 
       // Classify the word each read returns
-      if (corr_read_q[1]) begin
-        syndrome = code_syndrome(dut.u_buffer_pool.corr_rdata_o);
-        read_single <= syndrome != '0 && single_column(syndrome);
-        read_poisoned <= syndrome != '0 && poisoned_word[corr_buffer_q[1]][corr_addr_q[1]];
-        read_double <= syndrome != '0 && !single_column(syndrome) && !poisoned_word[corr_buffer_q[1]][corr_addr_q[1]];
-        read_raw <= syndrome != '0 && raw_buffer[corr_buffer_q[1]];
-        if (syndrome != '0) begin
-          if (single_column(syndrome)) reads_corrected_seen++;
-          else reads_uncorrectable_seen++;
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        if (corr_read_q[engine][1]) begin
+          syndrome = code_syndrome(dut.u_buffer_pool.corr_rdata_o[engine]);
+          if (syndrome != '0 && single_column(syndrome)) read_single <= 1'b1;
+          if (syndrome != '0 && poisoned_word[corr_buffer_q[engine][1]][corr_addr_q[engine][1]]) begin
+            read_poisoned <= 1'b1;
+          end
+          if (syndrome != '0 && !single_column(syndrome)
+              && !poisoned_word[corr_buffer_q[engine][1]][corr_addr_q[engine][1]]) begin
+            read_double <= 1'b1;
+          end
+          if (syndrome != '0 && raw_buffer[corr_buffer_q[engine][1]]) read_raw <= 1'b1;
+          if (syndrome != '0) begin
+            if (single_column(syndrome)) reads_corrected_seen++;
+            else reads_uncorrectable_seen++;
+          end
         end
       end
       if (dma_read_q[1]) begin
@@ -1717,22 +1729,45 @@ module tb #(
   c_write_error :
   cover property (@(posedge clk) disable iff (!rst_n) dut.dma_events.write_error);
 
+  // Later-pass jobs and lost-mark clears of every engine
+  logic [MAX_ENGINES-1:0] job_row_full_erasures;
+  logic [MAX_ENGINES-1:0] job_col_full_erasures;
+  logic [MAX_ENGINES-1:0] job_forced_fail;
+  logic [MAX_ENGINES-1:0] job_lost_row_later;
+  logic [MAX_ENGINES-1:0] lost_row_cleared;
+
+  for (genvar engine = 0; engine < MAX_ENGINES; engine++) begin : g_engine_covers
+    if (engine < BUILD.engines) begin : g_built
+      logic taken;
+      job_t job;
+      assign taken = dut.g_engine[engine].job_valid && dut.g_engine[engine].job_ready;
+      assign job = dut.g_engine[engine].job;
+      assign job_row_full_erasures[engine] = taken && job.kind == CW_ROW
+          && int'(job.erasure_count) == int'(BUILD.row_parity);
+      assign job_col_full_erasures[engine] = taken && job.kind == CW_COL
+          && int'(job.erasure_count) == int'(BUILD.col_parity);
+      assign job_forced_fail[engine] = taken && job.force_fail;
+      assign job_lost_row_later[engine] = taken && job.kind == CW_ROW && !job.first_pass && job.force_fail;
+      assign lost_row_cleared[engine] = dut.lost_clear[engine] && dut.row_lost[engine] != '0;
+    end else begin : g_absent
+      assign job_row_full_erasures[engine] = 1'b0;
+      assign job_col_full_erasures[engine] = 1'b0;
+      assign job_forced_fail[engine] = 1'b0;
+      assign job_lost_row_later[engine] = 1'b0;
+      assign lost_row_cleared[engine] = 1'b0;
+    end
+  end
+
   c_row_full_erasures :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      dut.job_valid && dut.job_ready && dut.job.kind == CW_ROW
-      && int'(dut.job.erasure_count) == int'(BUILD.row_parity));
+  cover property (@(posedge clk) disable iff (!rst_n) |job_row_full_erasures);
   c_col_full_erasures :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      dut.job_valid && dut.job_ready && dut.job.kind == CW_COL
-      && int'(dut.job.erasure_count) == int'(BUILD.col_parity));
+  cover property (@(posedge clk) disable iff (!rst_n) |job_col_full_erasures);
   c_row_forced_fail :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      dut.job_valid && dut.job_ready && dut.job.force_fail);
+  cover property (@(posedge clk) disable iff (!rst_n) |job_forced_fail);
   c_lost_row_later_pass :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      dut.job_valid && dut.job_ready && dut.job.kind == CW_ROW && !dut.job.first_pass && dut.job.force_fail);
+  cover property (@(posedge clk) disable iff (!rst_n) |job_lost_row_later);
   c_lost_row_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) dut.lost_clear && dut.row_lost != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) |lost_row_cleared);
   c_ring_switch :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(|dut.ring_switch));
   c_record_ring_switch :
