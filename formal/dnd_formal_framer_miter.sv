@@ -1,16 +1,16 @@
 // Framer reset-value equivalence
 
 module dnd_formal_framer_miter (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      beat_valid_i,
-    input logic [dnd_pkg::SYM_W-1:0] beat_data_i,
-    input logic                      beat_erasure_i,
-    input logic                      beat_mark_i,
-    input logic                      beat_last_i,
-    input logic                      beat_first_i,
-    input logic                      beat_store_i,
-    input logic                      beat_bank_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       beat_valid_i,
+    input logic [ dnd_pkg::SYM_W-1:0] beat_data_i,
+    input logic                       beat_erasure_i,
+    input logic                       beat_mark_i,
+    input logic                       beat_last_i,
+    input logic                       beat_first_i,
+    input logic                       beat_store_i,
+    input logic [dnd_pkg::BANK_W-1:0] beat_bank_i
 );
 
   logic placed_match;

@@ -1,32 +1,32 @@
 // Framer and its planted fault side by side
 
 module dnd_formal_framer_miter_dut (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      beat_valid_i,
-    input  logic [dnd_pkg::SYM_W-1:0] beat_data_i,
-    input  logic                      beat_erasure_i,
-    input  logic                      beat_mark_i,
-    input  logic                      beat_last_i,
-    input  logic                      beat_first_i,
-    input  logic                      beat_store_i,
-    input  logic                      beat_bank_i,
-    output logic                      placed_match_o,
-    output logic                      before_match_o,
-    output logic                      after_match_o,
-    output logic                      over_length_match_o,
-    output logic                      beat_match_o,
-    output logic                      valid_match_o,
-    output logic                      mutant_reset_beat_o,
-    output logic                      frame_match_o,
-    output logic                      reference_legal_o,
-    output logic                      mutant_legal_o,
-    output logic                      open_o,
-    output logic                      held_o,
-    output logic                      has_previous_o,
-    output logic                      accepted_match_o,
-    output logic                      held_match_o,
-    output logic                      previous_match_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       beat_valid_i,
+    input  logic [ dnd_pkg::SYM_W-1:0] beat_data_i,
+    input  logic                       beat_erasure_i,
+    input  logic                       beat_mark_i,
+    input  logic                       beat_last_i,
+    input  logic                       beat_first_i,
+    input  logic                       beat_store_i,
+    input  logic [dnd_pkg::BANK_W-1:0] beat_bank_i,
+    output logic                       placed_match_o,
+    output logic                       before_match_o,
+    output logic                       after_match_o,
+    output logic                       over_length_match_o,
+    output logic                       beat_match_o,
+    output logic                       valid_match_o,
+    output logic                       mutant_reset_beat_o,
+    output logic                       frame_match_o,
+    output logic                       reference_legal_o,
+    output logic                       mutant_legal_o,
+    output logic                       open_o,
+    output logic                       held_o,
+    output logic                       has_previous_o,
+    output logic                       accepted_match_o,
+    output logic                       held_match_o,
+    output logic                       previous_match_o
 );
 
   typedef struct packed {
@@ -37,7 +37,7 @@ module dnd_formal_framer_miter_dut (
     logic                         after_valid;
     dnd_ingest_pkg::row_end_t     after_row;
     logic                         over_length;
-    logic                         over_length_bank;
+    logic [dnd_pkg::BANK_W-1:0]   over_length_bank;
     logic                         over_length_event;
   } framer_out_t;
 

@@ -1,24 +1,25 @@
 // Ingest test-flip reset equivalence
 
 module dnd_formal_ingest_miter (
-    input logic                                            clk_i,
-    input logic                                            rst_ni,
-    input dnd_pkg::data_req_t                              data_req_i,
-    input dnd_pkg::header_req_t                            header_req_i,
-    input dnd_pkg::cfg_t                                   cfg_i,
-    input logic                 [dnd_pkg::MAX_STREAMS-1:0] ring_pending_i,
-    input logic                 [dnd_pkg::MAX_STREAMS-1:0] ring_epoch_i,
-    input dnd_pkg::time_t                                  now_i,
-    input logic                                            free_valid_i,
-    input logic                 [   dnd_pkg::BUF_ID_W-1:0] free_buffer_i,
-    input dnd_pkg::syndromes_t                             col_rd_data_i,
-    input logic                                            first_job_ready_i,
-    input logic                                            first_result_valid_i,
-    input dnd_pkg::result_t                                first_result_i,
-    input logic                                            engine_release_i,
-    input logic                                            bank_release_valid_i,
-    input logic                                            bank_release_i,
-    input logic                                            drop_room_i
+    input logic clk_i,
+    input logic rst_ni,
+    input dnd_pkg::data_req_t data_req_i,
+    input dnd_pkg::header_req_t header_req_i,
+    input dnd_pkg::cfg_t cfg_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_pending_i,
+    input logic [dnd_pkg::MAX_STREAMS-1:0] ring_epoch_i,
+    input dnd_pkg::time_t now_i,
+    input logic free_valid_i,
+    input logic [dnd_pkg::BUF_ID_W-1:0] free_buffer_i,
+    input dnd_pkg::syndromes_t col_rd_data_i,
+    input logic first_job_ready_i,
+    input logic first_result_valid_i,
+    input dnd_pkg::result_t first_result_i,
+    input logic [dnd_pkg::MAX_ENGINES-1:0] engine_release_i,
+    input logic [dnd_pkg::MAX_ENGINES-1:0] engine_release_soon_i,
+    input logic [dnd_pkg::MAX_ENGINES-1:0] bank_release_valid_i,
+    input logic [dnd_pkg::MAX_ENGINES-1:0][dnd_pkg::BANK_W-1:0] bank_release_i,
+    input logic drop_room_i
 );
 
   logic out_match;
@@ -34,46 +35,47 @@ module dnd_formal_ingest_miter (
   logic lost_walker_match;
   logic tally_match;
   logic admit;
-  logic free_bank;
-  dnd_pkg::inject_cfg_t [1:0] reference_inject;
-  dnd_pkg::inject_cfg_t [1:0] mutant_inject;
-  logic [1:0] loaded_q;
+  logic [dnd_pkg::BANK_W-1:0] free_bank;
+  dnd_pkg::inject_cfg_t [dnd_pkg::BANK_COUNT-1:0] reference_inject;
+  dnd_pkg::inject_cfg_t [dnd_pkg::BANK_COUNT-1:0] mutant_inject;
+  logic [dnd_pkg::BANK_COUNT-1:0] loaded_q;
 
   dnd_formal_ingest_miter_dut u_dut (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .data_req_i          (data_req_i),
-      .header_req_i        (header_req_i),
-      .cfg_i               (cfg_i),
-      .ring_pending_i      (ring_pending_i),
-      .ring_epoch_i        (ring_epoch_i),
-      .now_i               (now_i),
-      .free_valid_i        (free_valid_i),
-      .free_buffer_i       (free_buffer_i),
-      .col_rd_data_i       (col_rd_data_i),
-      .first_job_ready_i   (first_job_ready_i),
-      .first_result_valid_i(first_result_valid_i),
-      .first_result_i      (first_result_i),
-      .engine_release_i    (engine_release_i),
-      .bank_release_valid_i(bank_release_valid_i),
-      .bank_release_i      (bank_release_i),
-      .drop_room_i         (drop_room_i),
-      .out_match_o         (out_match),
-      .storage_match_o     (storage_match),
-      .control_match_o     (control_match),
-      .admission_match_o   (admission_match),
-      .framer_match_o      (framer_match),
-      .row_syndrome_match_o(row_syndrome_match),
-      .first_pass_match_o  (first_pass_match),
-      .row_fifo_match_o    (row_fifo_match),
-      .col_accum_match_o   (col_accum_match),
-      .writer_match_o      (writer_match),
-      .lost_walker_match_o (lost_walker_match),
-      .tally_match_o       (tally_match),
-      .admit_o             (admit),
-      .free_bank_o         (free_bank),
-      .reference_inject_o  (reference_inject),
-      .mutant_inject_o     (mutant_inject)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .data_req_i           (data_req_i),
+      .header_req_i         (header_req_i),
+      .cfg_i                (cfg_i),
+      .ring_pending_i       (ring_pending_i),
+      .ring_epoch_i         (ring_epoch_i),
+      .now_i                (now_i),
+      .free_valid_i         (free_valid_i),
+      .free_buffer_i        (free_buffer_i),
+      .col_rd_data_i        (col_rd_data_i),
+      .first_job_ready_i    (first_job_ready_i),
+      .first_result_valid_i (first_result_valid_i),
+      .first_result_i       (first_result_i),
+      .engine_release_i     (engine_release_i),
+      .engine_release_soon_i(engine_release_soon_i),
+      .bank_release_valid_i (bank_release_valid_i),
+      .bank_release_i       (bank_release_i),
+      .drop_room_i          (drop_room_i),
+      .out_match_o          (out_match),
+      .storage_match_o      (storage_match),
+      .control_match_o      (control_match),
+      .admission_match_o    (admission_match),
+      .framer_match_o       (framer_match),
+      .row_syndrome_match_o (row_syndrome_match),
+      .first_pass_match_o   (first_pass_match),
+      .row_fifo_match_o     (row_fifo_match),
+      .col_accum_match_o    (col_accum_match),
+      .writer_match_o       (writer_match),
+      .lost_walker_match_o  (lost_walker_match),
+      .tally_match_o        (tally_match),
+      .admit_o              (admit),
+      .free_bank_o          (free_bank),
+      .reference_inject_o   (reference_inject),
+      .mutant_inject_o      (mutant_inject)
   );
 
   // Start in reset
@@ -127,6 +129,9 @@ module dnd_formal_ingest_miter (
       a_inject_match_1 :
       assert (loaded_q[1] ? reference_inject[1] == mutant_inject[1]
                                  : reference_inject[1] == '0 && mutant_inject[1] == '1);
+      a_inject_match_2 :
+      assert (loaded_q[2] ? reference_inject[2] == mutant_inject[2]
+                                 : reference_inject[2] == '0 && mutant_inject[2] == '1);
     end
   end
 

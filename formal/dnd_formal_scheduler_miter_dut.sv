@@ -30,9 +30,11 @@ module dnd_formal_scheduler_miter_dut (
 
   typedef struct packed {
     logic                engine_release;
+    logic                engine_release_soon;
     logic                bank_release_valid;
-    logic                bank_release;
-    logic                decode_bank;
+    logic [BANK_W-1:0]   bank_release;
+    logic                decode_valid;
+    logic [BANK_W-1:0]   decode_bank;
     logic                col_rd_valid;
     logic [INDEX_W-1:0]  col_rd_index;
     logic                row_rd_valid;
@@ -53,73 +55,77 @@ module dnd_formal_scheduler_miter_dut (
   dnd_pass_scheduler #(
       .BUILD(BUILD_SMALL)
   ) u_reference (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .now_i               (now_i),
-      .handoff_valid_i     (handoff_valid_i),
-      .handoff_i           (handoff_i),
-      .engine_release_o    (reference.engine_release),
-      .bank_release_valid_o(reference.bank_release_valid),
-      .bank_release_o      (reference.bank_release),
-      .decode_bank_o       (reference.decode_bank),
-      .col_rd_valid_o      (reference.col_rd_valid),
-      .col_rd_index_o      (reference.col_rd_index),
-      .col_rd_data_i       (col_rd_data_i),
-      .row_rd_valid_o      (reference.row_rd_valid),
-      .row_rd_index_o      (reference.row_rd_index),
-      .row_rd_syndrome_i   (row_rd_syndrome_i),
-      .row_rd_info_i       (row_rd_info_i),
-      .row_nonzero_i       (row_nonzero_i),
-      .col_nonzero_i       (col_nonzero_i),
-      .row_lost_i          (row_lost_i),
-      .lost_clear_o        (reference.lost_clear),
-      .job_valid_o         (reference.job_valid),
-      .job_ready_i         (job_ready_i),
-      .job_o               (reference.job),
-      .decode_buffer_o     (reference.decode_buffer),
-      .raw_mode_o          (reference.raw_mode),
-      .done_valid_i        (done_valid_i),
-      .done_i              (done_i),
-      .corrector_idle_i    (corrector_idle_i),
-      .decode_done_o       (reference.decode_done),
-      .completion_valid_o  (reference.completion_valid),
-      .completion_o        (reference.completion)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .now_i                (now_i),
+      .handoff_valid_i      (handoff_valid_i),
+      .handoff_i            (handoff_i),
+      .engine_release_o     (reference.engine_release),
+      .engine_release_soon_o(reference.engine_release_soon),
+      .bank_release_valid_o (reference.bank_release_valid),
+      .bank_release_o       (reference.bank_release),
+      .decode_valid_o       (reference.decode_valid),
+      .decode_bank_o        (reference.decode_bank),
+      .col_rd_valid_o       (reference.col_rd_valid),
+      .col_rd_index_o       (reference.col_rd_index),
+      .col_rd_data_i        (col_rd_data_i),
+      .row_rd_valid_o       (reference.row_rd_valid),
+      .row_rd_index_o       (reference.row_rd_index),
+      .row_rd_syndrome_i    (row_rd_syndrome_i),
+      .row_rd_info_i        (row_rd_info_i),
+      .row_nonzero_i        (row_nonzero_i),
+      .col_nonzero_i        (col_nonzero_i),
+      .row_lost_i           (row_lost_i),
+      .lost_clear_o         (reference.lost_clear),
+      .job_valid_o          (reference.job_valid),
+      .job_ready_i          (job_ready_i),
+      .job_o                (reference.job),
+      .decode_buffer_o      (reference.decode_buffer),
+      .raw_mode_o           (reference.raw_mode),
+      .done_valid_i         (done_valid_i),
+      .done_i               (done_i),
+      .corrector_idle_i     (corrector_idle_i),
+      .decode_done_o        (reference.decode_done),
+      .completion_valid_o   (reference.completion_valid),
+      .completion_o         (reference.completion)
   );
 
   dnd_pass_scheduler_mutant #(
       .BUILD(BUILD_SMALL)
   ) u_mutant (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .now_i               (now_i),
-      .handoff_valid_i     (handoff_valid_i),
-      .handoff_i           (handoff_i),
-      .engine_release_o    (mutant.engine_release),
-      .bank_release_valid_o(mutant.bank_release_valid),
-      .bank_release_o      (mutant.bank_release),
-      .decode_bank_o       (mutant.decode_bank),
-      .col_rd_valid_o      (mutant.col_rd_valid),
-      .col_rd_index_o      (mutant.col_rd_index),
-      .col_rd_data_i       (col_rd_data_i),
-      .row_rd_valid_o      (mutant.row_rd_valid),
-      .row_rd_index_o      (mutant.row_rd_index),
-      .row_rd_syndrome_i   (row_rd_syndrome_i),
-      .row_rd_info_i       (row_rd_info_i),
-      .row_nonzero_i       (row_nonzero_i),
-      .col_nonzero_i       (col_nonzero_i),
-      .row_lost_i          (row_lost_i),
-      .lost_clear_o        (mutant.lost_clear),
-      .job_valid_o         (mutant.job_valid),
-      .job_ready_i         (job_ready_i),
-      .job_o               (mutant.job),
-      .decode_buffer_o     (mutant.decode_buffer),
-      .raw_mode_o          (mutant.raw_mode),
-      .done_valid_i        (done_valid_i),
-      .done_i              (done_i),
-      .corrector_idle_i    (corrector_idle_i),
-      .decode_done_o       (mutant.decode_done),
-      .completion_valid_o  (mutant.completion_valid),
-      .completion_o        (mutant.completion)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .now_i                (now_i),
+      .handoff_valid_i      (handoff_valid_i),
+      .handoff_i            (handoff_i),
+      .engine_release_o     (mutant.engine_release),
+      .engine_release_soon_o(mutant.engine_release_soon),
+      .bank_release_valid_o (mutant.bank_release_valid),
+      .bank_release_o       (mutant.bank_release),
+      .decode_valid_o       (mutant.decode_valid),
+      .decode_bank_o        (mutant.decode_bank),
+      .col_rd_valid_o       (mutant.col_rd_valid),
+      .col_rd_index_o       (mutant.col_rd_index),
+      .col_rd_data_i        (col_rd_data_i),
+      .row_rd_valid_o       (mutant.row_rd_valid),
+      .row_rd_index_o       (mutant.row_rd_index),
+      .row_rd_syndrome_i    (row_rd_syndrome_i),
+      .row_rd_info_i        (row_rd_info_i),
+      .row_nonzero_i        (row_nonzero_i),
+      .col_nonzero_i        (col_nonzero_i),
+      .row_lost_i           (row_lost_i),
+      .lost_clear_o         (mutant.lost_clear),
+      .job_valid_o          (mutant.job_valid),
+      .job_ready_i          (job_ready_i),
+      .job_o                (mutant.job),
+      .decode_buffer_o      (mutant.decode_buffer),
+      .raw_mode_o           (mutant.raw_mode),
+      .done_valid_i         (done_valid_i),
+      .done_i               (done_i),
+      .corrector_idle_i     (corrector_idle_i),
+      .decode_done_o        (mutant.decode_done),
+      .completion_valid_o   (mutant.completion_valid),
+      .completion_o         (mutant.completion)
   );
 
   // Compare the ports, the memory counts apart

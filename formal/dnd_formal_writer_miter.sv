@@ -1,14 +1,14 @@
 // Ingest writer reset-value equivalence
 
 module dnd_formal_writer_miter (
-    input logic                                                                 clk_i,
-    input logic                                                                 rst_ni,
-    input logic                                                                 in_valid_i,
-    input dnd_ingest_pkg::release_t                                             in_i,
-    input logic                     [dnd_pkg::SYM_W-1:0]                        in_data_i,
-    input logic                     [               1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
-    input logic                     [               1:0]                        raw_mode_i,
-    input dnd_pkg::inject_cfg_t     [               1:0]                        inject_i
+    input logic                                                                      clk_i,
+    input logic                                                                      rst_ni,
+    input logic                                                                      in_valid_i,
+    input dnd_ingest_pkg::release_t                                                  in_i,
+    input logic                     [     dnd_pkg::SYM_W-1:0]                        in_data_i,
+    input logic                     [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
+    input logic                     [dnd_pkg::BANK_COUNT-1:0]                        raw_mode_i,
+    input dnd_pkg::inject_cfg_t     [dnd_pkg::BANK_COUNT-1:0]                        inject_i
 );
 
   logic valid_match;

@@ -1,28 +1,28 @@
 // Ingest writer and its planted fault side by side
 
 module dnd_formal_writer_miter_dut (
-    input  logic                                                                 clk_i,
-    input  logic                                                                 rst_ni,
-    input  logic                                                                 in_valid_i,
-    input  dnd_ingest_pkg::release_t                                             in_i,
-    input  logic                     [dnd_pkg::SYM_W-1:0]                        in_data_i,
-    input  logic                     [               1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
-    input  logic                     [               1:0]                        raw_mode_i,
-    input  dnd_pkg::inject_cfg_t     [               1:0]                        inject_i,
-    output logic                                                                 valid_match_o,
-    output logic                                                                 write_valid_o,
-    output logic                                                                 write_match_o,
-    output logic                                                                 busy_match_o,
-    output logic                                                                 word_match_o,
-    output logic                                                                 bank_match_o
+    input  logic                                                                      clk_i,
+    input  logic                                                                      rst_ni,
+    input  logic                                                                      in_valid_i,
+    input  dnd_ingest_pkg::release_t                                                  in_i,
+    input  logic                     [     dnd_pkg::SYM_W-1:0]                        in_data_i,
+    input  logic                     [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::BUF_ID_W-1:0] buffer_i,
+    input  logic                     [dnd_pkg::BANK_COUNT-1:0]                        raw_mode_i,
+    input  dnd_pkg::inject_cfg_t     [dnd_pkg::BANK_COUNT-1:0]                        inject_i,
+    output logic                                                                      valid_match_o,
+    output logic                                                                      write_valid_o,
+    output logic                                                                      write_match_o,
+    output logic                                                                      busy_match_o,
+    output logic                                                                      word_match_o,
+    output logic                                                                      bank_match_o
 );
 
-  logic                [1:0] reference_busy;
-  logic                      reference_valid;
-  dnd_pkg::buf_write_t       reference_write;
-  logic                [1:0] mutant_busy;
-  logic                      mutant_valid;
-  dnd_pkg::buf_write_t       mutant_write;
+  logic                [dnd_pkg::BANK_COUNT-1:0] reference_busy;
+  logic                                          reference_valid;
+  dnd_pkg::buf_write_t                           reference_write;
+  logic                [dnd_pkg::BANK_COUNT-1:0] mutant_busy;
+  logic                                          mutant_valid;
+  dnd_pkg::buf_write_t                           mutant_write;
 
   dnd_ingest_writer u_reference (
       .clk_i        (clk_i),
