@@ -1,15 +1,20 @@
 Dandenong-ECC design description
 ================================
 
-Dandenong-ECC is built as one clock domain around four block buffers and one decode engine. A block
+Dandenong-ECC is built as one clock domain around four block buffers and two decode engines. A block
 enters at one byte per cycle and is framed, paired with its header and written into a free buffer. While
-it arrives, the ingest front end computes the syndromes of each row, decodes each intact row in the engine
+it arrives, the ingest front end computes the syndromes of each row, decodes each intact row in engine 0
 (pass 1), applies the fixes to the bytes on their way into the buffer and accumulates the column
-syndromes of the corrected bytes. A fixed time ``D0`` after the block's ``tlast`` the pass scheduler takes
-the block over and runs the later column and row passes from the stored syndromes alone. The corrector
-applies their fixes to the buffer with read-modify-writes and keeps both syndrome sets current. At exactly
-``T + L`` the block is complete, and the output DMA writes its data and status record into the ring of
-its stream.
+syndromes of the corrected bytes. At the block's ``tlast`` the ingest chooses the engine that will decode
+it, and a fixed time ``D0`` later that engine's pass scheduler takes the block over and runs the later
+column and row passes from the stored syndromes alone. The engine's corrector applies their fixes to the
+buffer with read-modify-writes and keeps both syndrome sets current. At exactly ``T + L`` the block is
+complete, and the output DMA writes its data and status record into the ring of its stream.
+
+The two engines decode different blocks, never one block together, so a block's decode is the same in
+either engine and a block can run up to twelve passes while blocks arrive back to back. The build
+parameter ``ENGINES`` (1 or 2) sets the count, and a one-engine build behaves as the single-engine
+release, with at most six passes.
 
 This document describes the microarchitecture as built, for you as the designer who places the block on
 a chip. What is visible at the ports and in the registers is specified in the interface specification,
@@ -56,8 +61,18 @@ Top level
 ---------
 
 ``dnd_top`` contains only wiring, the reset synchronizer, elaboration checks of the build parameters and
-the buffer ownership assertions. The request and response structs of the ports are type parameters, as
-listed in the interface specification, section Ports. The units are connected by the structs below.
+the ownership assertions. The request and response structs of the ports are type parameters, as listed in
+the interface specification, section Ports. The units are connected by the structs below.
+
+Each engine is built in the generate block ``g_engine[e]``, which holds a ``dnd_engine`` (``u_engine``), a
+``dnd_pass_scheduler`` (``u_pass_scheduler``, parameter ``ENGINE = e``) and a ``dnd_corrector``
+(``u_corrector``), with the signals between them. Every signal that leaves an engine is an array of
+``MAX_ENGINES`` entries indexed by the engine, also in a one-engine build. There, entry 1 is tied off in
+``g_absent``: the engine reads as released, and every request, decode-complete and completion is low.
+The store, the pool and the DMA ignore it.
+
+Only engine 0 has the pass-1 port. Engine 1 is built with ``FIRST_PASS = 0``, and its pass-1 inputs are
+tied low.
 
 .. list-table:: Connections between units
    :header-rows: 1
@@ -66,26 +81,30 @@ listed in the interface specification, section Ports. The units are connected by
      - To
      - Carries
    * - Ingest
-     - Engine
+     - Engine 0
      - Pass-1 jobs (``job_t``) and their results (``result_t``), on a separate port
    * - Ingest
      - Buffer pool, store
-     - Allocation, 16-byte word writes, bank binding, column read-modify-writes, row writes, lost marks
+     - Allocation, 16-byte word writes, bank binding, column read-modify-writes, row writes, lost marks,
+       and the engine that takes a buffer at the hand-off
    * - Ingest
-     - Scheduler
-     - Hand-off at ``T + D0`` (``handoff_t``)
-   * - Scheduler
+     - Schedulers
+     - Hand-off at ``T + D0`` (``handoff_t``), taken by the scheduler of the engine it names
+   * - Each scheduler
      - Ingest
-     - Engine release (keep rule) and bank release
-   * - Scheduler
-     - Engine, corrector
+     - Engine release, early release (engine choice) and bank release
+   * - Each scheduler
+     - Store, buffer pool
+     - Decoding bank with its valid flag, and decode-complete with its buffer
+   * - Each scheduler
+     - Its engine and corrector
      - Later-pass jobs, decoding buffer and raw mode
-   * - Corrector
-     - Scheduler
+   * - Each corrector
+     - Its scheduler
      - One ``cw_done_t`` per finished codeword, and an idle flag
-   * - Ingest, scheduler
+   * - Ingest, schedulers
      - DMA
-     - Arrival context (``block_ctx_t``), completion (``completion_t``), drop at ``T + D0``
+     - Arrival context (``block_ctx_t``), one completion (``completion_t``) per engine, drop at ``T + D0``
    * - DMA
      - Statistics, registers
      - Each issued record, ring indices, events
@@ -297,10 +316,11 @@ no port is shared.
 Ingest front end
 ----------------
 
-The ingest runs from the data and header ports to the buffer writes and the hand-off. It can hold two
-blocks at once, one still draining through its pipeline and the next arriving, and each item in it
-carries the bank of its block. Per-bank registers keep the captured buffer, mode, pass count and policy,
-the hand-off timer, and the kept and squash flags.
+The ingest runs from the data and header ports to the buffer writes and the hand-off. Every block in it
+holds a syndrome bank from its first beat to its hand-off, so it can hold as many blocks as there are
+banks, and each item in its pipeline carries the two-bit bank of its block. Per-bank registers keep the
+captured buffer, mode, pass count and policy, the hand-off timer, the kept and squash flags and the chosen
+engine.
 
 ``tready`` of both streams is the synchronized reset itself, so no beat is taken while the logic behind it
 is in reset.
@@ -322,11 +342,12 @@ and the ring-change report. The per-bank registers, the hand-off timers and the 
 ``dnd_ingest``, which passes the bank busy flags in and takes the decision back.
 
 Admission is decided in the cycle of the first beat from the active configuration, the header, the
-stream's slot count, the pool's free buffer and the two bank busy flags. An admitted block allocates the
-lowest free buffer and the lowest free bank, binds the bank one cycle later and sends its arrival context
-to the DMA. A block refused for want of a buffer or a bank sends a drop context instead. The context
-register is loaded at every first beat, and only ``arrival_valid_o`` and the drop reason wait for the
-decision, which keeps the header pairing off the enable of the context flops. The DMA queue reads the
+stream's slot count, the pool's free buffer and the bank busy flags. A build has one bank more than it has
+engines, and the banks it does not build read as busy. An admitted block allocates the lowest free buffer
+and the lowest free bank, binds the bank one cycle later and sends its arrival context to the DMA. A
+block refused for want of a buffer or a bank sends a drop context instead. The context register is loaded
+at every first beat, and only ``arrival_valid_o`` and the drop reason wait for the decision, which keeps
+the header pairing off the enable of the context flops. The DMA queue reads the
 context only while ``arrival_valid_o`` is asserted. Every later stage takes the pass count, policy, raw
 mode and ring from the block's own copy (per-bank registers and the arrival context), never from the
 active configuration, so a commit at the block's ``tlast`` cannot reach it. The statistics thresholds are
@@ -340,13 +361,34 @@ because a one-beat block ends in its first cycle, and a commit can take effect a
 stream's bit compares the header's stream tag with its own number, so no stream multiplexer lies on the
 path into the commit logic.
 
-At ``tlast`` the bank's hand-off timer is loaded and the keep rule is applied. A block is kept if the
-scheduler reports its engine free (no block in decode, or its decode-complete in this cycle or the next)
-and no kept block of the other bank is still waiting for its hand-off. A block that fails the rule is
-squashed. Its entries still in the row FIFO are discarded, its pass-1 results are ignored and nothing more
-is written for it. The timer fires at ``T + D0 - 1`` and the hand-off (``handoff_valid_o`` with
-``fill_done_o`` or ``fill_drop_o``) is registered at ``T + D0``. A dropped block releases its bank there,
-and a kept block holds its bank until the scheduler releases it at decode-complete.
+At ``tlast`` the bank's hand-off timer is loaded and the block's engine is chosen. Each scheduler reports
+two flags every cycle:
+
+.. list-table:: Scheduler flags read at ``tlast``
+   :header-rows: 1
+
+   * - Flag
+     - High when
+   * - ``engine_release_o``
+     - No block is decoding, or its decode-complete is in this cycle or the next
+   * - ``engine_release_soon_o``
+     - No block is decoding, or its decode-complete is at most ``ROWS * COLS + 1`` cycles away
+
+The block prefers the engine that the last kept block did not take, and after reset engine 0. It takes
+the preferred engine if that engine is released and the other one is released soon, else the other
+engine if that one is released and the preferred one is released soon. The second flag keeps a short
+block from taking the last free engine while the other engine's block completes later than the earliest
+``tlast`` of a full block behind it, because that full block would then find both engines busy. A block
+is also refused while a kept block of another bank still waits for its hand-off, because the ingest
+keeps the hand-off state of one block only. A refused block is dropped for ``ENGINE_BUSY``: it is
+squashed, its entries still in the row FIFO are discarded, its pass-1 results are ignored and nothing
+more is written for it. In a one-engine build the choice reduces to engine 0 being released.
+
+The timer fires at ``T + D0 - 1`` and the hand-off (``handoff_valid_o`` with ``fill_done_o`` or
+``fill_drop_o``) is registered at ``T + D0``, with the chosen engine in ``handoff_o.engine``. A dropped
+block releases its bank there. A kept block holds its bank until its scheduler releases it in the cycle
+of decode-complete, and the bank is free from the next cycle. Both schedulers and the drop can release a
+bank in one cycle, each a different one.
 
 Framer
 ~~~~~~
@@ -476,8 +518,13 @@ Decode engine
 -------------
 
 The engine has two stages, the key-equation solver and the Chien search with Forney's formula. Both have
-an occupancy that depends only on the codeword kind and the build, never on the data. Pass-1 row jobs of
-the filling block and later-pass jobs of the decoding block share the stages.
+an occupancy that depends only on the codeword kind and the build, never on the data. In engine 0, pass-1
+row jobs of the filling block and later-pass jobs of the decoding block share the stages.
+
+The parameter ``FIRST_PASS`` builds the pass-1 port. Engine 1 is built without it (``FIRST_PASS = 0``):
+its pass-1 inputs are ignored, its pass-1 outputs are held low, and the pass-1 place and pending count
+are not built, so its stages serve later-pass jobs alone. The pass-1 results of every block therefore
+return to the ingest's fix merge on the one path from engine 0.
 
 Key-equation solver
 ~~~~~~~~~~~~~~~~~~~
@@ -576,10 +623,13 @@ Pass scheduler and corrector
 Passes and barriers
 ~~~~~~~~~~~~~~~~~~~
 
-``dnd_pass_scheduler`` starts at the hand-off of a kept block with pass 2 and steps through the captured
-pass count. In a pass it issues one store read per codeword in index order and builds the job in the next
-cycle from the returned syndromes, so jobs can be issued every two cycles, far faster than any stage
-takes them. The job carries the erasures chosen by the pass policy.
+Each engine has its own ``dnd_pass_scheduler``, whose parameter ``ENGINE`` is the engine's index. It takes
+a hand-off only if the block is kept and ``handoff_i.engine`` names its engine, and ignores every other
+one. It starts with pass 2 and steps through the captured pass count, at most twelve in a two-engine build
+and six in a one-engine build. Passes 2, 4 and so on are column passes and the odd ones row passes. In a
+pass it issues one store read per codeword in index order and builds the job in the next cycle from the
+returned syndromes, so jobs can be issued every two cycles, far faster than any stage takes them. The job
+carries the erasures chosen by the pass policy.
 
 .. list-table:: Erasures of a later-pass job
    :header-rows: 1
@@ -655,11 +705,32 @@ Decode-complete timer
 ~~~~~~~~~~~~~~~~~~~~~
 
 The timer is loaded at the hand-off with ``L - D0 - 1`` for the captured pass count, from a constant table
-computed at elaboration by ``decode_latency``, and fires at ``T + L``. The firing cycle raises
+computed at elaboration by ``decode_latency``, and fires at ``T + L``. The table has an entry for each
+value of the four-bit pass count, and the counts that the build does not run load zero. The timer is as
+wide as ``L`` of the build's largest pass count needs: 16 bits in the default build, where twelve passes
+take 63,834 cycles, and 18 bits with four Chien lanes, where they take 142,265. The firing cycle raises
 decode-complete to the pool, sends the completion with the bitmaps, counts and timebase value to the DMA,
 and releases the bank to the ingest. The scheduler asserts that all passes and the counts have finished by
-then. The engine release to the ingest is high when no block is timed or the timer is within one cycle of
-firing.
+then, at every pass count.
+
+.. list-table:: Scheduler outputs to the ingest and the store
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``engine_release_o``
+     - High when no block is timed, or the timer is within one cycle of firing, and low in the hand-off
+       cycle of a block for this engine
+   * - ``engine_release_soon_o``
+     - High when no block is timed, or the timer fires within ``ROWS * COLS + 1`` cycles. In the hand-off
+       cycle it is high if the new block's ``L - D0`` is at most ``ROWS * COLS + 1``
+   * - ``bank_release_valid_o``, ``bank_release_o``
+     - The decoding bank, in the cycle of decode-complete
+   * - ``decode_valid_o``, ``decode_bank_o``
+     - High from the cycle after the hand-off to decode-complete, with the bank the engine owns
+
+In the default build the early release is high in the hand-off cycle of a block of up to seven passes
+and low from eight passes on.
 
 Corrector
 ~~~~~~~~~
@@ -692,7 +763,7 @@ that data XOR 0x003, so every later read finds it uncorrectable again. Because t
 check bits are the checker's check bits XOR those of the fix mask. The check bits of each fix value in its
 lane are formed in stage 2 and merged per word beside the data mask, which leaves only the check and one
 XOR on the write path. Each codeword reports its corrected and uncorrectable reads when it is done, raw
-mode included, and the scheduler adds them over passes 2 to 6 into the block's memory counts.
+mode included, and the scheduler adds them over the later passes into the block's memory counts.
 
 Output DMA
 ----------
@@ -890,20 +961,25 @@ Each module ends with concurrent assertions and elaboration checks of its parame
   the design relies on it, and the head is stable until popped.
 * Buffer ownership. State changes follow the lifecycle, each access comes from the owner of its
   buffer, no two clients share a buffer, a clear runs for one macro depth and a buffer is freed
-  only after it.
+  only after it. At the top level each corrector accesses only its own scheduler's decoding buffer, the
+  two engines never hold the same buffer or bank, and the ingest never writes a bank that an engine
+  decodes.
 * Store. The two sides do not meet on one port, the scheduler and corrector do not read one array together,
   a read meets a write of the same entry only from its own client, writes stay inside the geometry and a
   nonzero entry is always valid.
 * Memories. Every read that meets a write of the same word is forwarded around, and read data is used
   only in the cycle after its read (see the table of collisions under RAM wrappers).
-* Ingest. Admission has a free buffer and bank, all writes of a block have landed at its hand-off, no write
-  follows a hand-off, store writes go only to a bound bank, and framing keeps rows and columns in range
-  with the row index rising. A mark on a ``tlast`` beat opens no row, at most one row ends per cycle, and
-  a block is flagged over-length once, at its first beat past ``ROWS * COLS``, whether or not it is
-  stored. A stored block's flag is always counted.
+* Ingest. Admission has a free buffer and bank, all writes of a block have landed at its hand-off, no
+  write follows a hand-off, store writes go only to a bound bank, and framing keeps rows and columns in
+  range with the row index rising. A kept block's engine is released and the engine it leaves is released
+  soon, it passes over the preferred engine only when that rule demands it, and bank releases name busy
+  banks that are not waiting for a hand-off, two engines never the same one. A mark on a ``tlast`` beat
+  opens no row, at most one row ends per cycle, and a block is flagged over-length once, at its first beat
+  past ``ROWS * COLS``, whether or not it is stored. A stored block's flag is always counted.
 * Engine. Solver and Chien occupancies are exact per kind, a pass-1 job waits within its bound and its
-  result returns within a fixed time, an accepted word has ``2e + f`` within the parity count, and a rejected or
-  force-failed word carries no fixes.
+  result returns within a fixed time, an engine built without the pass-1 port never holds a pass-1 word,
+  an accepted word has ``2e + f`` within the parity count, and a rejected or force-failed word carries no
+  fixes.
 * Scheduler and corrector. Results arrive in issue order, job erasures fit the parity count, fix positions
   ascend inside the codeword, correction windows do not overlap, and all passes and count has finished when
   decode-complete fires. The rows of the pass-1 failure list are set in the flags at the hand-off. The
@@ -986,7 +1062,7 @@ blocks whose drop record the queue then refused, which locked further ring chang
 (review case C5). The queue now settles the room for a drop record in the first-beat cycle and reports
 it to the ingest, so only a block that gets a record captures the change.
 
-The keep rule at ``tlast`` also checks that no kept block of the other bank still waits for its hand-off.
+The keep rule at ``tlast`` also checks that no kept block of another bank still waits for its hand-off.
 The pass-1 failure list holds 16 positions and a count. The row syndromes and the row erasure info are two
 arrays instead of one wide word, because the corrector rewrites row syndromes without touching the info.
 The corrector window is ``2p`` cycles with no added constant, because its three preparation stages overlap
