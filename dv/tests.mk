@@ -112,6 +112,8 @@ MODEL_C := dv/model/dnd_model.c $(CODEC_C)
 $(eval $(call VL_TEST,corrector,tb_corrector,dv/scheduler/corrector.f,,,))
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,scheduler_p$(lanes),tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GCHIEN_LANES=$(lanes),)))
 $(eval $(call VL_TEST,scheduler_sweep,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),,+sweep=1 +sweep_passes=4 +sweep_long=13))
+# Engine 1's scheduler, with an engine built without the pass-1 port
+$(eval $(call VL_TEST,scheduler_engine1,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GENGINE=1,))
 
 # Top level: one build, one run per test
 TOP_RUNS := smoke errors throughput latency header_pairing enable_mid_traffic syndrome_bank_handover \
