@@ -207,20 +207,20 @@ module dnd_formal_pass_time_dut (
 
   assign engine_counts_o =
       u_engine.kes_later_pending_q == 2'(kes_busy_later) + 2'(kes_out_later)
-      && u_engine.kes_first_pending_q == 2'(kes_busy_first) + 2'(kes_out_first)
+      && u_engine.g_first.kes_first_pending_q == 2'(kes_busy_first) + 2'(kes_out_first)
       && u_engine.chien_later_pending_q == 2'(chien_busy_later) + 2'(chien_eval_later)
          + 2'(chien_invert_later) + 2'(chien_value_later) + 2'(chien_collect_later)
          + 2'(chien_out_later)
       && (!u_engine.u_kes.busy_q || {1'b0, u_engine.u_kes.iteration_q} < u_engine.u_kes.two_t)
       && (!u_engine.u_chien_forney.busy_q
           || u_engine.u_chien_forney.group_q <= u_engine.u_chien_forney.last_group)
-      && u_engine.u_first_place.write_q == '0 && u_engine.u_first_place.read_q == '0
+      && u_engine.g_first.u_first_place.write_q == '0 && u_engine.g_first.u_first_place.read_q == '0
       && (u_engine.u_later_place.count_q == '0 || u_engine.u_later_place.count_q == 2'd2)
          == (u_engine.u_later_place.write_q == u_engine.u_later_place.read_q)
       && (u_engine.u_result_place.count_q == '0 || u_engine.u_result_place.count_q == 2'd2)
          == (u_engine.u_result_place.write_q == u_engine.u_result_place.read_q)
       && u_engine.u_later_place.count_q <= 2'd2 && u_engine.u_result_place.count_q <= 2'd2
-      && int'(u_engine.kes_first_pending_q) + int'(u_engine.first_place_count) <= 1
+      && int'(u_engine.g_first.kes_first_pending_q) + int'(u_engine.first_place_count) <= 1
       && int'(u_engine.kes_later_pending_q) + int'(u_engine.later_place_count) <= 2
       && int'(u_engine.chien_later_pending_q) + int'(u_engine.result_place_count) <= 2;
 
@@ -232,8 +232,8 @@ module dnd_formal_pass_time_dut (
       u_engine.u_kes.result_q.kind,
       pass_kind
   ) && word_fits(
-      u_engine.u_first_place.count_q != '0, 1'b1, u_engine.u_first_place.storage[0].kind, pass_kind
-  ) && (u_engine.u_first_place.count_q == '0 || u_engine.u_first_place.storage[0].first_pass) &&
+      u_engine.g_first.u_first_place.count_q != '0, 1'b1, u_engine.g_first.u_first_place.storage[0].kind, pass_kind
+  ) && (u_engine.g_first.u_first_place.count_q == '0 || u_engine.g_first.u_first_place.storage[0].first_pass) &&
       word_fits(
       u_engine.u_later_place.count_q != '0,
       1'b0,
