@@ -598,6 +598,18 @@ module dnd_pass_scheduler #(
   a_no_job_while_idle :
   assert property (@(posedge clk_i) disable iff (in_reset)
     state_q == SCHED_IDLE |-> !job_valid_o && !read_pending_q);
+
+  a_decoding_while_busy :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    decode_valid_o == (state_q != SCHED_IDLE));
+
+  a_bank_released_by_owner :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    bank_release_valid_o |-> decode_valid_o && bank_release_o == decode_bank_o);
+
+  a_release_before_soon :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    engine_release_o |-> engine_release_soon_o);
   // verilog_format: on
 
   // Rows of the pass-1 failure list
