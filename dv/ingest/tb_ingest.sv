@@ -1494,8 +1494,8 @@ module tb_ingest #(
     repeat (5) @(posedge clk);
     check_code_columns();
 
-    // Engine choice in a run of its own: the second engine's plan cases, three banks held with both
-    // engines busy, and engines that complete at or just after a tlast
+    // Engine choice in a run of its own: a short block between full ones at three pass counts, three
+    // banks held with both engines busy, and engines that complete at or just after a tlast
     if ($test$plusargs("engine_cases")) begin
       $display("[ingest] engine choice cases with %0d engines", ENGINES);
       for (int index = 0; index < 3; index++) full_block_after_short(CASE_PASSES[index]);
