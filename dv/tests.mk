@@ -43,7 +43,18 @@ endef
 
 CODEC_C := dv/model/dnd_codec.c
 
-$(eval $(call VL_TEST,ingest,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),,+seed=$(SEED)))
+# Ingest: the default build and a one-engine build, each with a second run of the engine choice cases
+define INGEST_ENGINE_CASES
+.PHONY: run-$(1)_engine_cases
+run-$(1)_engine_cases:
+	@echo "[run] $(1), engine choice cases"
+	@mkdir -p $$(COVERAGE_DATA)
+	$$(BUILD_DIR)/test/$(1)/sim $$(VL_RUN_ARGS) +verilator+coverage+file+$$(COVERAGE_DATA)/$(1)_engine_cases.dat \
+	  +seed=$$(SEED) +engine_cases
+endef
+$(eval $(call VL_TEST,ingest,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),,+seed=$(SEED),,run-ingest_engine_cases))
+$(eval $(call VL_TEST,ingest_one_engine,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),-GENGINES=1,+seed=$(SEED),,run-ingest_one_engine_engine_cases))
+$(foreach name,ingest ingest_one_engine,$(eval $(call INGEST_ENGINE_CASES,$(name))))
 
 # Framing rules of the ingest reference against every single fault
 .PHONY: test-framing_sweep
@@ -103,7 +114,9 @@ $(eval $(call VL_TEST,secded,tb_secded,dv/secded/secded.f,dv/secded/tb_secded.sv
 MODEL_C := dv/model/dnd_model.c $(CODEC_C)
 $(eval $(call VL_TEST,corrector,tb_corrector,dv/scheduler/corrector.f,,,))
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,scheduler_p$(lanes),tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GCHIEN_LANES=$(lanes),)))
-$(eval $(call VL_TEST,scheduler_sweep,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),,+sweep=1 +sweep_passes=4))
+$(eval $(call VL_TEST,scheduler_sweep,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),,+sweep=1 +sweep_passes=4 +sweep_long=13))
+# Engine 1's scheduler, with an engine built without the pass-1 port
+$(eval $(call VL_TEST,scheduler_engine1,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GENGINE=1,))
 
 # Top level: one build, one run per test
 TOP_RUNS := smoke errors throughput latency header_pairing enable_mid_traffic syndrome_bank_handover \
