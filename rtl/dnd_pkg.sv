@@ -503,6 +503,11 @@ package dnd_pkg;
     return build.engines > 1 ? MAX_PASSES : MAX_PASSES_ONE_ENGINE;
   endfunction
 
+  // Syndrome banks of a build, one filling and one per engine
+  function automatic int unsigned syndrome_banks(build_t build);
+    return build.engines + 1;
+  endfunction
+
   // Decode timing, in cycles
   function automatic int unsigned handoff_delay(build_t build);
     int unsigned lanes = build.chien_lanes;
