@@ -51,7 +51,7 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 
 UNIT_TESTS = codec model model_framing_gaps engine_p4 engine_p8 engine_p16 storage_pool storage_store storage_store_small \
-	storage_parts secded ingest framing_sweep framing_sweep_stray corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep dma_dvd_128 \
+	storage_store_one_engine storage_parts secded ingest framing_sweep framing_sweep_stray corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep dma_dvd_128 \
 	dma_dvd_256 dma_small_64 regs
 SIM_TESTS = sim_engine_p8 sim_secded sim_top_smoke sim_top_errors sim_top_syndrome_bank_handover sim_top_zero_lost_rows \
 	sim_top_reset_busy sim_top_sync
