@@ -77,7 +77,8 @@ STORAGE_TESTS := storage_pool storage_store storage_store_small storage_store_on
 
 # Illegal ownership actions of the pool and the assertion that must stop each
 STORAGE_ILLEGAL := alloc_clearing:a_alloc_free fill_done_free:a_fill_done_filling \
-	ingest_free:a_ingest_owner drain_done_free:a_drain_done_draining dma_clearing:a_dma_owner
+	ingest_free:a_ingest_owner drain_done_free:a_drain_done_draining dma_clearing:a_dma_owner \
+	corr_wrong_engine:a_corr_engine
 STORAGE_ILLEGAL_RUNS := $(foreach case,$(STORAGE_ILLEGAL),run-storage_illegal_$(firstword $(subst :, ,$(case))))
 
 $(eval $(call VL_TEST,storage_pool,tb_buffer_pool,$(STORAGE_F),dv/storage/tb_buffer_pool.sv,,+seed=1,3,$(STORAGE_ILLEGAL_RUNS)))

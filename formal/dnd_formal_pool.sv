@@ -1,22 +1,23 @@
 // Buffer ownership proof harness
 
 module dnd_formal_pool (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input logic                                         alloc_i,
-    input logic                                         fill_done_i,
-    input logic                                         fill_drop_i,
-    input logic                 [dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
-    input logic                                         decode_done_i,
-    input logic                 [dnd_pkg::BUF_ID_W-1:0] decode_buffer_i,
-    input logic                                         drain_done_i,
-    input logic                 [dnd_pkg::BUF_ID_W-1:0] drain_buffer_i,
-    input logic                                         ingest_valid_i,
-    input dnd_pkg::buf_write_t                          ingest_i,
-    input logic                                         corr_valid_i,
-    input dnd_pkg::buf_access_t                         corr_i,
-    input logic                                         dma_valid_i,
-    input dnd_pkg::buf_access_t                         dma_i
+    input logic                                                                   clk_i,
+    input logic                                                                   rst_ni,
+    input logic                                                                   alloc_i,
+    input logic                                                                   fill_done_i,
+    input logic                                                                   fill_drop_i,
+    input logic                 [   dnd_pkg::BUF_ID_W-1:0]                        fill_buffer_i,
+    input logic                 [   dnd_pkg::ENGINE_W-1:0]                        fill_engine_i,
+    input logic                 [dnd_pkg::MAX_ENGINES-1:0]                        decode_done_i,
+    input logic                 [dnd_pkg::MAX_ENGINES-1:0][dnd_pkg::BUF_ID_W-1:0] decode_buffer_i,
+    input logic                                                                   drain_done_i,
+    input logic                 [   dnd_pkg::BUF_ID_W-1:0]                        drain_buffer_i,
+    input logic                                                                   ingest_valid_i,
+    input dnd_pkg::buf_write_t                                                    ingest_i,
+    input logic                 [dnd_pkg::MAX_ENGINES-1:0]                        corr_valid_i,
+    input dnd_pkg::buf_access_t [dnd_pkg::MAX_ENGINES-1:0]                        corr_i,
+    input logic                                                                   dma_valid_i,
+    input dnd_pkg::buf_access_t                                                   dma_i
 );
 
   import dnd_pkg::*;
@@ -26,6 +27,7 @@ module dnd_formal_pool (
   logic                                       free_valid;
   logic       [ BUF_ID_W-1:0]                 free_buffer;
   buf_state_e [BUF_COUNT-1:0]                 state;
+  logic       [BUF_COUNT-1:0][  ENGINE_W-1:0] engine;
   logic       [BUF_COUNT-1:0]                 clearing_now;
   logic       [BUF_COUNT-1:0][           7:0] clear_row;
   logic       [BUF_COUNT-1:0]                 ram_req_all;
@@ -40,6 +42,7 @@ module dnd_formal_pool (
       .fill_done_i    (fill_done_i),
       .fill_drop_i    (fill_drop_i),
       .fill_buffer_i  (fill_buffer_i),
+      .fill_engine_i  (fill_engine_i),
       .decode_done_i  (decode_done_i),
       .decode_buffer_i(decode_buffer_i),
       .drain_done_i   (drain_done_i),
@@ -53,6 +56,7 @@ module dnd_formal_pool (
       .free_valid_o   (free_valid),
       .free_buffer_o  (free_buffer),
       .state_o        (state),
+      .engine_o       (engine),
       .clearing_o     (clearing_now),
       .clear_row_o    (clear_row),
       .ram_req_o      (ram_req_all),
@@ -74,20 +78,29 @@ module dnd_formal_pool (
   end
 
   // Remember the previous cycle
-  logic                            checked_q = 1'b0;
-  buf_state_e [BUF_COUNT-1:0]      state_past_q;
-  logic       [BUF_COUNT-1:0]      clearing_past_q;
-  logic       [BUF_COUNT-1:0]      drain_past_q;
-  logic       [BUF_COUNT-1:0][7:0] clear_row_past_q;
+  logic                                     checked_q = 1'b0;
+  buf_state_e [BUF_COUNT-1:0]               state_past_q;
+  logic       [BUF_COUNT-1:0][ENGINE_W-1:0] engine_past_q;
+  logic       [BUF_COUNT-1:0]               clearing_past_q;
+  logic       [BUF_COUNT-1:0]               drain_past_q;
+  logic       [BUF_COUNT-1:0]               fill_done_past_q;
+  logic       [ ENGINE_W-1:0]               fill_engine_past_q;
+  logic       [BUF_COUNT-1:0]               own_done_past_q;
+  logic       [BUF_COUNT-1:0][         7:0] clear_row_past_q;
 
   always_ff @(posedge clk_i) begin
-    checked_q        <= rst_ni;
-    state_past_q     <= state;
-    clearing_past_q  <= clearing_now;
-    clear_row_past_q <= clear_row;
+    checked_q          <= rst_ni;
+    state_past_q       <= state;
+    engine_past_q      <= engine;
+    clearing_past_q    <= clearing_now;
+    clear_row_past_q   <= clear_row;
+    fill_engine_past_q <= fill_engine_i;
     for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
       drain_past_q[buffer] <= drain_done_i && drain_buffer_i == BUF_ID_W'(buffer)
           && state[buffer] == BUF_DRAINING && !clearing_now[buffer];
+      fill_done_past_q[buffer] <= fill_done_i && fill_buffer_i == BUF_ID_W'(buffer);
+      own_done_past_q[buffer] <= decode_done_i[engine[buffer]]
+          && decode_buffer_i[engine[buffer]] == BUF_ID_W'(buffer);
     end
   end
 
@@ -103,10 +116,10 @@ module dnd_formal_pool (
     logic [7:0] ram_row;
     logic [BUF_CODE_W-1:0] ram_wdata;
     logic ingest_owns;
-    logic corr_owns;
+    logic [MAX_ENGINES-1:0] corr_owns;
     logic dma_owns;
     logic ingest_lands;
-    logic corr_lands;
+    logic [MAX_ENGINES-1:0] corr_lands;
     logic dma_lands;
 
     assign state_now = state[buffer];
@@ -117,13 +130,18 @@ module dnd_formal_pool (
     assign ram_row = ram_row_all[buffer];
     assign ram_wdata = ram_wdata_all[buffer];
 
+    // A decoding buffer belongs to the corrector of its own engine alone
     assign ingest_owns = state_now == BUF_FILLING && ingest_valid_i && ingest_i.buffer == ID;
-    assign corr_owns = state_now == BUF_DECODING && corr_valid_i && corr_i.buffer == ID;
     assign dma_owns = state_now == BUF_DRAINING && !clearing && dma_valid_i && dma_i.buffer == ID;
+
+    for (genvar index = 0; index < MAX_ENGINES; index++) begin : g_engine
+      assign corr_owns[index] = state_now == BUF_DECODING && engine[buffer] == ENGINE_W'(index)
+          && corr_valid_i[index] && corr_i[index].buffer == ID;
+      assign corr_lands[index] = corr_owns[index] && corr_i[index].addr[BUF_ADDR_W-1:8] == '0;
+    end
 
     // Reach the single macro only with an address inside the buffer
     assign ingest_lands = ingest_owns && ingest_i.addr[BUF_ADDR_W-1:8] == '0;
-    assign corr_lands = corr_owns && corr_i.addr[BUF_ADDR_W-1:8] == '0;
     assign dma_lands = dma_owns && dma_i.addr[BUF_ADDR_W-1:8] == '0;
 
     always @(posedge clk_i) begin
@@ -132,14 +150,17 @@ module dnd_formal_pool (
         a_clear_draining : assert (!clearing || state_now == BUF_DRAINING);
 
         // Reach the memory only from the owner or the clear
-        a_ram_owner : assert (!ram_req || clearing || ingest_owns || corr_owns || dma_owns);
+        a_ram_owner : assert (!ram_req || clearing || ingest_owns || corr_owns != '0 || dma_owns);
         a_ram_clear_zero : assert (!clearing || (ram_req && ram_write && ram_wdata == '0));
         a_ram_ingest_data :
         assert (!ingest_lands || (ram_req && ram_write
             && ram_wdata == ingest_i.data && ram_row == ingest_i.addr[7:0]));
-        a_ram_corr_data :
-        assert (!corr_lands || (ram_req && ram_write == corr_i.write
-            && ram_wdata == corr_i.data && ram_row == corr_i.addr[7:0]));
+        a_ram_corr0_data :
+        assert (!corr_lands[0] || (ram_req && ram_write == corr_i[0].write
+            && ram_wdata == corr_i[0].data && ram_row == corr_i[0].addr[7:0]));
+        a_ram_corr1_data :
+        assert (!corr_lands[1] || (ram_req && ram_write == corr_i[1].write
+            && ram_wdata == corr_i[1].data && ram_row == corr_i[1].addr[7:0]));
         a_ram_dma_read :
         assert (!dma_lands || (ram_req && !ram_write && ram_row == dma_i.addr[7:0]));
       end
@@ -153,6 +174,20 @@ module dnd_formal_pool (
             || (state_before == BUF_FILLING && state_now == BUF_DRAINING)
             || (state_before == BUF_DECODING && state_now == BUF_DRAINING)
             || (state_before == BUF_DRAINING && state_now == BUF_FREE));
+
+        // Keep the engine of a decoding buffer, taken from the hand-off that started it
+        a_engine_from_fill :
+        assert (!(state_before == BUF_FILLING && state_now == BUF_DECODING)
+            || (fill_done_past_q[buffer] && engine[buffer] == fill_engine_past_q));
+        a_engine_held :
+        assert (!(state_before == BUF_DECODING && state_now == BUF_DECODING)
+            || engine[buffer] == engine_past_q[buffer]);
+
+        // Leave decoding exactly on a decode-complete of the buffer's own engine, whatever the other
+        // engine does in that cycle
+        a_decode_done_own :
+        assert (!(state_before == BUF_DECODING)
+            || ((state_now == BUF_DRAINING) == own_done_past_q[buffer]));
 
         // Free a buffer only at the end of its clear
         a_free_after_clear :

@@ -1,31 +1,33 @@
 // Buffer pool under proof
 
 module dnd_formal_pool_dut (
-    input  logic                                                                   clk_i,
-    input  logic                                                                   rst_ni,
-    input  logic                                                                   alloc_i,
-    input  logic                                                                   fill_done_i,
-    input  logic                                                                   fill_drop_i,
-    input  logic                 [ dnd_pkg::BUF_ID_W-1:0]                          fill_buffer_i,
-    input  logic                                                                   decode_done_i,
-    input  logic                 [ dnd_pkg::BUF_ID_W-1:0]                          decode_buffer_i,
-    input  logic                                                                   drain_done_i,
-    input  logic                 [ dnd_pkg::BUF_ID_W-1:0]                          drain_buffer_i,
-    input  logic                                                                   ingest_valid_i,
-    input  dnd_pkg::buf_write_t                                                    ingest_i,
-    input  logic                                                                   corr_valid_i,
-    input  dnd_pkg::buf_access_t                                                   corr_i,
-    input  logic                                                                   dma_valid_i,
-    input  dnd_pkg::buf_access_t                                                   dma_i,
-    output logic                                                                   free_valid_o,
-    output logic                 [ dnd_pkg::BUF_ID_W-1:0]                          free_buffer_o,
-    output dnd_pkg::buf_state_e  [dnd_pkg::BUF_COUNT-1:0]                          state_o,
-    output logic                 [dnd_pkg::BUF_COUNT-1:0]                          clearing_o,
-    output logic                 [dnd_pkg::BUF_COUNT-1:0][                    7:0] clear_row_o,
-    output logic                 [dnd_pkg::BUF_COUNT-1:0]                          ram_req_o,
-    output logic                 [dnd_pkg::BUF_COUNT-1:0]                          ram_write_o,
-    output logic                 [dnd_pkg::BUF_COUNT-1:0][                    7:0] ram_row_o,
-    output logic                 [dnd_pkg::BUF_COUNT-1:0][dnd_pkg::BUF_CODE_W-1:0] ram_wdata_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic alloc_i,
+    input logic fill_done_i,
+    input logic fill_drop_i,
+    input logic [dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
+    input logic [dnd_pkg::ENGINE_W-1:0] fill_engine_i,
+    input logic [dnd_pkg::MAX_ENGINES-1:0] decode_done_i,
+    input logic [dnd_pkg::MAX_ENGINES-1:0][dnd_pkg::BUF_ID_W-1:0] decode_buffer_i,
+    input logic drain_done_i,
+    input logic [dnd_pkg::BUF_ID_W-1:0] drain_buffer_i,
+    input logic ingest_valid_i,
+    input dnd_pkg::buf_write_t ingest_i,
+    input logic [dnd_pkg::MAX_ENGINES-1:0] corr_valid_i,
+    input dnd_pkg::buf_access_t [dnd_pkg::MAX_ENGINES-1:0] corr_i,
+    input logic dma_valid_i,
+    input dnd_pkg::buf_access_t dma_i,
+    output logic free_valid_o,
+    output logic [dnd_pkg::BUF_ID_W-1:0] free_buffer_o,
+    output dnd_pkg::buf_state_e [dnd_pkg::BUF_COUNT-1:0] state_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0][dnd_pkg::ENGINE_W-1:0] engine_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0] clearing_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0][7:0] clear_row_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0] ram_req_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0] ram_write_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0][7:0] ram_row_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0][dnd_pkg::BUF_CODE_W-1:0] ram_wdata_o
 );
 
   dnd_buffer_pool #(
@@ -39,6 +41,7 @@ module dnd_formal_pool_dut (
       .fill_done_i    (fill_done_i),
       .fill_drop_i    (fill_drop_i),
       .fill_buffer_i  (fill_buffer_i),
+      .fill_engine_i  (fill_engine_i),
       .decode_done_i  (decode_done_i),
       .decode_buffer_i(decode_buffer_i),
       .drain_done_i   (drain_done_i),
@@ -58,6 +61,7 @@ module dnd_formal_pool_dut (
   // The small build fits a buffer in one macro, so macro 0 sees every access.
   assign clearing_o  = u_pool.clearing_q;
   assign clear_row_o = u_pool.clear_row_q;
+  assign engine_o    = u_pool.engine_q;
 
   for (genvar buffer = 0; buffer < dnd_pkg::BUF_COUNT; buffer++) begin : g_tap
     assign ram_req_o[buffer]   = u_pool.g_buffer[buffer].g_macro[0].req;

@@ -12,6 +12,7 @@ module tb_buffer_pool;
 
   typedef logic [BUF_CODE_W-1:0] word_t;
   typedef logic [BUF_ID_W-1:0] buffer_id_t;
+  typedef logic [ENGINE_W-1:0] engine_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -22,16 +23,17 @@ module tb_buffer_pool;
   logic fill_done;
   logic fill_drop;
   buffer_id_t fill_buffer;
-  logic decode_done;
-  buffer_id_t decode_buffer;
+  engine_t fill_engine;
+  logic [MAX_ENGINES-1:0] decode_done;
+  buffer_id_t [MAX_ENGINES-1:0] decode_buffer;
   logic drain_done;
   buffer_id_t drain_buffer;
   buf_state_e [BUF_COUNT-1:0] state;
   logic ingest_valid;
   buf_write_t ingest;
-  logic corr_valid;
-  buf_access_t corr;
-  word_t corr_rdata;
+  logic [MAX_ENGINES-1:0] corr_valid;
+  buf_access_t [MAX_ENGINES-1:0] corr;
+  word_t [MAX_ENGINES-1:0] corr_rdata;
   logic dma_valid;
   buf_access_t dma;
   word_t dma_rdata;
@@ -47,6 +49,7 @@ module tb_buffer_pool;
       .fill_done_i    (fill_done),
       .fill_drop_i    (fill_drop),
       .fill_buffer_i  (fill_buffer),
+      .fill_engine_i  (fill_engine),
       .decode_done_i  (decode_done),
       .decode_buffer_i(decode_buffer),
       .drain_done_i   (drain_done),
@@ -65,18 +68,22 @@ module tb_buffer_pool;
   always #1 clk = ~clk;
 
   // Reference model of the port contract
-  buf_state_e  model_state       [BUF_COUNT];
-  int unsigned model_clear       [BUF_COUNT];
-  word_t       model_memory      [BUF_COUNT]    [int unsigned];
+  buf_state_e  model_state         [  BUF_COUNT];
+  int          model_engine        [  BUF_COUNT];
+  int unsigned model_clear         [  BUF_COUNT];
+  word_t       model_memory        [  BUF_COUNT]                 [int unsigned];
 
   // Expected read data by due cycle
-  word_t       corr_expect       [int unsigned];
-  word_t       dma_expect        [int unsigned];
+  word_t       corr_expect         [MAX_ENGINES]                 [int unsigned];
+  word_t       dma_expect          [int unsigned];
 
   int unsigned cycle = 0;
   int unsigned passed = 0;
   int unsigned failed = 0;
   int unsigned triple_cycles = 0;
+  int unsigned all_port_cycles = 0;
+  int unsigned double_done = 0;
+  int unsigned engine_lifecycles   [MAX_ENGINES] = '{default: 0};
   int unsigned lifecycles = 0;
   int unsigned drops = 0;
   int unsigned zero_reads = 0;
@@ -119,11 +126,12 @@ module tb_buffer_pool;
     return 1'b0;
   endfunction
 
-  // Pick a random buffer in a state, -1 if none
-  function automatic int pick(buf_state_e wanted, bit idle_only);
+  // Pick a random buffer in a state, of one engine when decoding, -1 if none
+  function automatic int pick(buf_state_e wanted, bit idle_only, int engine = -1);
     int candidates[$];
     for (int index = 0; index < BUF_COUNT; index++) begin
-      if (model_state[index] == wanted && !(idle_only && model_clear[index] != 0)) begin
+      if (model_state[index] == wanted && !(idle_only && model_clear[index] != 0)
+          && (engine < 0 || model_engine[index] == engine)) begin
         candidates.push_back(index);
       end
     end
@@ -138,25 +146,28 @@ module tb_buffer_pool;
     alloc = 1'b0;
     fill_done = 1'b0;
     fill_drop = 1'b0;
-    decode_done = 1'b0;
+    decode_done = '0;
     drain_done = 1'b0;
     fill_buffer = buffer_id_t'($urandom());
-    decode_buffer = buffer_id_t'($urandom());
+    fill_engine = engine_t'($urandom());
     drain_buffer = buffer_id_t'($urandom());
     ingest_valid = 1'b0;
-    corr_valid = 1'b0;
+    corr_valid = '0;
     dma_valid = 1'b0;
     ingest = '{
         buffer: buffer_id_t'($urandom()),
         addr: BUF_ADDR_W'($urandom()),
         data: random_word()
     };
-    corr = '{
-        buffer: buffer_id_t'($urandom()),
-        write: 1'($urandom()),
-        addr: BUF_ADDR_W'($urandom()),
-        data: random_word()
-    };
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      decode_buffer[engine] = buffer_id_t'($urandom());
+      corr[engine] = '{
+          buffer: buffer_id_t'($urandom()),
+          write: 1'($urandom()),
+          addr: BUF_ADDR_W'($urandom()),
+          data: random_word()
+      };
+    end
     dma = '{
         buffer: buffer_id_t'($urandom()),
         write: 1'b0,
@@ -181,10 +192,16 @@ module tb_buffer_pool;
       check(free_buffer == buffer_id_t'(buffer), $sformatf(
             "free_buffer %0d, expected %0d", free_buffer, buffer));
     end
-    if (corr_expect.exists(cycle)) begin
-      check(corr_rdata == corr_expect[cycle], $sformatf(
-            "corrector read %h, expected %h", corr_rdata, corr_expect[cycle]));
-      corr_expect.delete(cycle);
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      if (corr_expect[engine].exists(cycle)) begin
+        check(corr_rdata[engine] == corr_expect[engine][cycle], $sformatf(
+              "corrector %0d read %h, expected %h",
+              engine,
+              corr_rdata[engine],
+              corr_expect[engine][cycle]
+              ));
+        corr_expect[engine].delete(cycle);
+      end
     end
     if (dma_expect.exists(cycle)) begin
       check(dma_rdata == dma_expect[cycle], $sformatf(
@@ -196,9 +213,12 @@ module tb_buffer_pool;
   // Apply the inputs of this cycle to the model
   task automatic update_model();
     int buffer;
-    if (corr_valid && !corr.write) begin
-      corr_expect[cycle+BUF_READ_LATENCY] = model_read(corr.buffer, corr.addr);
-      if (corr_expect[cycle+BUF_READ_LATENCY] == '0) zero_reads++;
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      if (corr_valid[engine] && !corr[engine].write) begin
+        corr_expect[engine][cycle+BUF_READ_LATENCY] =
+            model_read(corr[engine].buffer, corr[engine].addr);
+        if (corr_expect[engine][cycle+BUF_READ_LATENCY] == '0) zero_reads++;
+      end
     end
     if (dma_valid) begin
       dma_expect[cycle+BUF_READ_LATENCY] = model_read(dma.buffer, dma.addr);
@@ -206,11 +226,16 @@ module tb_buffer_pool;
     if (ingest_valid) begin
       model_memory[ingest.buffer][ingest.addr] = ingest.data;
     end
-    if (corr_valid && corr.write) begin
-      model_memory[corr.buffer][corr.addr] = corr.data;
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      if (corr_valid[engine] && corr[engine].write) begin
+        model_memory[corr[engine].buffer][corr[engine].addr] = corr[engine].data;
+      end
     end
-    if (ingest_valid && corr_valid && dma_valid) begin
+    if (ingest_valid && corr_valid != '0 && dma_valid) begin
       triple_cycles++;
+    end
+    if (ingest_valid && corr_valid == '1 && dma_valid) begin
+      all_port_cycles++;
     end
 
     // The offered buffer is the one before this cycle's clears finish
@@ -230,14 +255,21 @@ module tb_buffer_pool;
     end
 
     if (fill_done) begin
-      model_state[fill_buffer] = BUF_DECODING;
+      model_state[fill_buffer]  = BUF_DECODING;
+      model_engine[fill_buffer] = fill_engine;
     end
     if (fill_drop) begin
       model_state[fill_buffer] = BUF_DRAINING;
       drops++;
     end
-    if (decode_done) begin
-      model_state[decode_buffer] = BUF_DRAINING;
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      if (decode_done[engine]) begin
+        model_state[decode_buffer[engine]] = BUF_DRAINING;
+        engine_lifecycles[engine]++;
+      end
+    end
+    if (decode_done == '1) begin
+      double_done++;
     end
     if (drain_done) begin
       model_clear[drain_buffer] = CLEAR_CYCLES;
@@ -263,6 +295,7 @@ module tb_buffer_pool;
   // Random traffic on every port
   task automatic random_cycle();
     int buffer;
+    bit finish;
     idle_inputs();
 
     if (free_valid && $urandom_range(15) == 0) begin
@@ -281,14 +314,19 @@ module tb_buffer_pool;
       end
     end
 
-    buffer = pick(BUF_DECODING, 1'b0);
-    if (buffer >= 0) begin
-      corr_valid  = $urandom_range(3) != 0;
-      corr.buffer = buffer_id_t'(buffer);
-      corr.addr   = BUF_ADDR_W'($urandom_range(WORDS - 1));
-      if ($urandom_range(399) == 0) begin
-        decode_done   = 1'b1;
-        decode_buffer = buffer_id_t'(buffer);
+    // Each engine works on a decoding buffer of its own, and the two finish together now and then
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      buffer = pick(BUF_DECODING, 1'b0, engine);
+      if (buffer >= 0) begin
+        corr_valid[engine] = $urandom_range(3) != 0;
+        corr[engine].buffer = buffer_id_t'(buffer);
+        corr[engine].addr = BUF_ADDR_W'($urandom_range(WORDS - 1));
+        finish = $urandom_range(299) == 0;
+        if (engine == 1 && decode_done[0]) finish = finish || $urandom_range(1) == 0;
+        if (finish) begin
+          decode_done[engine]   = 1'b1;
+          decode_buffer[engine] = buffer_id_t'(buffer);
+        end
       end
     end
 
@@ -314,8 +352,8 @@ module tb_buffer_pool;
     end
   endtask
 
-  // Take one buffer to decoding and read every word through the corrector
-  task automatic read_back_all(string label);
+  // Take one buffer to decoding and read every word through an engine's corrector
+  task automatic read_back_all(string label, int engine);
     int buffer;
     int unsigned mismatches_before;
     wait_free(2 * CLEAR_CYCLES);
@@ -328,15 +366,16 @@ module tb_buffer_pool;
     idle_inputs();
     fill_done   = 1'b1;
     fill_buffer = buffer_id_t'(buffer);
+    fill_engine = engine_t'(engine);
     finish_cycle();
     mismatches_before = failed;
     for (int unsigned addr = 0; addr < WORDS; addr++) begin
       step();
       idle_inputs();
-      corr_valid  = 1'b1;
-      corr.buffer = buffer_id_t'(buffer);
-      corr.write  = 1'b0;
-      corr.addr   = BUF_ADDR_W'(addr);
+      corr_valid[engine]  = 1'b1;
+      corr[engine].buffer = buffer_id_t'(buffer);
+      corr[engine].write  = 1'b0;
+      corr[engine].addr   = BUF_ADDR_W'(addr);
       finish_cycle();
     end
     for (int count = 0; count < BUF_READ_LATENCY; count++) begin
@@ -344,16 +383,16 @@ module tb_buffer_pool;
       idle_inputs();
       finish_cycle();
     end
-    $display("[tb_buffer_pool] %s: buffer %0d read back, %0d mismatches", label, buffer,
-             failed - mismatches_before);
+    $display("[tb_buffer_pool] %s: buffer %0d read back by engine %0d, %0d mismatches", label,
+             buffer, engine, failed - mismatches_before);
   endtask
 
   // Release a decoding buffer straight to its clear
   task automatic release_buffer(int buffer);
     step();
     idle_inputs();
-    decode_done   = 1'b1;
-    decode_buffer = buffer_id_t'(buffer);
+    decode_done[model_engine[buffer]]   = 1'b1;
+    decode_buffer[model_engine[buffer]] = buffer_id_t'(buffer);
     finish_cycle();
     step();
     idle_inputs();
@@ -362,16 +401,18 @@ module tb_buffer_pool;
     finish_cycle();
   endtask
 
-  // Fill a decoding buffer with nonzero words, then release it
+  // Fill a decoding buffer with nonzero words through its engine's corrector, then release it
   task automatic dirty_and_release(int buffer);
+    int engine;
+    engine = model_engine[buffer];
     for (int unsigned addr = 0; addr < WORDS; addr++) begin
       step();
       idle_inputs();
-      corr_valid  = 1'b1;
-      corr.buffer = buffer_id_t'(buffer);
-      corr.write  = 1'b1;
-      corr.addr   = BUF_ADDR_W'(addr);
-      corr.data   = random_word() | word_t'(1);
+      corr_valid[engine]  = 1'b1;
+      corr[engine].buffer = buffer_id_t'(buffer);
+      corr[engine].write  = 1'b1;
+      corr[engine].addr   = BUF_ADDR_W'(addr);
+      corr[engine].data   = random_word() | word_t'(1);
       finish_cycle();
     end
     check_stored(buffer, 1'b0, "written words");
@@ -507,6 +548,73 @@ module tb_buffer_pool;
       end
     end while (!all_free && count < limit);
     check(all_free, "every buffer free");
+  endtask
+
+  // Two buffers decode on the two engines. Both correctors write and read in the same cycles, both
+  // blocks complete in one cycle, and the drain reads each buffer back.
+  task automatic both_engines_at_once();
+    int buffers[MAX_ENGINES];
+    int unsigned mismatches_before;
+    wait_all_free(4 * CLEAR_CYCLES);
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      step();
+      idle_inputs();
+      void'(model_free(buffers[engine]));
+      alloc = 1'b1;
+      finish_cycle();
+    end
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      step();
+      idle_inputs();
+      fill_done   = 1'b1;
+      fill_buffer = buffer_id_t'(buffers[engine]);
+      fill_engine = engine_t'(engine);
+      finish_cycle();
+    end
+
+    mismatches_before = failed;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int unsigned addr = 0; addr < WORDS; addr++) begin
+        step();
+        idle_inputs();
+        for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+          corr_valid[engine]  = 1'b1;
+          corr[engine].buffer = buffer_id_t'(buffers[engine]);
+          corr[engine].write  = pass == 0;
+          corr[engine].addr   = BUF_ADDR_W'(addr);
+        end
+        finish_cycle();
+      end
+    end
+
+    step();
+    idle_inputs();
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      decode_done[engine]   = 1'b1;
+      decode_buffer[engine] = buffer_id_t'(buffers[engine]);
+    end
+    finish_cycle();
+
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      for (int unsigned addr = 0; addr < WORDS; addr++) begin
+        step();
+        idle_inputs();
+        dma_valid  = 1'b1;
+        dma.buffer = buffer_id_t'(buffers[engine]);
+        dma.addr   = BUF_ADDR_W'(addr);
+        finish_cycle();
+      end
+    end
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      step();
+      idle_inputs();
+      drain_done   = 1'b1;
+      drain_buffer = buffer_id_t'(buffers[engine]);
+      finish_cycle();
+    end
+    $display(
+        "[tb_buffer_pool] both engines at once: buffers %0d and %0d decoded side by side and drained, %0d mismatches",
+        buffers[0], buffers[1], failed - mismatches_before);
   endtask
 
   function automatic string buffer_name(int buffer);
@@ -645,6 +753,22 @@ module tb_buffer_pool;
         drain_done   = 1'b1;
         drain_buffer = buffer_id_t'(buffer);
       end
+      "corr_wrong_engine": begin
+        alloc = 1'b1;
+        finish_cycle();
+        step();
+        idle_inputs();
+        fill_done   = 1'b1;
+        fill_buffer = buffer_id_t'(buffer);
+        fill_engine = '0;
+        finish_cycle();
+        step();
+        idle_inputs();
+        corr_valid[1]  = 1'b1;
+        corr[1].buffer = buffer_id_t'(buffer);
+        corr[1].write  = 1'b0;
+        corr[1].addr   = '0;
+      end
       "dma_clearing": begin
         alloc = 1'b1;
         finish_cycle();
@@ -690,8 +814,9 @@ module tb_buffer_pool;
 
     // Hold reset with noise on the inputs
     for (int index = 0; index < BUF_COUNT; index++) begin
-      model_state[index] = BUF_DRAINING;
-      model_clear[index] = CLEAR_CYCLES;
+      model_state[index]  = BUF_DRAINING;
+      model_clear[index]  = CLEAR_CYCLES;
+      model_engine[index] = 0;
     end
     idle_inputs();
     repeat (5) @(negedge clk);
@@ -714,9 +839,9 @@ module tb_buffer_pool;
       check_stored(index, 1'b1, "after reset, macros");
     end
 
-    // Every word of every buffer reads zero after the reset clear
+    // Every word of every buffer reads zero after the reset clear, through both correctors
     for (int index = 0; index < BUF_COUNT; index++) begin
-      read_back_all($sformatf("after reset, pass %0d", index));
+      read_back_all($sformatf("after reset, pass %0d", index), index % MAX_ENGINES);
     end
 
     // Dirty each buffer, release it and read it back as zero
@@ -729,7 +854,7 @@ module tb_buffer_pool;
       check_stored(index, 1'b1, "after drain, macros");
     end
     for (int index = 0; index < BUF_COUNT; index++) begin
-      read_back_all($sformatf("after drain, pass %0d", index));
+      read_back_all($sformatf("after drain, pass %0d", index), (index + 1) % MAX_ENGINES);
     end
 
     $display("[tb_buffer_pool] alloc beside a finishing clear");
@@ -742,6 +867,9 @@ module tb_buffer_pool;
         clear_end_meets_first_beat(offset, spare != 0);
       end
     end
+
+    $display("[tb_buffer_pool] both engines at once");
+    both_engines_at_once();
 
     // Random ownership and traffic on all ports
     $display("[tb_buffer_pool] random traffic, %0d cycles", RANDOM_CYCLES);
@@ -761,11 +889,20 @@ module tb_buffer_pool;
     end
 
     // Coverage of the random run
-    check(triple_cycles > 100, $sformatf("all three ports in one cycle %0d times", triple_cycles));
+    check(triple_cycles > 100, $sformatf(
+          "all three kinds of port in one cycle %0d times", triple_cycles));
+    check(all_port_cycles > 100, $sformatf("all four ports in one cycle %0d times", all_port_cycles
+          ));
+    check(double_done > 10, $sformatf("%0d cycles with two decode-completes", double_done));
     check(lifecycles > 50, $sformatf("%0d buffer lifecycles", lifecycles));
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      check(engine_lifecycles[engine] > 20, $sformatf(
+            "%0d decodes on engine %0d", engine_lifecycles[engine], engine));
+    end
     check(drops > 5, $sformatf("%0d drops at tlast", drops));
     check(zero_reads > 100, $sformatf("%0d reads of cleared words", zero_reads));
-    check(corr_expect.size() == 0 && dma_expect.size() == 0, "every read returned");
+    check(corr_expect[0].size() == 0 && corr_expect[1].size() == 0 && dma_expect.size() == 0,
+          "every read returned");
 
     $display("[tb_buffer_pool] %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
