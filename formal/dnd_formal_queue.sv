@@ -1,16 +1,16 @@
 // Event record accounting proof harness
 
 module dnd_formal_queue (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input logic                                         arrival_valid_i,
-    input dnd_pkg::block_ctx_t                          arrival_i,
-    input logic                                         completion_valid_i,
-    input dnd_pkg::completion_t                         completion_i,
-    input logic                                         fill_drop_i,
-    input logic                 [dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
-    input logic                                         pop_i,
-    input logic                                         pick_i
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input logic                                            arrival_valid_i,
+    input dnd_pkg::block_ctx_t                             arrival_i,
+    input logic                 [dnd_pkg::MAX_ENGINES-1:0] completion_valid_i,
+    input dnd_pkg::completion_t [dnd_pkg::MAX_ENGINES-1:0] completion_i,
+    input logic                                            fill_drop_i,
+    input logic                 [   dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
+    input logic                                            pop_i,
+    input logic                                            pick_i
 );
 
   import dnd_pkg::*;
@@ -20,6 +20,8 @@ module dnd_formal_queue (
 
   logic                                       head_valid;
   block_ctx_t                                 head;
+  completion_t                                head_completion;
+  logic                                       head_fill_dropped;
   logic                                       overflow;
   logic                                       push;
   logic         [          4:0]               level;
@@ -27,6 +29,8 @@ module dnd_formal_queue (
   logic         [          3:0]               read_pointer;
   logic         [          3:0]               write_pointer;
   logic         [BUF_COUNT-1:0]               done;
+  logic         [BUF_COUNT-1:0]               fill_dropped;
+  completion_t  [BUF_COUNT-1:0]               completions;
   block_ctx_t   [    DEPTH-1:0]               entry;
   drop_reason_e [    DEPTH-1:0]               entry_reason;
   logic         [    DEPTH-1:0][BUF_ID_W-1:0] entry_buffer;
@@ -43,8 +47,8 @@ module dnd_formal_queue (
       .pop_i              (pop_i),
       .head_valid_o       (head_valid),
       .head_o             (head),
-      .head_completion_o  (),
-      .head_fill_dropped_o(),
+      .head_completion_o  (head_completion),
+      .head_fill_dropped_o(head_fill_dropped),
       .overflow_o         (overflow),
       .push_o             (push),
       .level_o            (level),
@@ -52,6 +56,8 @@ module dnd_formal_queue (
       .read_o             (read_pointer),
       .write_o            (write_pointer),
       .done_o             (done),
+      .fill_dropped_o     (fill_dropped),
+      .completions_o      (completions),
       .entry_o            (entry)
   );
 
@@ -90,15 +96,74 @@ module dnd_formal_queue (
 
   // Constrain the neighbours
   // A buffer is handed out only when free and is freed only after its drain, so a buffered arrival
-  // never names a buffer that still has an entry. Each buffered block completes or is dropped once.
-  // The DMA pops only a valid head, because it holds the head from idle to finish.
+  // never names a buffer that still has an entry. Each buffered block completes on one engine or is
+  // dropped once, in any order, and the three ready marks of a cycle name three buffers. The DMA
+  // pops only a valid head, because it holds the head from idle to finish.
   always_comb begin
     if (rst_ni) begin
       if (arrival_valid_i && arrival_buffered) assume (!owned_q[arrival_i.buffer]);
-      if (completion_valid_i) assume (owned_q[completion_i.buffer] && !done[completion_i.buffer]);
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        if (completion_valid_i[engine]) begin
+          assume (owned_q[completion_i[engine].buffer] && !done[completion_i[engine].buffer]);
+        end
+        if (completion_valid_i[engine] && fill_drop_i) begin
+          assume (completion_i[engine].buffer != fill_buffer_i);
+        end
+      end
+      if (completion_valid_i[0] && completion_valid_i[1]) begin
+        assume (completion_i[0].buffer != completion_i[1].buffer);
+      end
       if (fill_drop_i) assume (owned_q[fill_buffer_i] && !done[fill_buffer_i]);
-      if (completion_valid_i && fill_drop_i) assume (completion_i.buffer != fill_buffer_i);
       if (pop_i) assume (head_valid);
+    end
+  end
+
+  // Record every ready mark until its buffer is released
+  logic [BUF_COUNT-1:0] marked_q;
+  logic [BUF_COUNT-1:0] mark_now;
+
+  always_comb begin
+    mark_now = '0;
+    for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+      mark_now[buffer] = fill_drop_i && fill_buffer_i == BUF_ID_W'(buffer);
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        mark_now[buffer] |= completion_valid_i[engine]
+            && completion_i[engine].buffer == BUF_ID_W'(buffer);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_q <= '0;
+    end else begin
+      for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+        if (mark_now[buffer]) begin
+          marked_q[buffer] <= 1'b1;
+        end else if (release_now && head.buffer == BUF_ID_W'(buffer)) begin
+          marked_q[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Shadow the kind and the decode time of each buffer's ready mark
+  // The queue keeps a completion per buffer as one word, so its decode time tells whether the word
+  // of the right engine reached the right buffer.
+  logic  [BUF_COUNT-1:0] mark_dropped_q;
+  time_t [BUF_COUNT-1:0] mark_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+      if (fill_drop_i && fill_buffer_i == BUF_ID_W'(buffer)) begin
+        mark_dropped_q[buffer] <= 1'b1;
+      end
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        if (completion_valid_i[engine] && completion_i[engine].buffer == BUF_ID_W'(buffer)) begin
+          mark_dropped_q[buffer] <= completion_i[engine].dropped;
+          mark_tag_q[buffer]     <= completion_i[engine].decode_time;
+        end
+      end
     end
   end
 
@@ -218,6 +283,18 @@ module dnd_formal_queue (
         a_chosen_held : assert (ahead_q < level && entry[chosen_slot] == expected_q);
         a_chosen_head : assert (ahead_q != '0 || head == expected_q);
       end
+
+      // Keep every ready mark, and serve the head once it is marked or a drop record, so a block
+      // that completes before an older one waits with its buffer
+      a_marks_kept : assert (done == marked_q);
+      a_head_ready :
+      assert (head_valid == (level != '0 && (head.drop_reason != DROP_NONE
+          || marked_q[head.buffer])));
+      a_head_completion :
+      assert (!head_valid || head.drop_reason != DROP_NONE
+          || (head_fill_dropped == mark_dropped_q[head.buffer] && (mark_dropped_q[head.buffer]
+              || head_completion.decode_time == mark_tag_q[head.buffer])));
+
     end
   end
 
@@ -230,6 +307,14 @@ module dnd_formal_queue (
             && entry_reason[slot_of_q[buffer]] == DROP_NONE
             && entry_buffer[slot_of_q[buffer]] == BUF_ID_W'(buffer)));
         a_done_owned : assert (!done[buffer] || owned_q[buffer]);
+
+        // Give each marked buffer the kind and completion of its own mark
+        if (marked_q[buffer]) begin
+          a_mark_stored :
+          assert (fill_dropped[buffer] == mark_dropped_q[buffer]
+              && (mark_dropped_q[buffer]
+                  || completions[buffer].decode_time == mark_tag_q[buffer]));
+        end
       end
     end
   end

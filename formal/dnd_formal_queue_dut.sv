@@ -1,27 +1,29 @@
 // DMA queue under proof
 
 module dnd_formal_queue_dut (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          arrival_valid_i,
-    input  dnd_pkg::block_ctx_t                           arrival_i,
-    input  logic                                          completion_valid_i,
-    input  dnd_pkg::completion_t                          completion_i,
-    input  logic                                          fill_drop_i,
-    input  logic                 [ dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
-    input  logic                                          pop_i,
-    output logic                                          head_valid_o,
-    output dnd_pkg::block_ctx_t                           head_o,
-    output dnd_pkg::completion_t                          head_completion_o,
-    output logic                                          head_fill_dropped_o,
-    output logic                                          overflow_o,
-    output logic                                          push_o,
-    output logic                 [                   4:0] level_o,
-    output logic                 [                   4:0] drop_level_o,
-    output logic                 [                   3:0] read_o,
-    output logic                 [                   3:0] write_o,
-    output logic                 [dnd_pkg::BUF_COUNT-1:0] done_o,
-    output dnd_pkg::block_ctx_t  [                  15:0] entry_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            arrival_valid_i,
+    input  dnd_pkg::block_ctx_t                             arrival_i,
+    input  logic                 [dnd_pkg::MAX_ENGINES-1:0] completion_valid_i,
+    input  dnd_pkg::completion_t [dnd_pkg::MAX_ENGINES-1:0] completion_i,
+    input  logic                                            fill_drop_i,
+    input  logic                 [   dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
+    input  logic                                            pop_i,
+    output logic                                            head_valid_o,
+    output dnd_pkg::block_ctx_t                             head_o,
+    output dnd_pkg::completion_t                            head_completion_o,
+    output logic                                            head_fill_dropped_o,
+    output logic                                            overflow_o,
+    output logic                                            push_o,
+    output logic                 [                     4:0] level_o,
+    output logic                 [                     4:0] drop_level_o,
+    output logic                 [                     3:0] read_o,
+    output logic                 [                     3:0] write_o,
+    output logic                 [  dnd_pkg::BUF_COUNT-1:0] done_o,
+    output logic                 [  dnd_pkg::BUF_COUNT-1:0] fill_dropped_o,
+    output dnd_pkg::completion_t [  dnd_pkg::BUF_COUNT-1:0] completions_o,
+    output dnd_pkg::block_ctx_t  [                    15:0] entry_o
 );
 
   logic head_has_buffer;
@@ -58,6 +60,11 @@ module dnd_formal_queue_dut (
   assign read_o          = u_queue.read_q;
   assign write_o         = u_queue.write_q;
   assign done_o          = u_queue.done_q;
+  assign fill_dropped_o  = u_queue.fill_dropped_q;
+
+  for (genvar buffer = 0; buffer < dnd_pkg::BUF_COUNT; buffer++) begin : g_completion
+    assign completions_o[buffer] = u_queue.completions_q[buffer];
+  end
 
   // Show each stored entry in the form of the head
   for (genvar slot = 0; slot < 16; slot++) begin : g_entry

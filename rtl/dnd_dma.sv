@@ -16,8 +16,8 @@ module dnd_dma #(
     // Blocks in arrival order, and their completions by buffer
     input logic arrival_valid_i,
     input block_ctx_t arrival_i,
-    input logic completion_valid_i,  // decode-complete
-    input completion_t completion_i,
+    input logic [dnd_pkg::MAX_ENGINES-1:0] completion_valid_i,  // decode-complete of each engine
+    input completion_t [dnd_pkg::MAX_ENGINES-1:0] completion_i,
     input logic fill_drop_i,  // dropped at its tlast (from the ingest, at T + D0)
     input logic [dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
     output logic drop_room_o,  // a drop record of a block whose first beat is now will be queued

@@ -5,32 +5,36 @@ module dnd_dma_queue #(
     parameter type block_ctx_t = dnd_pkg::block_ctx_t,
     parameter type completion_t = dnd_pkg::completion_t
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // Blocks and their completions
-    input  logic                                arrival_valid_i,
+    input  logic                                   arrival_valid_i,
     // The bank and pass policies are not kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input  block_ctx_t                          arrival_i,
+    input  block_ctx_t                             arrival_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                completion_valid_i,
-    input  completion_t                         completion_i,
-    input  logic                                fill_drop_i,
-    input  logic        [dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
+    // Decode-completes of each engine, in any order. A one-engine build leaves entry 1 unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [dnd_pkg::MAX_ENGINES-1:0] completion_valid_i,
+    input  completion_t [dnd_pkg::MAX_ENGINES-1:0] completion_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   fill_drop_i,
+    input  logic        [   dnd_pkg::BUF_ID_W-1:0] fill_buffer_i,
     // Oldest block, valid once it can be served
-    output logic                                head_valid_o,
-    output block_ctx_t                          head_o,
-    output completion_t                         head_completion_o,
-    output logic                                head_fill_dropped_o,
-    input  logic                                pop_i,
-    input  logic                                release_i,
-    input  logic        [dnd_pkg::BUF_ID_W-1:0] release_buffer_i,
-    output logic                                overflow_o,
-    output logic                                drop_room_o
+    output logic                                   head_valid_o,
+    output block_ctx_t                             head_o,
+    output completion_t                            head_completion_o,
+    output logic                                   head_fill_dropped_o,
+    input  logic                                   pop_i,
+    input  logic                                   release_i,
+    input  logic        [   dnd_pkg::BUF_ID_W-1:0] release_buffer_i,
+    output logic                                   overflow_o,
+    output logic                                   drop_room_o
 );
 
   import dnd_pkg::*;
 
+  localparam int unsigned ENGINES = BUILD.engines;
   localparam int unsigned DROP_SLOTS = 12;
   localparam int unsigned DEPTH = BUF_COUNT + DROP_SLOTS;
   localparam int unsigned POINTER_W = $clog2(DEPTH);
@@ -66,24 +70,25 @@ module dnd_dma_queue #(
   localparam bitmap_t ROW_MASK = low_mask(BUILD.rows);
   localparam bitmap_t COL_MASK = low_mask(BUILD.cols);
 
-  entry_t                      entries_q       [    DEPTH];
-  logic        [POINTER_W-1:0] write_q;
-  logic        [POINTER_W-1:0] read_q;
-  logic        [  LEVEL_W-1:0] level_q;
-  logic        [  LEVEL_W-1:0] drop_level_q;
-  entry_t                      arrival_entry;
-  entry_t                      head_q;
-  entry_t                      head_d;
-  logic        [POINTER_W-1:0] read_following;
-  logic                        arrival_is_drop;
-  logic                        head_is_drop;
-  logic                        push;
-  logic                        drop_room_q;
-  logic                        drop_room_next;
-  completion_t                 completions_q   [BUF_COUNT];
-  completion_t                 completion_kept;
-  logic        [BUF_COUNT-1:0] done_q;
-  logic        [BUF_COUNT-1:0] fill_dropped_q;
+  entry_t                                       entries_q       [    DEPTH];
+  logic        [  POINTER_W-1:0]                write_q;
+  logic        [  POINTER_W-1:0]                read_q;
+  logic        [    LEVEL_W-1:0]                level_q;
+  logic        [    LEVEL_W-1:0]                drop_level_q;
+  entry_t                                       arrival_entry;
+  entry_t                                       head_q;
+  entry_t                                       head_d;
+  logic        [  POINTER_W-1:0]                read_following;
+  logic                                         arrival_is_drop;
+  logic                                         head_is_drop;
+  logic                                         push;
+  logic                                         drop_room_q;
+  logic                                         drop_room_next;
+  completion_t                                  completions_q   [BUF_COUNT];
+  completion_t [MAX_ENGINES-1:0]                completion_kept;
+  logic        [MAX_ENGINES-1:0][BUF_COUNT-1:0] completes;
+  logic        [  BUF_COUNT-1:0]                done_q;
+  logic        [  BUF_COUNT-1:0]                fill_dropped_q;
 
   // Admit every buffered block and drops while they have room
   // The room for a drop is settled in the cycle of the block's first beat, one cycle before it
@@ -139,24 +144,50 @@ module dnd_dma_queue #(
   end
 
   // Keep the completion of each buffer
-  always_comb begin
-    completion_kept            = completion_i;
-    completion_kept.row_failed = completion_i.row_failed & ROW_MASK;
-    completion_kept.col_failed = completion_i.col_failed & COL_MASK;
+  // Up to three ready marks arrive in one cycle, one from each engine and a drop at T + D0, and
+  // each names a buffer of its own, so every buffer takes at most one of them.
+  for (genvar engine = 0; engine < MAX_ENGINES; engine++) begin : g_engine
+    always_comb begin
+      completion_kept[engine]            = completion_i[engine];
+      completion_kept[engine].row_failed = completion_i[engine].row_failed & ROW_MASK;
+      completion_kept[engine].col_failed = completion_i[engine].col_failed & COL_MASK;
+    end
+
+    for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_buffer
+      if (engine < ENGINES) begin : g_built
+        assign completes[engine][buffer] = completion_valid_i[engine]
+            && completion_i[engine].buffer == BUF_ID_W'(buffer);
+      end else begin : g_absent
+        assign completes[engine][buffer] = 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (completion_valid_i) begin
-      completions_q[completion_i.buffer] <= completion_kept;
+    for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        if (completes[engine][buffer]) begin
+          completions_q[buffer] <= completion_kept[engine];
+        end
+      end
     end
   end
 
   for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_buffer
-    logic completes;
+    logic completed;
+    logic completed_dropped;
     logic drops;
     logic releases;
 
-    assign completes = completion_valid_i && completion_i.buffer == BUF_ID_W'(buffer);
+    always_comb begin
+      completed = 1'b0;
+      completed_dropped = 1'b0;
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        completed |= completes[engine][buffer];
+        completed_dropped |= completes[engine][buffer] && completion_i[engine].dropped;
+      end
+    end
+
     assign drops = fill_drop_i && fill_buffer_i == BUF_ID_W'(buffer);
     assign releases = release_i && release_buffer_i == BUF_ID_W'(buffer);
 
@@ -164,9 +195,9 @@ module dnd_dma_queue #(
       if (!rst_ni) begin
         done_q[buffer]         <= 1'b0;
         fill_dropped_q[buffer] <= 1'b0;
-      end else if (completes || drops) begin
+      end else if (completed || drops) begin
         done_q[buffer]         <= 1'b1;
-        fill_dropped_q[buffer] <= drops || completion_i.dropped;
+        fill_dropped_q[buffer] <= drops || completed_dropped;
       end else if (releases) begin
         done_q[buffer] <= 1'b0;
       end
@@ -251,15 +282,9 @@ module dnd_dma_queue #(
   a_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrival_valid_i && !arrival_is_drop |-> !owned_q[arrival_i.buffer]);
-  a_completion_owned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      completion_valid_i |-> owned_q[completion_i.buffer] && !done_q[completion_i.buffer]);
   a_fill_drop_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_drop_i |-> owned_q[fill_buffer_i] && !done_q[fill_buffer_i]);
-  a_one_end_per_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(completion_valid_i && fill_drop_i && completion_i.buffer == fill_buffer_i));
   a_release_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_i |-> done_q[release_buffer_i] && owned_q[release_buffer_i]);
@@ -269,6 +294,32 @@ module dnd_dma_queue #(
   a_arrival_has_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrival_valid_i |-> arrival_i.ring.slots != '0 && int'(arrival_i.stream) < BUILD.streams);
+
+  // Each ready mark names a buffer in service that has not completed, and no two name one buffer
+  for (genvar engine = 0; engine < MAX_ENGINES; engine++) begin : g_mark_check
+    if (engine < ENGINES) begin : g_built
+      a_completion_owned :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          completion_valid_i[engine] |-> owned_q[completion_i[engine].buffer]
+              && !done_q[completion_i[engine].buffer]);
+      a_one_end_per_buffer :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(completion_valid_i[engine] && fill_drop_i
+              && completion_i[engine].buffer == fill_buffer_i));
+    end
+  end
+
+  a_completions_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ENGINES > 1 && completion_valid_i[0] && completion_valid_i[1]
+      |-> completion_i[0].buffer != completion_i[1].buffer);
+
+  // Every mark is kept until its buffer is released
+  for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_done_check
+    a_mark_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_buffer[buffer].completed || g_buffer[buffer].drops |=> done_q[buffer]);
+  end
 `endif
 
 `ifndef SYNTHESIS

@@ -67,6 +67,7 @@ module tb_dma #(
   typedef struct {
     block_ctx_t   ctx;
     completion_t  completion;
+    int           engine;
     block_end_e   ending;
     bit           dropped;
     drop_reason_e reason;
@@ -123,8 +124,8 @@ module tb_dma #(
   // Device under test
   logic                                   arrival_valid;
   block_ctx_t                             arrival;
-  logic                                   completion_valid;
-  completion_t                            completion;
+  logic           [MAX_ENGINES-1:0]       completion_valid;
+  completion_t    [MAX_ENGINES-1:0]       completion;
   logic                                   fill_drop;
   logic           [   BUF_ID_W-1:0]       fill_buffer;
   logic                                   drop_room;
@@ -319,6 +320,11 @@ module tb_dma #(
   int                                    seen_errors;
   int                                    records_written;
   int                                    records_seen;
+
+  // Ready marks that the two engines and the drop at T + D0 give together or out of order
+  int                                    early_completions;
+  int                                    paired_completions;
+  int                                    three_marks;
 
   // Buffer word code and memory counts
   int                                    word_reads            [          ];
@@ -654,7 +660,7 @@ module tb_dma #(
         axi_rsp.b_valid <= 1'($urandom());
         axi_rsp.b.resp  <= 2'($urandom());
       end
-      completion_valid <= 1'b0;
+      completion_valid <= '0;
       fill_drop <= 1'b0;
       consumer_write <= '0;
       switch_clear <= '0;
@@ -924,15 +930,17 @@ module tb_dma #(
         end
       end
 
-      // End blocks by completion or drop, one of each per cycle at most
-      completion_valid <= 1'b0;
+      // End blocks by completion on their engine or by a drop, one of each per cycle at most
+      completion_valid <= '0;
       fill_drop <= 1'b0;
-      completion <= random_completion();
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        completion[engine] <= random_completion();
+      end
       fill_buffer <= BUF_ID_W'($urandom());
       begin
-        bit completed;
+        bit [MAX_ENGINES-1:0] completed;
         bit dropped;
-        completed = 1'b0;
+        completed = '0;
         dropped   = 1'b0;
         for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
           if (buffer_state[buffer] == BUFFER_FILLED && cycle >= buffer_due[buffer]) begin
@@ -943,14 +951,23 @@ module tb_dma #(
               fill_drop   <= 1'b1;
               fill_buffer <= BUF_ID_W'(buffer);
               buffer_state[buffer] = BUFFER_DONE;
-            end else if (block.ending != END_FILL_DROP && !completed) begin
-              completed = 1'b1;
-              completion_valid <= 1'b1;
-              completion <= block.completion;
+            end else if (block.ending != END_FILL_DROP && !completed[block.engine]) begin
+              completed[block.engine] = 1'b1;
+              completion_valid[block.engine] <= 1'b1;
+              completion[block.engine] <= block.completion;
               buffer_state[buffer] = BUFFER_DONE;
+              for (int older = 0; older < BUF_COUNT; older++) begin
+                if (buffer_state[older] == BUFFER_FILLED
+                    && buffer_block[older] < buffer_block[buffer]) begin
+                  early_completions++;
+                  break;
+                end
+              end
             end
           end
         end
+        if (completed == '1) paired_completions++;
+        if (completed == '1 && dropped) three_marks++;
       end
 
       // Software writes to the ring registers. The reference sets RING_SWITCH at the arrival and
@@ -1074,9 +1091,9 @@ module tb_dma #(
     block.ctx.header[63:56] = 8'(planned.stream);
     block.ctx.stream = STREAM_W'(planned.stream);
     block.ctx.raw_mode = planned.raw;
-    block.ctx.passes = PASS_W'(random_range(1, 6));
+    block.ctx.passes = PASS_W'(random_range(1, MAX_PASSES));
     block.ctx.policy = {MAX_PASSES{ERASE_FAILED}};
-    block.ctx.bank = 1'($urandom());
+    block.ctx.bank = BANK_W'(random_range(0, BANK_COUNT - 1));
     block.ctx.ring = configured[planned.stream];
     block.ctx.ring_change = random_range(0, 3) == 0 || planned.refused || planned.carried;
     block.ctx.ring_epoch = 1'($urandom());
@@ -1152,6 +1169,7 @@ module tb_dma #(
           end
           block.ctx.buffer = BUF_ID_W'(buffer);
           block.completion.buffer = BUF_ID_W'(buffer);
+          block.engine = blocks.size() % MAX_ENGINES;
           load_pattern(buffer, blocks.size(), block);
           buffer_state[buffer] = BUFFER_FILLED;
           buffer_block[buffer] = blocks.size();
@@ -1636,6 +1654,7 @@ module tb_dma #(
   // Test sequence
   initial begin
     int block_count;
+    int first;
     int arrivals;
     int arrival_cycle;
     int switch_delay;
@@ -1661,6 +1680,9 @@ module tb_dma #(
     for (int stream = 0; stream < MAX_STREAMS; stream++) seen_reaches[stream] = 0;
     seen_errors = 0;
     records_seen = 0;
+    early_completions = 0;
+    paired_completions = 0;
+    three_marks = 0;
     memory_events_seen = 0;
     memory_discards_seen = 0;
     plan_memory = -1;
@@ -1776,6 +1798,35 @@ module tb_dma #(
     follow[stream] = 1'b1;
     traffic(block_count, 10, 10, 20);
     settle("after consumer writes at a switch");
+
+    // Complete the youngest of four blocks first, so that it waits with its buffer behind the
+    // others, and then end the three older blocks in one cycle: a completion from each engine and a
+    // drop at T + D0
+    $display("[%0d] phase ready marks out of order and in one cycle", cycle);
+    knobs(0, 0, 8, 0, 20);
+    for (int round = 0; round < 3; round++) begin
+      first = blocks.size();
+      for (int index = 0; index < BUF_COUNT; index++) begin
+        request(0, index % STREAMS, 1'b1, DROP_NONE, index == 2 ? END_FILL_DROP : END_COMPLETION,
+                round == 1, 1'b1, 1'b0);
+      end
+      drive_all();
+      repeat (20) next_cycle();
+      for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
+        buffer_due[buffer] = buffer_block[buffer] == first + BUF_COUNT - 1 ?
+            cycle + 5 + 10 * round : cycle + 40;
+      end
+      settle($sformatf("ready marks, round %0d", round));
+    end
+    $display(
+        "[%0d] %0d completions out of arrival order, %0d cycles with both completions, %0d with three ready marks",
+        cycle, early_completions, paired_completions, three_marks);
+    check(early_completions >= 3, $sformatf(
+          "%0d completions out of arrival order, expected at least 3", early_completions));
+    check(paired_completions >= 3, $sformatf(
+          "%0d cycles with both completions, expected at least 3", paired_completions));
+    check(three_marks >= 3, $sformatf(
+          "%0d cycles with three ready marks, expected at least 3", three_marks));
 
     // Hold every buffer's completion so that the drops pile up behind them
     $display("[%0d] phase queue full", cycle);
