@@ -29,7 +29,7 @@ and you will find references to its sections here rather than repeats of it.
      - 4 block buffers
    * - Syndrome store
      - ``dnd_syndrome_store``, ``dnd_ram_1r1w``
-     - 2 banks of column syndromes, row syndromes and row erasure info
+     - 3 banks of column syndromes, row syndromes and row erasure info (2 with one engine)
    * - Ingest front end
      - ``dnd_ingest`` and ``dnd_ingest_header``, ``_admission``, ``_framer``, ``_row_syndrome``,
        ``_first_pass``, ``_row_fifo``, ``_col_accum``, ``_writer``, ``_lost_walker``, ``_tally``
@@ -97,17 +97,43 @@ The pool holds four buffers of 2,366 words of 16 bytes. Byte ``a`` of a block is
 ``a / 16``, so the block is stored in matrix order, packed. Each buffer is ten one-port macros of 256
 words, and the top four bits of the word address select the macro.
 
-Each buffer has one ownership state (free, filling, decoding or draining) kept in the pool, and the state
-selects which client drives the buffer's port. The ingest writes a filling buffer, the corrector reads and
-writes a decoding buffer, and the DMA reads a draining buffer. A buffer moves from filling to decoding at
-the hand-off, from decoding to draining at decode-complete, and from filling straight to draining when
-its block is dropped at ``tlast``. When the DMA reports that it is done with a buffer, the pool writes
-zeros into all ten macros in parallel for 256 cycles and then frees the buffer. After reset each buffer
-starts in draining with a clear under way. The lowest free buffer is offered from a register, so a buffer
-whose clear ends in cycle ``t`` can be allocated from ``t + 1``.
+Each buffer has one ownership state (free, filling, decoding or draining) kept in the pool, and a
+decoding buffer also records its engine, taken from ``fill_engine_i`` with ``fill_done_i`` at the
+hand-off. The owner of a buffer is therefore the pool, the ingest, engine 0, engine 1 or the output. The
+ingest writes a filling buffer, the corrector of the buffer's engine reads and writes a decoding buffer,
+and the DMA reads a draining buffer. A buffer moves from filling to decoding at the hand-off, from
+decoding to draining at the decode-complete of its own engine, and from filling straight to draining
+when its block is dropped at ``tlast``. Both engines can complete in the same cycle, and their two
+buffers then move to draining together. When the DMA reports that it is done with a buffer, the pool
+writes zeros into all ten macros in parallel for 256 cycles and then frees the buffer. After reset each
+buffer starts in draining with a clear under way. The lowest free buffer is offered from a register, so a
+buffer whose clear ends in cycle ``t`` can be allocated from ``t + 1``.
 
-Read data of the corrector and the DMA is taken from the macro outputs through the buffer and macro
-select and registered in the pool, so reads have a latency of two cycles (``BUF_READ_LATENCY``).
+The port selects of each buffer are decoded from its state and engine flops alone, so they settle early
+in the cycle, and the address and write data of the ingest, the two correctors and the DMA meet in one
+AND-OR level. The second corrector port therefore adds no mux level to the corrector's write-back into
+the macros. The pool alone synthesizes with +436 ps of setup slack
+(``make synth SYNTH_TOP=dnd_buffer_pool``).
+
+Read data of each corrector and of the DMA is taken from the macro outputs through the buffer and macro
+select and registered in the pool, so reads have a latency of two cycles (``BUF_READ_LATENCY``). A
+one-engine build has no logic behind the second corrector port and ignores its inputs.
+
+.. list-table:: Ownership checks of the pool
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_fill_done_filling``, ``a_fill_engine_built``
+     - A hand-off names a filling buffer and an engine of the build
+   * - ``a_decode_done_decoding``
+     - A decode-complete of engine ``e`` names a buffer that engine ``e`` decodes
+   * - ``a_corr_owner``, ``a_corr_engine``
+     - Corrector ``e`` reaches only a decoding buffer of engine ``e``
+   * - ``a_decode_done_apart``, ``a_corr_apart``
+     - The two engines never name one buffer in the same cycle
+   * - ``a_port_from_owner``, ``a_one_owner_selected``
+     - A macro is reached only by the buffer's owner or its clear
 
 Word protection
 ~~~~~~~~~~~~~~~
@@ -151,17 +177,17 @@ names, selected by ``SYNTHESIS``.
      - 1RW
      - 40 x ``fakeram_256x128``, 40 x ``fakeram7_256x32``
    * - Column syndromes
-     - 2 banks
+     - 3 banks
      - 182 x 128
      - 1R1W
      - 4 x ``fakeregfile_128x64`` per bank
    * - Row syndromes
-     - 2 banks
+     - 3 banks
      - 208 x 80
      - 1R1W
      - 4 x ``fakeregfile_128x64`` per bank
    * - Row erasure info
-     - 2 banks
+     - 3 banks
      - 208 x 86 (10 positions, count, overflow)
      - 1R1W
      - 4 x ``fakeregfile_128x64`` per bank
@@ -176,8 +202,10 @@ names, selected by ``SYNTHESIS``.
      - 1R1W
      - 4 x ``fakeregfile_32x46``
 
-The default build therefore has 108 macros. In the one-stream build the history (640 bits) is in flops,
-and in the small geometry all arrays except the buffers is in flops. The row FIFO depth follows
+The default build therefore has 120 macros, 36 of them ``fakeregfile_128x64`` in the store. The third
+bank adds 12 register files and leaves the tiling of each array as it was, and a one-engine build has
+two banks and 108 macros. In the one-stream build the history (640 bits) is in flops, and in the small
+geometry all arrays except the buffers are in flops. The row FIFO depth follows
 ``D0`` and is 512 bytes in all three Chien builds.
 
 The macro libraries give timing only, so the wrappers promise no more than a plain synchronous read.
@@ -239,11 +267,11 @@ assumption until it is checked against the PDK's own models.
      - ``a_cross_collision_forwarded``, ``a_own_write_apart_from_cross_read`` (corrector)
    * - All syndrome arrays
      - A read meets a write of the same entry from another client
-     - Cannot occur. The two sides use different banks. In a pass the scheduler reads each entry of the
-       pass kind before the corrector zeroes it, the cross writes go to the other array, and the barrier
-       waits for the corrector to finish
-     - ``a_fill_col_collision``, ``a_sched_col_collision``, ``a_sched_row_collision``,
-       ``a_corr_col_collision``, ``a_corr_row_collision`` (store)
+     - Cannot occur. Each bank has one owner at a time, so the ingest and the engines never share a
+       bank. In a pass the scheduler reads each entry of the pass kind before the corrector zeroes it,
+       the cross writes go to the other array, and the barrier waits for the corrector to finish
+     - ``a_fill_col_read_owner`` and the other owner checks, ``a_sched_col_collision``,
+       ``a_sched_row_collision`` (store)
    * - Row FIFO bytes
      - A read meets a write of the same entry when the array is full
      - Cannot occur, because fewer than ``D0`` later bytes arrive before a byte leaves the FIFO and the
@@ -259,20 +287,37 @@ Every client samples store, FIFO and history read data only in the cycle after i
 Syndrome store
 --------------
 
-The store has two banks, each with a column syndrome array, a row syndrome array and a row erasure info
-array. Only the lanes below the parity count are stored. The flags of each entry are flops: a valid bit
-per column and per row entry, a valid bit per info entry, a nonzero bit per column and row entry, and a
-lost bit per row.
+The store has three banks, one for the block that the ingest fills and one for each engine's decoding
+block (``syndrome_banks``, one more than the engines, so a one-engine build has two). Each bank holds a
+column syndrome array, a row syndrome array and a row erasure info array. Only the lanes below the
+parity count are stored. The flags of each entry are flops: a valid bit per column and per row entry, a
+valid bit per info entry, a nonzero bit per column and row entry, and a lost bit per row.
 
-A block binds a bank at its first beat, and the binding clears all valid and nonzero bits of that bank
-in one cycle. The lost bits are cleared at the same time. An entry that is not valid reads as zero,
-because the valid bit is registered alongside the RAM read and gates the returned word. Nothing in the
-store is ever swept, and the RAM contents after reset do not matter.
+A block binds the lowest free bank at its first beat, and the binding clears all valid and nonzero bits
+of that bank in one cycle. The lost bits are cleared at the same time. An entry that is not valid reads
+as zero, because the valid bit is registered alongside the RAM read and gates the returned word. Nothing
+in the store is ever swept, and the RAM contents after reset do not matter. The ingest chooses the bank
+and frees it again, in the cycle after the block's decode-complete or after ``T + D0`` for a block
+dropped for ``ENGINE_BUSY``, so the store sees only the bind.
 
-The nonzero bit of an entry is rewritten with each write of that entry, so the scheduler can read the
-failure bitmaps of the decoding bank directly. The lost bit of a row is set by the ingest (one row per
-write, or every row from a given index on for missing rows) and is cleared for the whole decoding bank by
-the scheduler.
+Each bank has one owner at a time. Engine ``e`` owns the bank named by ``decode_bank_i[e]`` while
+``decode_valid_i[e]`` is high, and the ingest owns every other bank. The owner selects the bank's read and
+write ports, so the two engines and the ingest reach their own banks in the same cycle without sharing a
+port, and the address and data of each port pass one three-way mux. The selects are decoded from
+``decode_valid_i`` and ``decode_bank_i`` alone, which the schedulers drive from flops, so they settle
+early in the cycle. They are not registered again in the store, because the scheduler issues its first
+read in the cycle after the hand-off, and a second register would hand it the bank one cycle too late.
+
+The nonzero bit of an entry is rewritten with each write of that entry, so each scheduler reads the
+failure bitmaps of its bank directly. The bitmaps follow ``decode_bank_i[e]`` whether or not the engine
+decodes, because the scheduler samples them in the cycle after the hand-off, and a bank code past the
+last bank reads as zero. The lost bit of a row is set by the ingest (one row per write, or every row
+from a given index on for missing rows) and is cleared for a whole bank by the scheduler of the engine
+that decodes it.
+
+The write data of each source is tested for zero ahead of the owner mux, which keeps the OR trees off
+the path from the owner select into the nonzero flags. The store alone synthesizes with +483 ps of setup
+slack (``make synth SYNTH_TOP=dnd_syndrome_store``).
 
 .. list-table:: Store ports
    :header-rows: 1
@@ -280,19 +325,38 @@ the scheduler.
    * - Side
      - Client
      - Accesses
-   * - Filling bank (named per access)
+   * - Filling banks (named per access)
      - Ingest
-     - Column read and write (accumulation), row syndrome and info write, lost marks
-   * - Decoding bank (``decode_bank_i``)
-     - Scheduler
-     - Column or row read per job, with the row's info
-   * - Decoding bank
-     - Corrector
+     - Bind, column read and write (accumulation), row syndrome and info write, lost marks
+   * - Bank of engine ``e`` (``decode_bank_i[e]``)
+     - Scheduler ``e``
+     - Column or row read per job, with the row's info, the bitmaps and the lost clear
+   * - Bank of engine ``e``
+     - Corrector ``e``
      - Cross read and write of the other dimension, zero write of the codeword's entry
 
-Each array has one read and one write port. The two sides are always in different banks, and within the
-decoding bank the scheduler reads the array of the pass kind while the corrector reads the other one, so
-no port is shared.
+The decoding side is an array of ``MAX_ENGINES`` port sets. A one-engine build ignores set 1, whatever
+it carries, and returns zero on its outputs.
+
+Each array has one read and one write port. Within an engine's bank the scheduler reads the array of the
+pass kind while the corrector reads the other one, so no port is shared.
+
+.. list-table:: Ownership checks of the store
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_bind_bank``
+     - A bind names a built bank that no engine decodes. A bind in the first cycle after the engine's
+       ``decode_valid_i`` falls is legal
+   * - ``a_fill_col_read_owner`` and the other fill owner checks
+     - Every ingest access names a bank that no engine decodes
+   * - ``a_decode_bank_built``, ``a_access_while_decoding``
+     - An engine decodes a built bank and reaches the store only while it decodes
+   * - ``a_one_engine``
+     - Two engines never decode one bank
+   * - ``a_decode_starts_bound``
+     - A decode starts only on a bank that the ingest has bound since that bank's last decode
 
 Ingest front end
 ----------------
@@ -698,8 +762,14 @@ Output DMA
 ----------
 
 ``dnd_dma`` serves blocks in arrival order from ``dnd_dma_queue``, a 16-entry queue with four places for
-blocks that hold a buffer and twelve for drop records. Decode-complete and drop-at-``tlast`` completions
-are stored per buffer, and the head is served once its buffer has completed, or at once for a drop record.
+blocks that hold a buffer and twelve for drop records. Decode-completes and drops at ``tlast`` are stored
+per buffer as ready marks, and the head is served once its buffer is marked, or at once for a drop
+record. Up to three marks arrive in one cycle, the completion of each engine (``completion_valid_i[e]``)
+and the drop of a block that reaches ``T + D0`` (``fill_drop_i``). Each names its own buffer, so every
+buffer takes at most one mark in a cycle and none is lost. Blocks of different pass counts complete out
+of arrival order, and a block that completes before an older one keeps its mark and its buffer until
+the head reaches it. Records, producer indices and the statistics therefore follow arrival order, and
+nothing after the queue sees the engines.
 Room for a drop record is settled in the cycle of the block's first beat, one cycle before its context
 arrives. The queue adds a drop arriving in that cycle to the drop count and registers whether the sum
 is below twelve, so a drop record that leaves in the first-beat cycle still counts. The same bit, taken
