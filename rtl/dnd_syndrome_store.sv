@@ -170,6 +170,16 @@ module dnd_syndrome_store #(
   assign fill_col_wr_ok = fill_col_wr_valid_i && int'(fill_col_wr_index_i) < COLS;
   assign fill_row_wr_ok = fill_row_wr_valid_i && int'(fill_row_wr_index_i) < ROWS;
 
+  // Test each source's write data for zero before the owner mux, which keeps the OR trees off the
+  // path from the owner select into the nonzero flags
+  logic fill_col_nonzero;
+  logic fill_row_nonzero;
+  logic [MAX_ENGINES-1:0] engine_col_nonzero;
+  logic [MAX_ENGINES-1:0] engine_row_nonzero;
+
+  assign fill_col_nonzero = |col_word(fill_col_wr_data_i);
+  assign fill_row_nonzero = |row_word(fill_row_wr_syndrome_i);
+
   // Merge each engine's scheduler and corrector requests, which never read one array together
   logic   [MAX_ENGINES-1:0] engine_col_read;
   index_t [MAX_ENGINES-1:0] engine_col_read_index;
@@ -203,6 +213,8 @@ module dnd_syndrome_store #(
     assign engine_row_write[engine] = corr_row_wr_valid_i[engine]
         && int'(corr_row_wr_index_i[engine]) < ROWS;
     assign engine_info_read[engine] = sched_row_rd_ok;
+    assign engine_col_nonzero[engine] = |col_word(corr_col_wr_data_i[engine]);
+    assign engine_row_nonzero[engine] = |row_word(corr_row_wr_syndrome_i[engine]);
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -214,41 +226,47 @@ module dnd_syndrome_store #(
     logic col_write;
     logic [COL_ADDR_W-1:0] col_write_index;
     col_word_t col_write_data;
+    logic col_write_nonzero;
     logic row_read;
     logic [ROW_ADDR_W-1:0] row_read_index;
     logic row_write;
     logic [ROW_ADDR_W-1:0] row_write_index;
     row_word_t row_write_data;
+    logic row_write_nonzero;
     logic info_read;
     logic info_write;
 
     always_comb begin
-      col_read        = ingest_owns[bank] && fill_col_rd_ok && fill_col_rd_bank_i == ID;
-      col_read_index  = COL_ADDR_W'(fill_col_rd_index_i);
-      col_write       = ingest_owns[bank] && fill_col_wr_ok && fill_col_wr_bank_i == ID;
-      col_write_index = COL_ADDR_W'(fill_col_wr_index_i);
-      col_write_data  = col_word(fill_col_wr_data_i);
-      row_read        = 1'b0;
-      row_read_index  = ROW_ADDR_W'(engine_row_read_index[0]);
-      row_write       = ingest_owns[bank] && fill_row_wr_ok && fill_row_wr_bank_i == ID;
-      row_write_index = ROW_ADDR_W'(fill_row_wr_index_i);
-      row_write_data  = row_word(fill_row_wr_syndrome_i);
-      info_read       = 1'b0;
-      info_write      = row_write;
+      col_read          = ingest_owns[bank] && fill_col_rd_ok && fill_col_rd_bank_i == ID;
+      col_read_index    = COL_ADDR_W'(fill_col_rd_index_i);
+      col_write         = ingest_owns[bank] && fill_col_wr_ok && fill_col_wr_bank_i == ID;
+      col_write_index   = COL_ADDR_W'(fill_col_wr_index_i);
+      col_write_data    = col_word(fill_col_wr_data_i);
+      col_write_nonzero = fill_col_nonzero;
+      row_read          = 1'b0;
+      row_read_index    = ROW_ADDR_W'(engine_row_read_index[0]);
+      row_write         = ingest_owns[bank] && fill_row_wr_ok && fill_row_wr_bank_i == ID;
+      row_write_index   = ROW_ADDR_W'(fill_row_wr_index_i);
+      row_write_data    = row_word(fill_row_wr_syndrome_i);
+      row_write_nonzero = fill_row_nonzero;
+      info_read         = 1'b0;
+      info_write        = row_write;
       for (int engine = 0; engine < MAX_ENGINES; engine++) begin
         if (claim[engine][bank]) begin
-          col_read        = engine_col_read[engine];
-          col_read_index  = COL_ADDR_W'(engine_col_read_index[engine]);
-          col_write       = engine_col_write[engine];
-          col_write_index = COL_ADDR_W'(corr_col_wr_index_i[engine]);
-          col_write_data  = col_word(corr_col_wr_data_i[engine]);
-          row_read        = engine_row_read[engine];
-          row_read_index  = ROW_ADDR_W'(engine_row_read_index[engine]);
-          row_write       = engine_row_write[engine];
-          row_write_index = ROW_ADDR_W'(corr_row_wr_index_i[engine]);
-          row_write_data  = row_word(corr_row_wr_syndrome_i[engine]);
-          info_read       = engine_info_read[engine];
-          info_write      = 1'b0;
+          col_read          = engine_col_read[engine];
+          col_read_index    = COL_ADDR_W'(engine_col_read_index[engine]);
+          col_write         = engine_col_write[engine];
+          col_write_index   = COL_ADDR_W'(corr_col_wr_index_i[engine]);
+          col_write_data    = col_word(corr_col_wr_data_i[engine]);
+          col_write_nonzero = engine_col_nonzero[engine];
+          row_read          = engine_row_read[engine];
+          row_read_index    = ROW_ADDR_W'(engine_row_read_index[engine]);
+          row_write         = engine_row_write[engine];
+          row_write_index   = ROW_ADDR_W'(corr_row_wr_index_i[engine]);
+          row_write_data    = row_word(corr_row_wr_syndrome_i[engine]);
+          row_write_nonzero = engine_row_nonzero[engine];
+          info_read         = engine_info_read[engine];
+          info_write        = 1'b0;
         end
       end
     end
@@ -334,11 +352,11 @@ module dnd_syndrome_store #(
 
         if (col_write) begin
           col_valid_q[bank][col_write_index]   <= 1'b1;
-          col_nonzero_q[bank][col_write_index] <= |col_write_data;
+          col_nonzero_q[bank][col_write_index] <= col_write_nonzero;
         end
         if (row_write) begin
           row_valid_q[bank][row_write_index]   <= 1'b1;
-          row_nonzero_q[bank][row_write_index] <= |row_write_data;
+          row_nonzero_q[bank][row_write_index] <= row_write_nonzero;
         end
         if (info_write) begin
           info_valid_q[bank][ROW_ADDR_W'(fill_row_wr_index_i)] <= 1'b1;
