@@ -634,7 +634,7 @@ module tb_syndrome_store #(
         if (bank >= 0 && !(bind_valid && bind_bank == bank_t'(bank))) start_decode(engine, bank);
       end
     end
-    if ($urandom_range(1999) == 0) begin
+    if ($urandom_range(699) == 0) begin
       bank = pick_bank(BANK_FILLING);
       if (bank >= 0 && !(bind_valid && bind_bank == bank_t'(bank))) role[bank] = BANK_FREE;
     end
