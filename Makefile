@@ -141,11 +141,15 @@ FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # Proofs that do not close yet, or not within their limit on a loaded machine. They run with the others
 # and are listed in dv/known_failures.txt, so they are reported but do not fail the target.
 OPEN_PROOFS := pass_time_wait wait_engine secded_double
+# The engine lemma closes close to its five-minute limit, so it starts first. In the job slots of make it
+# takes the slot that make formal itself holds, and does not wait for one that other work gives back.
+FORMAL_FIRST := wait_engine
+FORMAL_ORDER := $(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(PROOFS) $(OPEN_PROOFS))
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
 	-@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(FORMAL_JOBS)) \
-	  $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
+	  $(addprefix proof-,$(FORMAL_ORDER))
 	@for proof in $(OPEN_PROOFS); do \
 	  if test -f $(BUILD_DIR)/formal/results/$$proof.pass; then \
 	    echo "[formal] $$proof passes in this run (dv/known_failures.txt says when it does not)"; \
