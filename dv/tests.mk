@@ -183,19 +183,18 @@ $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 
 $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 
-# Top-level build variants, each built once and run on its own tests
-TOP_VARIANTS := top_p4 top_p16 top_axi64 top_axi256 top_streams1 top_small
-TOP_PARAMS_top_p4 := -GCHIEN_LANES=4
-TOP_PARAMS_top_p16 := -GCHIEN_LANES=16
+# Top-level build variants, each built once and run on its own tests. Together they take every parameter
+# to both of its ends, several parameters a build. Four Chien lanes sustain only three passes back to back
+# (interface specification, section Latency), so the four-lane build keeps the default AXI width and
+# runs no four-pass throughput test, and each AXI width has a build of the default geometry of its own.
+TOP_VARIANTS := top_p4_streams1 top_p16_axi256 top_axi64 top_small
+TOP_PARAMS_top_p4_streams1 := -GCHIEN_LANES=4 -GSTREAMS=1
+TOP_PARAMS_top_p16_axi256 := -GCHIEN_LANES=16 -GAXI_DATA_WIDTH=256
 TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
-TOP_PARAMS_top_axi256 := -GAXI_DATA_WIDTH=256
-TOP_PARAMS_top_streams1 := -GSTREAMS=1
 TOP_PARAMS_top_small := $(PARAMS_small)
-TOP_TESTS_top_p4 := smoke throughput_three_passes sustained memory_flip_smoke
-TOP_TESTS_top_p16 := smoke errors latency sustained short_row_then_failed_last_row memory_flip_smoke
+TOP_TESTS_top_p4_streams1 := smoke throughput_three_passes sustained latency register_access_refused memory_flip_smoke
+TOP_TESTS_top_p16_axi256 := smoke errors latency sustained short_row_then_failed_last_row throughput memory_flip_smoke
 TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke
-TOP_TESTS_top_axi256 := smoke throughput errors memory_flip_smoke
-TOP_TESTS_top_streams1 := smoke latency register_access_refused memory_flip_smoke
 TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
