@@ -49,7 +49,8 @@ test`` (for example ``top_header_pairing`` is the top-level test
      - high for P = 4
      - None to the engine. The latency and throughput targets belong to the default build. The
        specification gives ``L`` and the largest sustained pass count for every build.
-     - ``top_p4`` (back-to-back blocks at three passes with exact ``L``), ``scheduler_p4``, ``engine_p4``
+     - ``top_p4_streams1`` (back-to-back blocks at three passes with exact ``L``), ``scheduler_p4``,
+       ``engine_p4``
    * - R5
      - Bitmaps taken from each dimension's last pass report 12 rows uncorrectable for a block that a
        later column pass corrected fully.
@@ -378,8 +379,9 @@ the RTL was written.
        sit in the cycle between the pool's read register and the write. The check bits of the fix mask
        are prepared in the earlier stages, because the code is linear. Only the drain adds a register.
      - ``corrector`` (every write two cycles after its read, a flipped word shared by the last fix of one
-       row and the first of the next, unchanged latency), ``top_latency``, ``top_p16`` and ``top_small``
-       (``L`` against the formula), ``top_memory_injection_corrected`` (a flipped word at a row boundary)
+       row and the first of the next, unchanged latency), ``top_latency``, ``top_p16_axi256`` and
+       ``top_small`` (``L`` against the formula), ``top_memory_injection_corrected`` (a flipped word at a
+       row boundary)
    * - E2
      - Bits 3 and 70 of word 11 flip bytes of rows 0 and 1, both accepted in pass 1. The buffer no longer
        matches the stored syndromes at the hand-off, and row 1 is delivered with a wrong byte while it is

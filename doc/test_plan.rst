@@ -24,11 +24,11 @@ You build the top-level testbench once and run a test named ``top_NAME`` below w
     make JOBS=2 build-top
     make run-top_NAME
 
-You run a build variant (``top_p4`` and the others) with ``make JOBS=2 test-top_p4``. Every top-level
-test prints its progress and the model's view of each case, in lines that start with ``[case]``, and
-ends with a line of the form ``N passed, N failed``. ``make coverage`` reports every cover point as hit
-or missed. The corner tests place their errors by row and column of the default geometry, so you should
-not run them in the small-geometry build.
+You run a build variant (``top_p4_streams1`` and the others) with ``make JOBS=2 test-top_p4_streams1``.
+Every top-level test prints its progress and the model's view of each case, in lines that start with
+``[case]``, and ends with a line of the form ``N passed, N failed``. ``make coverage`` reports every cover
+point as hit or missed. The corner tests place their errors by row and column of the default geometry, so
+you should not run them in the small-geometry build.
 
 Corner cases of the requirements
 --------------------------------
@@ -83,7 +83,8 @@ Corner cases of the requirements
      - ``c_drop_stream_without_ring``, ``c_drop_bad_stream``
    * - Parameter ends: four and sixteen Chien lanes, one stream, 64 and 256-bit AXI, and the small
        geometry.
-     - ``top_p4``, ``top_p16``, ``top_streams1``, ``top_axi64``, ``top_axi256``, ``top_small``
+     - ``top_p4_streams1`` (four lanes, one stream), ``top_p16_axi256`` (sixteen lanes, 256-bit AXI),
+       ``top_axi64``, ``top_small``
      - the variant's own tests
    * - Long back-to-back runs at four and at six passes.
      - ``top_long_b2b4``, ``top_long_b2b6``
@@ -225,7 +226,7 @@ unit tests named in that table are not repeated here.
      - ``top_engine_busy_truncated_block``
      - ``c_drop_engine_busy``
    * - R4, four Chien lanes
-     - ``top_p4``
+     - ``top_p4_streams1``
      - exact ``L`` in every record
    * - R5, bitmaps of the delivered block
      - ``top_bitmaps_of_delivered_block``, ``top_17_failed_rows``
@@ -520,7 +521,7 @@ that no test checks is marked none, with the reason.
      - the invariant checker in every top-level test, ``checker-faults``
    * - Decode-complete comes exactly ``L`` after ``T``, and LATENCY reads ``L`` of the active pass count
      - Latency
-     - every record, ``top_latency``, ``top_p4``, ``top_p16``, ``top_small``, ``regs``
+     - every record, ``top_latency``, ``top_p4_streams1``, ``top_p16_axi256``, ``top_small``, ``regs``
    * - Blocks are served one at a time in arrival order, and no record is visible before its data
      - Output
      - every top-level test, ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``
@@ -616,7 +617,7 @@ that no test checks is marked none, with the reason.
      - ``top_partial_strobes_write_whole_word``
    * - Stream words past the build's stream count are unmapped
      - Bus protocol
-     - ``top_register_access_refused`` in the one-stream build (``top_streams1``)
+     - ``top_register_access_refused`` in the one-stream build (``top_p4_streams1``)
    * - Field widths, reset values and the W1C and W1S types, with zeros that change nothing
      - Register map
      - ``regs``, ``top_register_access_refused``
@@ -779,7 +780,7 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
    * - Reads and writes of unmapped words, writes to read-only registers, zero writes to INT_STATUS and
        COMMIT, and a write of ones to the read-only PENDING bit. In the one-stream build the words of
        stream 1 are unmapped as well.
-     - ``top_register_access_refused``, also in ``top_streams1``
+     - ``top_register_access_refused``, also in ``top_p4_streams1``
      - PSLVERR and read data of every access
    * - Raw mode switched on by a COMMIT in a ``tlast`` cycle and off in mid-block, with an inserted byte
        and a cut row in the raw blocks.
@@ -1121,8 +1122,7 @@ pass one read of the word by the drain. Every other case must be read at least o
        enabled at two passes.
      - INJECT reads zero after reset and back as written, the first-cycle block is discarded, and the
        clean block's one corrected read is found by the drain
-   * - ``memory_flip_smoke`` in ``top_p4``, ``top_p16``, ``top_axi64``, ``top_axi256``, ``top_streams1`` and
-       ``top_small``
+   * - ``memory_flip_smoke`` in ``top_p4_streams1``, ``top_p16_axi256``, ``top_axi64`` and ``top_small``
      - A corrected block at two passes with one injected data bit, two upset data bits in a word that
        the column pass fixes and one upset check bit, then a raw block with two injected check bits and
        one upset data bit.
