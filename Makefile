@@ -136,11 +136,11 @@ checker-faults:
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
 PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline wait_budget \
-	secded secded_read
+	secded secded_read secded_linear secded_double
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # Proofs that do not close yet, or not within their limit on a loaded machine. They run with the others
 # and are listed in dv/known_failures.txt, so they are reported but do not fail the target.
-OPEN_PROOFS := pass_time_wait wait_engine secded_double
+OPEN_PROOFS := pass_time_wait wait_engine
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
@@ -166,6 +166,9 @@ $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS)): proof-%:
 	fi; \
 	echo "[formal] $*: $$(tail -n 1 $(BUILD_DIR)/formal/$*/logfile.txt 2>/dev/null || echo 'no log')"; \
 	test -f $(BUILD_DIR)/formal/results/$*.pass
+
+# The double flips take the encoder's linearity as an assumption, so its proof runs first
+proof-secded_double: proof-secded_linear
 
 # The wait budget proofs without the five-minute limit, for a release and never in the test command.
 # RELEASE_TIMEOUT (seconds) sets a limit of its own, so that a run can end undecided at a known time.

@@ -8,13 +8,12 @@ abc pdr
 
 [script]
 read_slang --ignore-assertions dnd_pkg.sv dnd_secded_encode.sv dnd_secded_check.sv --top dnd_secded_encode --top dnd_secded_check
-read_slang -G DOUBLE=1 dnd_pkg.sv tb_secded_pkg.sv dnd_formal_secded.sv --top dnd_formal_secded
-prep -top dnd_formal_secded
+read_slang dnd_pkg.sv dnd_formal_secded_double.sv --top dnd_formal_secded_double
+prep -top dnd_formal_secded_double
 
 [files]
 ../rtl/dnd_pkg.sv
 ../rtl/dnd_gf_tables.svh
 ../rtl/dnd_secded_encode.sv
 ../rtl/dnd_secded_check.sv
-../dv/secded/tb_secded_pkg.sv
-dnd_formal_secded.sv
+dnd_formal_secded_double.sv
