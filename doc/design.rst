@@ -329,9 +329,10 @@ register is loaded at every first beat, and only ``arrival_valid_o`` and the dro
 decision, which keeps the header pairing off the enable of the context flops. The DMA queue reads the
 context only while ``arrival_valid_o`` is asserted. Every later stage takes the pass count, policy, raw
 mode and ring from the block's own copy (per-bank registers and the arrival context), never from the
-active configuration, so a commit at the block's ``tlast`` cannot reach it. The statistics thresholds are
-the one setting read live: the compare uses the active copy when the record lands, as the interface
-specification, section Statistics, requires.
+active configuration, so a commit at the block's ``tlast`` cannot reach it. The test flip is kept in the
+per-bank registers only, where the word writer reads it. The statistics thresholds are the one setting
+read live: the compare uses the active copy when the record lands, as the interface specification,
+section Statistics, requires.
 
 In the same cycle the ingest raises ``ring_capture_o`` for the block's stream if the stream has a
 pending ring change and the block gets a record. A drop context gets a record only if the DMA queue has

@@ -98,7 +98,6 @@ module dnd_ingest_admission #(
         arrival_o.buffer <= free_buffer_i;
         arrival_o.bank <= free_bank;
         arrival_o.raw_mode <= cfg_i.raw_mode;
-        arrival_o.inject <= cfg_i.inject;
         arrival_o.passes <= cfg_i.passes;
         arrival_o.policy <= cfg_i.policy;
         arrival_o.ring <= cfg_i.ring[stream];

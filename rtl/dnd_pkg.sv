@@ -280,7 +280,6 @@ package dnd_pkg;
     logic                             ring_epoch;
     logic                             multi_header;
     drop_reason_e                     drop_reason;
-    inject_cfg_t                      inject;
   } block_ctx_t;
 
   // Hand-off of a filled block at T + D0

@@ -738,7 +738,6 @@ module tb_ingest;
                 && arrival.arrival_time == now - 1'b1
                 && arrival.ring_change == blocks[index].ring_change
                 && arrival.ring_epoch == blocks[index].ring_epoch
-                && arrival.inject == blocks[index].inject
                 && capture_last == (blocks[index].ring_change
                     && (reason == DROP_NONE || drop_room_last) ?
                     MAX_STREAMS'(1) << blocks[index].header[63:56] : '0),
