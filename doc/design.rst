@@ -690,9 +690,10 @@ pool's read register and the write, so the slots, the rate and ``L`` are unchang
 bit is written back corrected, with the codeword's fixes and fresh check bits, so the flip is scrubbed. An
 uncorrectable word is written back poisoned: its data as read with the fixes added, and the check bits of
 that data XOR 0x003, so every later read finds it uncorrectable again. Because the code is linear, the new
-check bits are the checker's check bits XOR those of the fix mask. The check bits of each fix value in its
-lane are formed in stage 2 and merged per word beside the data mask, which leaves only the check and one
-XOR on the write path. Each codeword reports its corrected and uncorrectable reads when it is done, raw
+check bits are the checker's check bits XOR those of the fix mask. In stage 2 each fix value is placed in
+its lane of an otherwise zero word and encoded by its own ``dnd_secded_encode``, the encoder that the
+ingest writer and the checker use, and the check bits are merged per word beside the data mask. This leaves only the check and
+one XOR on the write path. Each codeword reports its corrected and uncorrectable reads when it is done, raw
 mode included, and the scheduler adds them over passes 2 to 6 into the block's memory counts.
 
 Output DMA

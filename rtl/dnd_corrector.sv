@@ -259,28 +259,21 @@ module dnd_corrector #(
     end
   end
 
-  // Form the check bits of each fix value in its lane. They are formed two stages ahead of the
-  // write so that the write cycle holds only the word check and an XOR.
+  // Encode each fix value in its lane with the word encoder. The check bits are formed two stages
+  // ahead of the write so that the write cycle holds only the word check and an XOR.
   typedef logic [BUF_CHECK_W-1:0] check_bits_t;
 
-  logic        [BUF_WORD_W-1:0][BUF_CHECK_W-1:0] code_column;
-  check_bits_t [MAX_PARITY-1:0]                  s2_fix_check;
+  check_bits_t [MAX_PARITY-1:0] s2_fix_check;
 
-  for (genvar data_bit = 0; data_bit < BUF_WORD_W; data_bit++) begin : g_column
-    localparam logic [BUF_CHECK_W-1:0] COLUMN = secded_column(data_bit);
+  for (genvar fix = 0; fix < MAX_PARITY; fix++) begin : g_fix_check
+    logic [BUF_WORD_W-1:0] fix_word;
 
-    assign code_column[data_bit] = COLUMN;
-  end
+    assign fix_word = BUF_WORD_W'(s2_value_q[fix]) << (SYM_W * int'(s2_lane[fix]));
 
-  always_comb begin
-    for (int fix = 0; fix < MAX_PARITY; fix++) begin
-      s2_fix_check[fix] = '0;
-      for (int bit_index = 0; bit_index < SYM_W; bit_index++) begin
-        if (s2_value_q[fix][bit_index]) begin
-          s2_fix_check[fix] = s2_fix_check[fix] ^ code_column[{s2_lane[fix], 3'(bit_index)}];
-        end
-      end
-    end
+    dnd_secded_encode u_encode (
+        .data_i (fix_word),
+        .check_o(s2_fix_check[fix])
+    );
   end
 
   // Hold the active codeword for two cycles per parity symbol
