@@ -134,8 +134,9 @@ Each array sits behind ``dnd_ram_1rw`` or ``dnd_ram_1r1w``. An array of 4,096 bi
 flops, and a larger one from ASAP7 macros. ``dnd_ram_1rw`` tiles ``fakeram_256x128``, and a remainder of
 up to 32 bits, such as the check bits of a buffer word, takes a ``fakeram7_256x32``. ``dnd_ram_1r1w``
 chooses among ``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46`` the tiling with the
-least total macro area. Simulation uses the behavioural models ``dnd_fake*`` and synthesis the macro
-names, selected by ``SYNTHESIS``.
+least total macro area. Simulation uses one behavioural model for each kind of macro, ``dnd_fakeram``
+and ``dnd_fakeregfile``, with the width (and for the register files the depth) as a parameter. Synthesis
+uses the macro names, selected by ``SYNTHESIS``.
 
 .. list-table:: Memories of the default build
    :header-rows: 1

@@ -64,7 +64,9 @@ module dnd_ram_1rw #(
             .rd_out (macro_rdata[macro_row][LSB+:MACRO_WIDTH])
         );
 `else
-        dnd_fakeram_256x128 u_macro (
+        dnd_fakeram #(
+            .WIDTH(MACRO_WIDTH)
+        ) u_macro (
             .clk    (clk_i),
             .ce_in  (enable),
             .we_in  (write_i),
@@ -88,7 +90,9 @@ module dnd_ram_1rw #(
             .rd_out (macro_rdata[macro_row][LSB+:NARROW_WIDTH])
         );
 `else
-        dnd_fakeram_256x32 u_macro (
+        dnd_fakeram #(
+            .WIDTH(NARROW_WIDTH)
+        ) u_macro (
             .clk    (clk_i),
             .ce_in  (enable),
             .we_in  (write_i),

@@ -2,8 +2,7 @@
 rtl/dnd_pkg.sv
 rtl/dnd_ingest_pkg.sv
 rtl/dnd_regs_pkg.sv
-rtl/dnd_fakeram_256x128.sv
-rtl/dnd_fakeram_256x32.sv
+rtl/dnd_fakeram.sv
 rtl/dnd_fakeregfile.sv
 rtl/dnd_ram_1rw.sv
 rtl/dnd_ram_1r1w.sv

@@ -12,7 +12,9 @@ module fakeram_256x128 (
     output logic [127:0] rd_out
 );
 
-  dnd_fakeram_256x128 u_model (
+  dnd_fakeram #(
+      .WIDTH(128)
+  ) u_model (
       .clk    (clk),
       .ce_in  (ce_in),
       .we_in  (we_in),
@@ -32,7 +34,9 @@ module fakeram7_256x32 (
     output logic [31:0] rd_out
 );
 
-  dnd_fakeram_256x32 u_model (
+  dnd_fakeram #(
+      .WIDTH(32)
+  ) u_model (
       .clk    (clk),
       .ce_in  (ce_in),
       .we_in  (we_in),

@@ -1,8 +1,7 @@
 +incdir+rtl
 +incdir+dv/top
 rtl/dnd_pkg.sv
-rtl/dnd_fakeram_256x128.sv
-rtl/dnd_fakeram_256x32.sv
+rtl/dnd_fakeram.sv
 rtl/dnd_fakeregfile.sv
 dv/gates/gate_macros.sv
 dv/top/tb_top_pkg.sv

@@ -1,6 +1,5 @@
 rtl/dnd_pkg.sv
-rtl/dnd_fakeram_256x128.sv
-rtl/dnd_fakeram_256x32.sv
+rtl/dnd_fakeram.sv
 rtl/dnd_fakeregfile.sv
 rtl/dnd_ram_1rw.sv
 rtl/dnd_ram_1r1w.sv
