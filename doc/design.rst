@@ -134,8 +134,9 @@ Each array sits behind ``dnd_ram_1rw`` or ``dnd_ram_1r1w``. An array of 4,096 bi
 flops, and a larger one from ASAP7 macros. ``dnd_ram_1rw`` tiles ``fakeram_256x128``, and a remainder of
 up to 32 bits, such as the check bits of a buffer word, takes a ``fakeram7_256x32``. ``dnd_ram_1r1w``
 chooses among ``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46`` the tiling with the
-least total macro area. Simulation uses the behavioural models ``dnd_fake*`` and synthesis the macro
-names, selected by ``SYNTHESIS``.
+least total macro area. Simulation uses one behavioural model for each kind of macro, ``dnd_fakeram``
+and ``dnd_fakeregfile``, with the width (and for the register files the depth) as a parameter. Synthesis
+uses the macro names, selected by ``SYNTHESIS``.
 
 .. list-table:: Memories of the default build
    :header-rows: 1
@@ -329,9 +330,10 @@ register is loaded at every first beat, and only ``arrival_valid_o`` and the dro
 decision, which keeps the header pairing off the enable of the context flops. The DMA queue reads the
 context only while ``arrival_valid_o`` is asserted. Every later stage takes the pass count, policy, raw
 mode and ring from the block's own copy (per-bank registers and the arrival context), never from the
-active configuration, so a commit at the block's ``tlast`` cannot reach it. The statistics thresholds are
-the one setting read live: the compare uses the active copy when the record lands, as the interface
-specification, section Statistics, requires.
+active configuration, so a commit at the block's ``tlast`` cannot reach it. The test flip is kept in the
+per-bank registers only, where the word writer reads it. The statistics thresholds are the one setting
+read live: the compare uses the active copy when the record lands, as the interface specification,
+section Statistics, requires.
 
 In the same cycle the ingest raises ``ring_capture_o`` for the block's stream if the stream has a
 pending ring change and the block gets a record. A drop context gets a record only if the DMA queue has
@@ -689,9 +691,10 @@ pool's read register and the write, so the slots, the rate and ``L`` are unchang
 bit is written back corrected, with the codeword's fixes and fresh check bits, so the flip is scrubbed. An
 uncorrectable word is written back poisoned: its data as read with the fixes added, and the check bits of
 that data XOR 0x003, so every later read finds it uncorrectable again. Because the code is linear, the new
-check bits are the checker's check bits XOR those of the fix mask. The check bits of each fix value in its
-lane are formed in stage 2 and merged per word beside the data mask, which leaves only the check and one
-XOR on the write path. Each codeword reports its corrected and uncorrectable reads when it is done, raw
+check bits are the checker's check bits XOR those of the fix mask. In stage 2 each fix value is placed in
+its lane of an otherwise zero word and encoded by its own ``dnd_secded_encode``, the encoder that the
+ingest writer and the checker use, and the check bits are merged per word beside the data mask. This leaves only the check and
+one XOR on the write path. Each codeword reports its corrected and uncorrectable reads when it is done, raw
 mode included, and the scheduler adds them over passes 2 to 6 into the block's memory counts.
 
 Output DMA
