@@ -212,11 +212,14 @@ task automatic check_memory_causes();
   tb_check(value[INT_MEMORY_UNCORRECTABLE] == (uncorrectable > 0),
            "MEMORY_UNCORRECTABLE raised exactly when the model adds a count");
 
-  // Every block is done, so the reads seen at the pool's ports must add up to the model's counters
+`ifndef DND_GATE_LEVEL
+  // Every block is done, so the reads seen at the pool's ports must add up to the model's counters.
+  // The netlist has no pool ports to watch.
   $display("[test] reads seen at the buffer ports: %0d corrected, %0d uncorrectable", reads_corrected_seen,
            reads_uncorrectable_seen);
   tb_check(longint'(reads_corrected_seen) == corrected && longint'(reads_uncorrectable_seen) == uncorrectable,
            "reads classified at the buffer ports match the model's counters");
+`endif
 endtask
 
 // Each case captures its own INJECT at its first beat and is sent straight after the commit
