@@ -85,7 +85,7 @@ module dnd_formal_secded #(
 
     if (!DOUBLE) begin
       // Encode as the specification does
-      a_encode_reference : assert (check == tb_secded_pkg::encode(data_i));
+      a_encode_reference : assert (check == tb_word_code_pkg::encode(data_i));
 
       // Pass an intact word unchanged
       a_intact :
@@ -113,11 +113,11 @@ module dnd_formal_secded_read (
 
   import dnd_pkg::*;
 
-  tb_secded_pkg::read_t                   expected;
-  logic                 [ BUF_WORD_W-1:0] data;
-  logic                 [BUF_CHECK_W-1:0] check;
-  logic                                   corrected;
-  logic                                   uncorrectable;
+  tb_word_code_pkg::read_t                   expected;
+  logic                    [ BUF_WORD_W-1:0] data;
+  logic                    [BUF_CHECK_W-1:0] check;
+  logic                                      corrected;
+  logic                                      uncorrectable;
 
   dnd_secded_check u_check (
       .word_i         (word_i),
@@ -127,7 +127,7 @@ module dnd_formal_secded_read (
       .uncorrectable_o(uncorrectable)
   );
 
-  assign expected = tb_secded_pkg::check_word(word_i);
+  assign expected = tb_word_code_pkg::read_word(word_i);
 
   always_comb begin
     a_read_flags :

@@ -7,7 +7,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions dnd_pkg.sv dnd_secded_encode.sv dnd_secded_check.sv --top dnd_secded_encode --top dnd_secded_check
-read_slang dnd_pkg.sv tb_secded_pkg.sv dnd_formal_secded.sv --top dnd_formal_secded_read
+read_slang dnd_pkg.sv tb_word_code_pkg.sv dnd_formal_secded.sv --top dnd_formal_secded_read
 prep -top dnd_formal_secded_read
 
 [files]
@@ -15,5 +15,5 @@ prep -top dnd_formal_secded_read
 ../rtl/dnd_gf_tables.svh
 ../rtl/dnd_secded_encode.sv
 ../rtl/dnd_secded_check.sv
-../dv/secded/tb_secded_pkg.sv
+../dv/common/tb_word_code_pkg.sv
 dnd_formal_secded.sv

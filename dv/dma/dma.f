@@ -10,5 +10,5 @@ rtl/dnd_dma_fetch.sv
 rtl/dnd_dma_packer.sv
 rtl/dnd_dma_writer.sv
 rtl/dnd_dma.sv
-dv/secded/tb_secded_pkg.sv
+dv/common/tb_word_code_pkg.sv
 dv/dma/tb_dma.sv

@@ -1109,7 +1109,7 @@ module tb_dma #(
       for (int lane = 0; lane < WORD_BYTES; lane++) begin
         data[lane*8+:8] = pattern(id, word * WORD_BYTES + lane);
       end
-      memory[buffer][word] = tb_secded_pkg::codeword(data);
+      memory[buffer][word] = tb_word_code_pkg::codeword(data);
     end
     for (int index = 0; index < block.flip_count; index++) begin
       flip_t flip;
@@ -1664,10 +1664,10 @@ module tb_dma #(
     memory_discards_seen = 0;
     plan_memory = -1;
     check(
-        tb_secded_pkg::COLUMNS[0] == 9'd7 && tb_secded_pkg::COLUMNS[1] == 9'd11
-              && tb_secded_pkg::COLUMNS[2] == 9'd13 && tb_secded_pkg::COLUMNS[3] == 9'd14
-              && tb_secded_pkg::COLUMNS[4] == 9'd19 && tb_secded_pkg::COLUMNS[84] == 9'd31
-              && tb_secded_pkg::COLUMNS[85] == 9'd47 && tb_secded_pkg::COLUMNS[86] == 9'd55,
+        tb_word_code_pkg::COLUMNS[0] == 9'd7 && tb_word_code_pkg::COLUMNS[1] == 9'd11
+              && tb_word_code_pkg::COLUMNS[2] == 9'd13 && tb_word_code_pkg::COLUMNS[3] == 9'd14
+              && tb_word_code_pkg::COLUMNS[4] == 9'd19 && tb_word_code_pkg::COLUMNS[84] == 9'd31
+              && tb_word_code_pkg::COLUMNS[85] == 9'd47 && tb_word_code_pkg::COLUMNS[86] == 9'd55,
         "code columns differ from the values the specification lists");
     rst_n = 1'b0;
     stray_responses = 1'b1;

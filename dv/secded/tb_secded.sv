@@ -2,7 +2,7 @@
 
 module tb_secded;
 
-  import tb_secded_pkg::*;
+  import tb_word_code_pkg::*;
 
   localparam int unsigned RANDOM_WORDS = 8;
   localparam int unsigned PAIRS = CODE_BITS * (CODE_BITS - 1) / 2;

@@ -2,7 +2,7 @@
 
 module tb_secded_props;
 
-  import tb_secded_pkg::*;
+  import tb_word_code_pkg::*;
 
   localparam int unsigned CYCLES = 20_000;
   localparam int unsigned PROPERTIES = 8;
