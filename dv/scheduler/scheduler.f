@@ -7,5 +7,5 @@ rtl/dnd_secded_encode.sv
 rtl/dnd_secded_check.sv
 rtl/dnd_corrector.sv
 rtl/dnd_pass_scheduler.sv
-dv/scheduler/tb_buffer_code_pkg.sv
+dv/common/tb_word_code_pkg.sv
 dv/scheduler/tb_scheduler.sv

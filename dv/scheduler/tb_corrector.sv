@@ -3,7 +3,7 @@
 module tb_corrector;
 
   import dnd_pkg::*;
-  import tb_buffer_code_pkg::*;
+  import tb_word_code_pkg::*;
 
   localparam build_t BUILD = BUILD_DEFAULT;
   localparam int ROWS = BUILD.rows;
@@ -159,7 +159,7 @@ module tb_corrector;
 
   // Reference state, the buffer as stored words with their check bits
   matrix_t    logical;
-  code_word_t expect_memory[WORDS];
+  word_t      expect_memory[WORDS];
   int         expect_corrected[MAX_DIM];
   int         expect_uncorrectable[MAX_DIM];
   syndromes_t expect_col[COLS];
@@ -353,16 +353,12 @@ module tb_corrector;
 
       // Read each word once, count what the code finds and write back unless raw
       foreach (words[entry_word]) begin
-        code_word_t word = expect_memory[words[entry_word]];
-        outcome_e outcome;
-        outcome = decode(word);
-        if (outcome == WORD_CORRECTED) expect_value.memory_corrected++;
-        if (outcome == WORD_UNCORRECTABLE) expect_value.memory_uncorrectable++;
-        if (!raw) begin
-          word = encode(word[BUF_WORD_W-1:0] ^ masks[entry_word]);
-          if (outcome == WORD_UNCORRECTABLE) word[BUF_CODE_W-1:BUF_WORD_W] ^= POISON;
-          expect_memory[words[entry_word]] = word;
-        end
+        read_t stored = read_word(expect_memory[words[entry_word]]);
+        word_t written = codeword(stored.data ^ masks[entry_word]);
+        if (stored.uncorrectable) written[BUF_CODE_W-1:BUF_WORD_W] ^= POISON;
+        if (stored.corrected) expect_value.memory_corrected++;
+        if (stored.uncorrectable) expect_value.memory_uncorrectable++;
+        if (!raw) expect_memory[words[entry_word]] = written;
       end
       expect_reads += words.size();
       pass_corrected += int'(expect_value.memory_corrected);
@@ -508,13 +504,12 @@ module tb_corrector;
 
     // Check the testbench code against the columns that the code's description lists
     $display("checking the testbench code");
-    build_columns();
-    check(columns[0] == 9'd7 && columns[1] == 9'd11 && columns[2] == 9'd13 && columns[3] == 9'd14
-          && columns[4] == 9'd19, "first weight-3 columns");
-    check(columns[83] == 9'd448 && columns[84] == 9'd31 && columns[85] == 9'd47
-          && columns[86] == 9'd55, "last weight-3 and first weight-5 columns");
-    check(columns[128] == 9'd1 && columns[136] == 9'd256, "check bit columns");
-    check(syndrome(encode(128'h0123_4567_89ab_cdef_fedc_ba98_7654_3210)) == '0,
+    check(COLUMNS[0] == 9'd7 && COLUMNS[1] == 9'd11 && COLUMNS[2] == 9'd13 && COLUMNS[3] == 9'd14
+          && COLUMNS[4] == 9'd19, "first weight-3 columns");
+    check(COLUMNS[83] == 9'd448 && COLUMNS[84] == 9'd31 && COLUMNS[85] == 9'd47
+          && COLUMNS[86] == 9'd55, "last weight-3 and first weight-5 columns");
+    check(COLUMNS[128] == 9'd1 && COLUMNS[136] == 9'd256, "check bit columns");
+    check(syndrome(codeword(128'h0123_4567_89ab_cdef_fedc_ba98_7654_3210)) == '0,
           "syndrome of an encoded word");
 
     // Random block, buffer and syndromes that match it
@@ -531,7 +526,7 @@ module tb_corrector;
       end
     end
     for (int word = 0; word < WORDS; word++) begin
-      expect_memory[word] = encode(expect_memory[word][BUF_WORD_W-1:0]);
+      expect_memory[word] = codeword(expect_memory[word][BUF_WORD_W-1:0]);
       memory[word] = expect_memory[word];
     end
     for (int row = 0; row < ROWS; row++) begin
@@ -600,8 +595,8 @@ module tb_corrector;
       automatic int boundary_double = word_of(22, COLS - 1);
       automatic int failed_row = word_of(30, 100);
       automatic int no_fix_row = word_of(31, 100);
-      automatic code_word_t failed_before;
-      automatic code_word_t no_fix_before;
+      automatic word_t failed_before;
+      automatic word_t no_fix_before;
       check(word_of(10, 65) == two_fixes && word_of(21, 0) == boundary_single
             && word_of(23, 0) == boundary_double, "flip words chosen as shared");
       flip(two_fixes, code_bit_of(10, 64, 3));
@@ -664,9 +659,9 @@ module tb_corrector;
       automatic int single = word_of(40, 100);
       automatic int pair = word_of(41, 100);
       automatic int boundary = word_of(42, COLS - 1);
-      automatic code_word_t single_before;
-      automatic code_word_t pair_before;
-      automatic code_word_t boundary_before;
+      automatic word_t single_before;
+      automatic word_t pair_before;
+      automatic word_t boundary_before;
       check(word_of(43, 0) == boundary, "raw flip word chosen as shared");
       flip(single, code_bit_of(40, 100, 5));
       flip(pair, code_bit_of(41, 100, 1));

@@ -3,7 +3,7 @@
 module tb_scheduler;
 
   import dnd_pkg::*;
-  import tb_buffer_code_pkg::*;
+  import tb_word_code_pkg::*;
 
   parameter int CHIEN_LANES = 8;
   parameter int BLOCKS = 32;
@@ -236,11 +236,9 @@ module tb_scheduler;
 
   always @(posedge clk) begin
     if (rst_n && buf_valid && !buf_access.write) begin
-      automatic code_word_t word = memory[buf_access.addr];
-      automatic outcome_e outcome;
-      outcome = decode(word);
-      if (outcome == WORD_CORRECTED) block_corrected++;
-      if (outcome == WORD_UNCORRECTABLE) block_uncorrectable++;
+      automatic read_t stored = read_word(memory[buf_access.addr]);
+      if (stored.corrected) block_corrected++;
+      if (stored.uncorrectable) block_uncorrectable++;
     end
   end
 
@@ -379,7 +377,7 @@ module tb_scheduler;
       automatic int first = BUF_WORD_W + $urandom_range(0, BUF_CHECK_W - 1);
       automatic int second = BUF_WORD_W + (first - BUF_WORD_W + $urandom_range(1, BUF_CHECK_W - 1))
                              % BUF_CHECK_W;
-      memory[word] = encode(memory[word][BUF_WORD_W-1:0]);
+      memory[word] = codeword(memory[word][BUF_WORD_W-1:0]);
       if (draw <= 4) memory[word][first] = ~memory[word][first];
       if (draw == 4) memory[word][second] = ~memory[word][second];
     end
