@@ -1563,41 +1563,7 @@ module tb #(
   end
 
 `ifndef DND_GATE_LEVEL
-  // Classify the buffer reads at the pool's ports with the testbench's own syndrome
-  logic [BUF_CHECK_W-1:0] code_column[BUF_CODE_W];
-
-  initial begin
-    int data_bit;
-    data_bit = 0;
-    for (int weight = 3; weight <= 5; weight += 2) begin
-      for (int value = 0; value < 2 ** BUF_CHECK_W; value++) begin
-        if ($countones(value) == weight && data_bit < BUF_WORD_W) begin
-          code_column[data_bit] = BUF_CHECK_W'(value);
-          data_bit++;
-        end
-      end
-    end
-    for (int check_bit = 0; check_bit < BUF_CHECK_W; check_bit++) begin
-      code_column[BUF_WORD_W+check_bit] = BUF_CHECK_W'(1 << check_bit);
-    end
-  end
-
-  function automatic logic [BUF_CHECK_W-1:0] code_syndrome(input logic [BUF_CODE_W-1:0] word);
-    logic [BUF_CHECK_W-1:0] syndrome;
-    syndrome = '0;
-    for (int position = 0; position < BUF_CODE_W; position++) begin
-      if (word[position]) syndrome ^= code_column[position];
-    end
-    return syndrome;
-  endfunction
-
-  function automatic bit single_column(input logic [BUF_CHECK_W-1:0] syndrome);
-    for (int position = 0; position < BUF_CODE_W; position++) begin
-      if (code_column[position] == syndrome) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
+  // Classify the buffer reads at the pool's ports with the reference code
   logic [1:0] corr_read_q;
   logic [1:0] dma_read_q;
   logic [BUF_ID_W-1:0] corr_buffer_q[2];
@@ -1645,7 +1611,7 @@ module tb #(
       if (dut.u_buffer_pool.ingest_valid_i) poisoned_word[dut.u_buffer_pool.ingest_i.buffer][dut.u_buffer_pool.ingest_i.addr] <= 1'b0;
       if (dut.u_buffer_pool.corr_valid_i && dut.u_buffer_pool.corr_i.write) begin
         poisoned_word[dut.u_buffer_pool.corr_i.buffer][dut.u_buffer_pool.corr_i.addr]
-            <= code_syndrome(dut.u_buffer_pool.corr_i.data) == 9'h003;
+            <= tb_word_code_pkg::syndrome(dut.u_buffer_pool.corr_i.data) == tb_word_code_pkg::POISON;
       end
       if (dut.u_buffer_pool.drain_done_i) begin
         for (int word = 0; word < 2 ** BUF_ADDR_W; word++) poisoned_word[dut.u_buffer_pool.drain_buffer_i][word] <= 1'b0;
@@ -1653,26 +1619,26 @@ module tb #(
 
       // Classify the word each read returns
       if (corr_read_q[1]) begin
-        syndrome = code_syndrome(dut.u_buffer_pool.corr_rdata_o);
-        read_single <= syndrome != '0 && single_column(syndrome);
+        syndrome = tb_word_code_pkg::syndrome(dut.u_buffer_pool.corr_rdata_o);
+        read_single <= syndrome != '0 && tb_word_code_pkg::is_column(syndrome);
         read_poisoned <= syndrome != '0 && poisoned_word[corr_buffer_q[1]][corr_addr_q[1]];
-        read_double <= syndrome != '0 && !single_column(syndrome) && !poisoned_word[corr_buffer_q[1]][corr_addr_q[1]];
+        read_double <= syndrome != '0 && !tb_word_code_pkg::is_column(syndrome) && !poisoned_word[corr_buffer_q[1]][corr_addr_q[1]];
         read_raw <= syndrome != '0 && raw_buffer[corr_buffer_q[1]];
         if (syndrome != '0) begin
-          if (single_column(syndrome)) reads_corrected_seen++;
+          if (tb_word_code_pkg::is_column(syndrome)) reads_corrected_seen++;
           else reads_uncorrectable_seen++;
         end
       end
       if (dma_read_q[1]) begin
-        syndrome = code_syndrome(dut.u_buffer_pool.dma_rdata_o);
-        if (syndrome != '0 && single_column(syndrome)) read_single <= 1'b1;
+        syndrome = tb_word_code_pkg::syndrome(dut.u_buffer_pool.dma_rdata_o);
+        if (syndrome != '0 && tb_word_code_pkg::is_column(syndrome)) read_single <= 1'b1;
         if (syndrome != '0 && poisoned_word[dma_buffer_q[1]][dma_addr_q[1]]) read_poisoned <= 1'b1;
-        if (syndrome != '0 && !single_column(syndrome) && !poisoned_word[dma_buffer_q[1]][dma_addr_q[1]]) begin
+        if (syndrome != '0 && !tb_word_code_pkg::is_column(syndrome) && !poisoned_word[dma_buffer_q[1]][dma_addr_q[1]]) begin
           read_double <= 1'b1;
         end
         if (syndrome != '0 && raw_buffer[dma_buffer_q[1]]) read_raw <= 1'b1;
         if (syndrome != '0) begin
-          if (single_column(syndrome)) reads_corrected_seen++;
+          if (tb_word_code_pkg::is_column(syndrome)) reads_corrected_seen++;
           else reads_uncorrectable_seen++;
         end
       end
