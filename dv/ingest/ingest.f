@@ -16,4 +16,5 @@ rtl/dnd_ingest_writer.sv
 rtl/dnd_ingest_lost_walker.sv
 rtl/dnd_ingest_tally.sv
 rtl/dnd_ingest.sv
+dv/common/tb_word_code_pkg.sv
 dv/ingest/tb_ingest.sv

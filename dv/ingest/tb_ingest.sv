@@ -12,7 +12,6 @@ module tb_ingest;
   localparam int LIST = MAX_PARITY;
   localparam longint WATCHDOG_CYCLES = 2_500_000;
   localparam int CODE_CHUNKS = (BUF_CODE_W + 31) / 32;
-  localparam int WEIGHT_3_COLUMNS = 84;
 
   // Block kinds and reference fields, kept in step with ingest_ref.c
   localparam int KIND_CLEAN = 0;
@@ -324,29 +323,14 @@ module tb_ingest;
     return pieces[BUF_CODE_W-1:0];
   endfunction
 
-  // Check the reference's code columns against their listing in the interface specification
+  // Check the reference's code columns against the testbench code and the listed values
   task automatic check_code_columns();
     int listed_bit[8] = '{0, 1, 2, 3, 4, 84, 85, 86};
     int listed_column[8] = '{7, 11, 13, 14, 19, 31, 47, 55};
     int errors = 0;
-    int below_last = 0;
     for (int code_bit = 0; code_bit < BUF_CODE_W; code_bit++) begin
-      int column = ingest_ref_code_column(code_bit);
-      int weight = $countones(column);
-      if (code_bit < WEIGHT_3_COLUMNS && weight != 3) errors++;
-      if (code_bit >= WEIGHT_3_COLUMNS && code_bit < BUF_WORD_W && weight != 5) errors++;
-      if (code_bit >= BUF_WORD_W && column != 1 << (code_bit - BUF_WORD_W)) errors++;
-      if (code_bit > 0 && code_bit != WEIGHT_3_COLUMNS && code_bit < BUF_WORD_W
-          && column <= ingest_ref_code_column(code_bit - 1)) begin
-        errors++;
-      end
+      if (ingest_ref_code_column(code_bit) != int'(tb_word_code_pkg::COLUMNS[code_bit])) errors++;
     end
-
-    // Take the first weight-5 values, none skipped
-    for (int value = 0; value < ingest_ref_code_column(BUF_WORD_W - 1); value++) begin
-      if ($countones(value) == 5) below_last++;
-    end
-    if (below_last != BUF_WORD_W - WEIGHT_3_COLUMNS - 1) errors++;
     foreach (listed_bit[entry]) begin
       if (ingest_ref_code_column(listed_bit[entry]) != listed_column[entry]) errors++;
     end
