@@ -1,5 +1,7 @@
 // Buffer word code proof harnesses
 
+`include "tb_secded_properties.svh"
+
 // Flips of a free data word at free positions. The double flips are checked only where DOUBLE is set,
 // because they do not close yet with a free word, and the single flips only where it is clear.
 module dnd_formal_secded #(
@@ -16,6 +18,7 @@ module dnd_formal_secded #(
   typedef logic [BUF_CHECK_W-1:0] check_t;
   typedef logic [BUF_CODE_W-1:0] word_t;
 
+  data_t  data;
   check_t check;
   word_t  original;
   word_t  single;
@@ -35,14 +38,16 @@ module dnd_formal_secded #(
   logic   double_uncorrectable;
   check_t double_encoded;
 
+  assign data = data_i;
+
   // Encode the free word
   dnd_secded_encode u_encode (
-      .data_i (data_i),
+      .data_i (data),
       .check_o(check)
   );
 
   // Flip one bit, then a second one
-  assign original = {check, data_i};
+  assign original = {check, data};
   assign single   = original ^ (word_t'(1) << first_i);
   assign double   = single ^ (word_t'(1) << second_i);
 
@@ -85,22 +90,20 @@ module dnd_formal_secded #(
 
     if (!DOUBLE) begin
       // Encode as the specification does
-      a_encode_reference : assert (check == tb_word_code_pkg::encode(data_i));
+      a_encode_reference : assert (`DND_SECDED_ENCODE_REFERENCE);
 
       // Pass an intact word unchanged
-      a_intact :
-      assert (!intact_corrected && !intact_uncorrectable && intact_data == data_i
-          && intact_check == check);
+      a_intact : assert (`DND_SECDED_INTACT);
 
       // Correct one flip
-      a_single_flagged : assert (single_corrected && !single_uncorrectable);
-      a_single_data : assert (single_data == data_i);
-      a_single_check : assert (single_check == check);
+      a_single_flagged : assert (`DND_SECDED_SINGLE_FLAGGED);
+      a_single_data : assert (`DND_SECDED_SINGLE_DATA);
+      a_single_check : assert (`DND_SECDED_SINGLE_CHECK);
     end else begin
       // Detect two flips and pass the word as read
-      a_double_flagged : assert (double_uncorrectable && !double_corrected);
-      a_double_data : assert (double_data == double[BUF_WORD_W-1:0]);
-      a_double_check : assert (double_check == double_encoded);
+      a_double_flagged : assert (`DND_SECDED_DOUBLE_FLAGGED);
+      a_double_data : assert (`DND_SECDED_DOUBLE_DATA);
+      a_double_check : assert (`DND_SECDED_DOUBLE_CHECK);
     end
   end
 

@@ -16,4 +16,5 @@ prep -top dnd_formal_secded_read
 ../rtl/dnd_secded_encode.sv
 ../rtl/dnd_secded_check.sv
 ../dv/common/tb_word_code_pkg.sv
+../dv/secded/tb_secded_properties.svh
 dnd_formal_secded.sv

@@ -1,5 +1,7 @@
 // Buffer word code properties under random flips
 
+`include "tb_secded_properties.svh"
+
 module tb_secded_props;
 
   import tb_word_code_pkg::*;
@@ -20,7 +22,6 @@ module tb_secded_props;
   word_t                   original;
   word_t                   single;
   word_t                   double;
-  check_t                  expected;
 
   data_t                   intact_data;
   check_t                  intact_check;
@@ -44,7 +45,6 @@ module tb_secded_props;
   assign original = {check, data};
   assign single   = original ^ (word_t'(1) << first);
   assign double   = single ^ (word_t'(1) << second);
-  assign expected = encode(data);
 
   dnd_secded_check u_intact (
       .word_i         (original),
@@ -87,43 +87,38 @@ module tb_secded_props;
 
   // Encode as the specification does
   a_encode_reference :
-  assert property (@(posedge clk) disable iff (!running) check == expected) passed++;
+  assert property (@(posedge clk) disable iff (!running) `DND_SECDED_ENCODE_REFERENCE) passed++;
   else fail("a_encode_reference");
 
   // Pass an intact word unchanged
   a_intact :
-  assert property (@(posedge clk) disable iff (!running)
-      !intact_corrected && !intact_uncorrectable && intact_data == data && intact_check == check)
-    passed++;
+  assert property (@(posedge clk) disable iff (!running) `DND_SECDED_INTACT) passed++;
   else fail("a_intact");
 
   // Correct one flip
   a_single_flagged :
-  assert property (@(posedge clk) disable iff (!running) single_corrected && !single_uncorrectable)
-    passed++;
+  assert property (@(posedge clk) disable iff (!running) `DND_SECDED_SINGLE_FLAGGED) passed++;
   else fail("a_single_flagged");
 
   a_single_data :
-  assert property (@(posedge clk) disable iff (!running) single_data == data) passed++;
+  assert property (@(posedge clk) disable iff (!running) `DND_SECDED_SINGLE_DATA) passed++;
   else fail("a_single_data");
 
   a_single_check :
-  assert property (@(posedge clk) disable iff (!running) single_check == check) passed++;
+  assert property (@(posedge clk) disable iff (!running) `DND_SECDED_SINGLE_CHECK) passed++;
   else fail("a_single_check");
 
   // Detect two flips and pass the word as read
   a_double_flagged :
-  assert property (@(posedge clk) disable iff (!running) double_uncorrectable && !double_corrected)
-    passed++;
+  assert property (@(posedge clk) disable iff (!running) `DND_SECDED_DOUBLE_FLAGGED) passed++;
   else fail("a_double_flagged");
 
   a_double_data :
-  assert property (@(posedge clk) disable iff (!running) double_data == double[DATA_BITS-1:0])
-    passed++;
+  assert property (@(posedge clk) disable iff (!running) `DND_SECDED_DOUBLE_DATA) passed++;
   else fail("a_double_data");
 
   a_double_check :
-  assert property (@(posedge clk) disable iff (!running) double_check == double_encoded) passed++;
+  assert property (@(posedge clk) disable iff (!running) `DND_SECDED_DOUBLE_CHECK) passed++;
   else fail("a_double_check");
 
   function automatic data_t random_data();
