@@ -260,6 +260,60 @@ module tb_buffer_pool;
     update_model();
   endtask
 
+  // Start a cycle with every port idle
+  task automatic start_cycle();
+    step();
+    idle_inputs();
+  endtask
+
+  task automatic idle_cycles(int unsigned count);
+    repeat (count) begin
+      start_cycle();
+      finish_cycle();
+    end
+  endtask
+
+  // Take the offered buffer
+  task automatic alloc_cycle();
+    start_cycle();
+    alloc = 1'b1;
+    finish_cycle();
+  endtask
+
+  // End the fill of a buffer, with a drop or a hand-off to the decode
+  task automatic fill_end_cycle(int buffer, bit drop);
+    start_cycle();
+    fill_done   = !drop;
+    fill_drop   = drop;
+    fill_buffer = buffer_id_t'(buffer);
+    finish_cycle();
+  endtask
+
+  task automatic decode_done_cycle(int buffer);
+    start_cycle();
+    decode_done   = 1'b1;
+    decode_buffer = buffer_id_t'(buffer);
+    finish_cycle();
+  endtask
+
+  task automatic drain_done_cycle(int buffer);
+    start_cycle();
+    drain_done   = 1'b1;
+    drain_buffer = buffer_id_t'(buffer);
+    finish_cycle();
+  endtask
+
+  // Read one word through the corrector port, or write a random nonzero word
+  task automatic corrector_cycle(int buffer, int unsigned addr, bit write);
+    start_cycle();
+    corr_valid  = 1'b1;
+    corr.buffer = buffer_id_t'(buffer);
+    corr.write  = write;
+    corr.addr   = BUF_ADDR_W'(addr);
+    if (write) corr.data = random_word() | word_t'(1);
+    finish_cycle();
+  endtask
+
   // Random traffic on every port
   task automatic random_cycle();
     int buffer;
@@ -307,11 +361,7 @@ module tb_buffer_pool;
   // Wait until the model sees a free buffer
   task automatic wait_free(int unsigned limit);
     int buffer;
-    for (int unsigned count = 0; count < limit && !model_free(buffer); count++) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    for (int unsigned count = 0; count < limit && !model_free(buffer); count++) idle_cycles(1);
   endtask
 
   // Take one buffer to decoding and read every word through the corrector
@@ -320,59 +370,27 @@ module tb_buffer_pool;
     int unsigned mismatches_before;
     wait_free(2 * CLEAR_CYCLES);
     check(model_free(buffer), {label, ": a buffer is free"});
-    step();
-    idle_inputs();
-    alloc = 1'b1;
-    finish_cycle();
-    step();
-    idle_inputs();
-    fill_done   = 1'b1;
-    fill_buffer = buffer_id_t'(buffer);
-    finish_cycle();
+    alloc_cycle();
+    fill_end_cycle(buffer, 1'b0);
     mismatches_before = failed;
     for (int unsigned addr = 0; addr < WORDS; addr++) begin
-      step();
-      idle_inputs();
-      corr_valid  = 1'b1;
-      corr.buffer = buffer_id_t'(buffer);
-      corr.write  = 1'b0;
-      corr.addr   = BUF_ADDR_W'(addr);
-      finish_cycle();
+      corrector_cycle(buffer, addr, 1'b0);
     end
-    for (int count = 0; count < BUF_READ_LATENCY; count++) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    idle_cycles(BUF_READ_LATENCY);
     $display("[tb_buffer_pool] %s: buffer %0d read back, %0d mismatches", label, buffer,
              failed - mismatches_before);
   endtask
 
   // Release a decoding buffer straight to its clear
   task automatic release_buffer(int buffer);
-    step();
-    idle_inputs();
-    decode_done   = 1'b1;
-    decode_buffer = buffer_id_t'(buffer);
-    finish_cycle();
-    step();
-    idle_inputs();
-    drain_done   = 1'b1;
-    drain_buffer = buffer_id_t'(buffer);
-    finish_cycle();
+    decode_done_cycle(buffer);
+    drain_done_cycle(buffer);
   endtask
 
   // Fill a decoding buffer with nonzero words, then release it
   task automatic dirty_and_release(int buffer);
     for (int unsigned addr = 0; addr < WORDS; addr++) begin
-      step();
-      idle_inputs();
-      corr_valid  = 1'b1;
-      corr.buffer = buffer_id_t'(buffer);
-      corr.write  = 1'b1;
-      corr.addr   = BUF_ADDR_W'(addr);
-      corr.data   = random_word() | word_t'(1);
-      finish_cycle();
+      corrector_cycle(buffer, addr, 1'b1);
     end
     check_stored(buffer, 1'b0, "written words");
     release_buffer(buffer);
@@ -383,19 +401,12 @@ module tb_buffer_pool;
     release_buffer(1);
     wait_free(2 * CLEAR_CYCLES);
     release_buffer(0);
-    while (model_clear[0] != 1) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
-    step();
-    idle_inputs();
+    while (model_clear[0] != 1) idle_cycles(1);
+    start_cycle();
     check(free_valid && free_buffer == 1, "buffer 1 offered while buffer 0 clears");
     alloc = 1'b1;
     finish_cycle();
-    step();
-    idle_inputs();
-    finish_cycle();
+    idle_cycles(1);
     check(state[0] == BUF_FREE && state[1] == BUF_FILLING, "alloc beside a finishing clear");
   endtask
 
@@ -447,11 +458,7 @@ module tb_buffer_pool;
     compared = 0;
     for (int unsigned row = 0; row < MACRO_WORDS; row++) begin
       probe_row = row;
-      repeat (2) begin
-        step();
-        idle_inputs();
-        finish_cycle();
-      end
+      idle_cycles(2);
       for (int unsigned macro = 0; macro < MACROS; macro++) begin
         if (!zero && macro * MACRO_WORDS + row >= WORDS) continue;
         expected = zero ? '0 : model_read(buffer, macro * MACRO_WORDS + row);
@@ -473,16 +480,8 @@ module tb_buffer_pool;
 
   // Drop and release one filling buffer
   task automatic drop_and_release(int buffer);
-    step();
-    idle_inputs();
-    fill_drop   = 1'b1;
-    fill_buffer = buffer_id_t'(buffer);
-    finish_cycle();
-    step();
-    idle_inputs();
-    drain_done   = 1'b1;
-    drain_buffer = buffer_id_t'(buffer);
-    finish_cycle();
+    fill_end_cycle(buffer, 1'b1);
+    drain_done_cycle(buffer);
   endtask
 
   // Release every buffer and run until all are free
@@ -500,9 +499,7 @@ module tb_buffer_pool;
         if (model_state[index] != BUF_FREE) all_free = 1'b0;
       end
       if (!all_free) begin
-        step();
-        idle_inputs();
-        finish_cycle();
+        idle_cycles(1);
         count++;
       end
     end while (!all_free && count < limit);
@@ -532,61 +529,30 @@ module tb_buffer_pool;
 
     // Take every buffer
     wait_all_free(4 * CLEAR_CYCLES);
-    for (int index = 0; index < BUF_COUNT; index++) begin
-      step();
-      idle_inputs();
-      alloc = 1'b1;
-      finish_cycle();
-    end
+    repeat (BUF_COUNT) alloc_cycle();
 
     // Free the spare
     if (spare) begin
       drop_and_release(BUF_COUNT - 1);
-      while (model_state[BUF_COUNT-1] != BUF_FREE) begin
-        step();
-        idle_inputs();
-        finish_cycle();
-      end
+      while (model_state[BUF_COUNT-1] != BUF_FREE) idle_cycles(1);
     end
 
     // Start the clear of buffer 0
-    step();
-    idle_inputs();
-    fill_drop   = 1'b1;
-    fill_buffer = '0;
-    finish_cycle();
-    step();
-    idle_inputs();
-    drain_done    = 1'b1;
-    drain_buffer  = '0;
+    drop_and_release(0);
     drain_cycle   = cycle;
     writes_before = clear_writes;
-    finish_cycle();
 
     // Run to the cycle of the first beat
-    while (model_clear[0] != (offset < 0 ? 2 : 1)) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
-    if (offset > 0) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    while (model_clear[0] != (offset < 0 ? 2 : 1)) idle_cycles(1);
+    if (offset > 0) idle_cycles(1);
 
     // Take the offered buffer at the first beat
-    step();
-    idle_inputs();
+    start_cycle();
     beat_cycle = cycle;
     taken      = free_valid ? int'(free_buffer) : -1;
     alloc      = free_valid;
     finish_cycle();
-    repeat (3) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    idle_cycles(3);
 
     // Show the alignment that was reached
     clear_end = last_clear_write;
@@ -625,8 +591,7 @@ module tb_buffer_pool;
     if (illegal != "alloc_clearing") begin
       wait_free(2 * CLEAR_CYCLES);
     end
-    step();
-    idle_inputs();
+    start_cycle();
     buffer = int'(free_buffer);
     case (illegal)
       "alloc_clearing": begin
@@ -648,18 +613,8 @@ module tb_buffer_pool;
       "dma_clearing": begin
         alloc = 1'b1;
         finish_cycle();
-        step();
-        idle_inputs();
-        fill_drop   = 1'b1;
-        fill_buffer = buffer_id_t'(buffer);
-        finish_cycle();
-        step();
-        idle_inputs();
-        drain_done   = 1'b1;
-        drain_buffer = buffer_id_t'(buffer);
-        finish_cycle();
-        step();
-        idle_inputs();
+        drop_and_release(buffer);
+        start_cycle();
         dma_valid  = 1'b1;
         dma.buffer = buffer_id_t'(buffer);
         dma.addr   = '0;
@@ -704,11 +659,7 @@ module tb_buffer_pool;
 
     // Reset clear: every buffer draining, then free after one clear
     $display("[tb_buffer_pool] reset clear");
-    for (int count = 0; count < CLEAR_CYCLES + 2; count++) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    idle_cycles(CLEAR_CYCLES + 2);
     check(free_valid && free_buffer == '0, "all buffers free after the reset clear");
     for (int index = 0; index < BUF_COUNT; index++) begin
       check_stored(index, 1'b1, "after reset, macros");
@@ -754,11 +705,7 @@ module tb_buffer_pool;
                  passed + failed, lifecycles, drops);
       end
     end
-    repeat (BUF_READ_LATENCY + 1) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    idle_cycles(BUF_READ_LATENCY + 1);
 
     // Coverage of the random run
     check(triple_cycles > 100, $sformatf("all three ports in one cycle %0d times", triple_cycles));
