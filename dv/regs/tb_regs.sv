@@ -1030,6 +1030,19 @@ module tb_regs #(
     @(cb);
   endtask
 
+  // Close the block right after a shadow write, which delays the commit by one cycle
+  task automatic close_after_late_write(input soft_cfg_t value, string what);
+    cb.block_open <= 1'b0;
+    @(cb);
+    check_active({"cycle after ", what});
+    @(cb);
+    check_active({"second cycle after ", what});
+    @(cb);
+    commit_taken(value);
+    check_active({"commit after ", what});
+    clear_interrupts();
+  endtask
+
   // INJECT is shadowed and reaches cfg_o.inject at a commit
   task automatic test_inject();
     soft_cfg_t value;
@@ -1092,15 +1105,7 @@ module tb_regs #(
     value.inject = $urandom & inject_mask();
     apb_write(offset("INJECT"), value.inject);
     shadow_model = value;
-    cb.block_open <= 1'b0;
-    @(cb);
-    check_active("cycle after an INJECT write");
-    @(cb);
-    check_active("second cycle after an INJECT write");
-    @(cb);
-    commit_taken(value);
-    check_active("commit after the INJECT write");
-    clear_interrupts();
+    close_after_late_write(value, "an INJECT write");
   endtask
 
   task automatic test_commit_timing();
@@ -1181,15 +1186,7 @@ module tb_regs #(
     idle(3);
     value.ctrl = put("CTRL_ENABLE", 1) | put("CTRL_PASSES", 5);
     apb_write(offset("CTRL"), value.ctrl);
-    cb.block_open <= 1'b0;
-    @(cb);
-    check_active("cycle after a shadow write");
-    @(cb);
-    check_active("second cycle after a shadow write");
-    @(cb);
-    commit_taken(value);
-    check_active("commit after the shadow write");
-    clear_interrupts();
+    close_after_late_write(value, "a shadow write");
     expect_read(offset("INT_STATUS"), 0, "interrupt status cleared");
   endtask
 
@@ -1213,6 +1210,13 @@ module tb_regs #(
             late ? "new" : "old"
             ));
     end
+  endfunction
+
+  // Draw six blocks and the one among them that a commit meets
+  function automatic void draw_blocks(output int beats[$], output int target);
+    beats.delete();
+    repeat (6) beats.push_back($urandom_range(24, 4));
+    target = $urandom_range(4, 1);
   endfunction
 
   // Send the blocks, write COMMIT with its access phase in the given cycle, and check the outcome
@@ -1269,12 +1273,10 @@ module tb_regs #(
     for (int round = 0; round < 6; round++) begin
       value = legal_cfg();
       write_shadow(value);
-      beats.delete();
-      repeat (6) beats.push_back($urandom_range(24, 4));
-      target = $urandom_range(4, 1);
-      start  = cb.cycle;
-      first  = first_beat_cycle(start, beats, target);
-      last   = first + beats[target] - 1;
+      draw_blocks(beats, target);
+      start = cb.cycle;
+      first = first_beat_cycle(start, beats, target);
+      last  = first + beats[target] - 1;
       commit_during_blocks(beats, start, first + $urandom_range(beats[target] - 2, 0), last, value,
                            $sformatf("commit in mid-block, round %0d", round));
     end
@@ -1283,11 +1285,9 @@ module tb_regs #(
     for (int round = 0; round < 4; round++) begin
       value = legal_cfg();
       write_shadow(value);
-      beats.delete();
-      repeat (6) beats.push_back($urandom_range(24, 4));
-      target = $urandom_range(4, 1);
-      start  = cb.cycle;
-      last   = first_beat_cycle(start, beats, target) + beats[target] - 1;
+      draw_blocks(beats, target);
+      start = cb.cycle;
+      last  = first_beat_cycle(start, beats, target) + beats[target] - 1;
       commit_during_blocks(beats, start, last, last, value, $sformatf(
                            "commit in the tlast cycle, round %0d", round));
     end
@@ -1767,6 +1767,25 @@ module tb_regs #(
   // ---------------------------------------------------------------------------------------------
   // Event counters
 
+  // Drive the counted events of a cycle
+  task automatic drive_events(input logic [COUNTERS-1:0] pulse);
+    cb.ingest_events <= '{
+        discarded_disabled: pulse[0],
+        dropped_no_header: pulse[1],
+        dropped_bad_stream: pulse[2],
+        dropped_no_buffer: pulse[3],
+        dropped_no_bank: pulse[4],
+        dropped_engine_busy: pulse[5],
+        stale_header: pulse[6],
+        over_length: pulse[7]
+    };
+    cb.dma_events <= '{
+        dropped_queue_full: pulse[8],
+        discarded_ring_full: pulse[9],
+        write_error: pulse[10]
+    };
+  endtask
+
   task automatic test_counters();
     longint expected[COUNTERS];
     $display("[regs] event counters");
@@ -1778,21 +1797,7 @@ module tb_regs #(
     repeat (3000) begin
       logic [COUNTERS-1:0] pulse;
       for (int index = 0; index < COUNTERS; index++) pulse[index] = $urandom_range(3) == 0;
-      cb.ingest_events <= '{
-          discarded_disabled: pulse[0],
-          dropped_no_header: pulse[1],
-          dropped_bad_stream: pulse[2],
-          dropped_no_buffer: pulse[3],
-          dropped_no_bank: pulse[4],
-          dropped_engine_busy: pulse[5],
-          stale_header: pulse[6],
-          over_length: pulse[7]
-      };
-      cb.dma_events <= '{
-          dropped_queue_full: pulse[8],
-          discarded_ring_full: pulse[9],
-          write_error: pulse[10]
-      };
+      drive_events(pulse);
       for (int index = 0; index < COUNTERS; index++) expected[index] += pulse[index];
       @(cb);
     end
@@ -1910,6 +1915,45 @@ module tb_regs #(
     expected_pulses += crossing;
   endfunction
 
+  // Empty the windows and totals of the reference
+  function automatic void clear_stats_model();
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      history[s].delete();
+      crossed_model[s] = '0;
+      for (int k = 0; k < STAT_COUNT; k++) total_model[s][k] = 0;
+    end
+    threshold_pulses = 0;
+    expected_pulses  = 0;
+  endfunction
+
+  function automatic void check_pulses();
+    check(threshold_pulses == expected_pulses, $sformatf(
+          "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+  endfunction
+
+  // Issue one record for a cycle
+  task automatic issue_record(input record_t value);
+    cb.record_valid <= 1'b1;
+    cb.record <= value;
+    @(cb);
+    cb.record_valid <= 1'b0;
+  endtask
+
+  // Issue a record in cycle t and start a read in cycle t + lead
+  task automatic read_around_record(input record_t value, input int lead,
+                                    input logic [11:0] address, output logic [31:0] data);
+    fork
+      begin
+        repeat (lead < 0 ? -lead : 0) @(cb);
+        issue_record(value);
+      end
+      begin
+        repeat (lead > 0 ? lead : 0) @(cb);
+        apb_read(address, data);
+      end
+    join
+  endtask
+
   task automatic check_stream(int stream);
     for (int k = 0; k < STAT_COUNT; k++) begin
       expect_read(offset("STAT_TOTAL", stream, k), 32'(total_model[stream][k]), $sformatf(
@@ -1969,10 +2013,7 @@ module tb_regs #(
       value.flags.dropped = $urandom_range(4) == 0;
       value.stats = counts;
       if (!value.flags.dropped) model_block(stream, counts);
-      cb.record_valid <= 1'b1;
-      cb.record <= value;
-      @(cb);
-      cb.record_valid <= 1'b0;
+      issue_record(value);
       idle($urandom_range(3) == 0 ? $urandom_range(3) : 0);
     end
     cb.record_valid <= 1'b0;
@@ -1982,13 +2023,7 @@ module tb_regs #(
   task automatic test_stats();
     soft_cfg_t value;
     $display("[regs] statistics windows");
-    for (int s = 0; s < MAX_STREAMS; s++) begin
-      history[s].delete();
-      crossed_model[s] = '0;
-      for (int k = 0; k < STAT_COUNT; k++) total_model[s][k] = 0;
-    end
-    threshold_pulses = 0;
-    expected_pulses  = 0;
+    clear_stats_model();
     clear_interrupts();
 
     // Moderate thresholds so that sums cross both ways
@@ -2000,8 +2035,7 @@ module tb_regs #(
       int focus = $urandom_range(STREAMS - 1);
       feed_records($urandom_range(12, 1), 100, focus);
       check_stream(focus);
-      check(threshold_pulses == expected_pulses, $sformatf(
-            "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+      check_pulses();
       if (round % 5 == 4) begin
         logic [STAT_COUNT-1:0] clear = STAT_COUNT'($urandom);
         apb_write(offset("STAT_CROSSED", focus), 32'(clear));
@@ -2029,8 +2063,7 @@ module tb_regs #(
       feed_records(10, 65535, focus);
       check_stream(focus);
     end
-    check(threshold_pulses == expected_pulses, $sformatf(
-          "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+    check_pulses();
 
     // Totals saturate
     u_stats.total_q[0][2] = 32'hffff_fff0;
@@ -2066,20 +2099,7 @@ module tb_regs #(
       model_block(record_stream, counts);
       new_value = window ? window_sum(read_stream, k) : total_model[read_stream][k];
 
-      // Issue the record in cycle t and start the read in cycle t + lead
-      fork
-        begin
-          repeat (lead < 0 ? -lead : 0) @(cb);
-          cb.record_valid <= 1'b1;
-          cb.record <= value;
-          @(cb);
-          cb.record_valid <= 1'b0;
-        end
-        begin
-          repeat (lead > 0 ? lead : 0) @(cb);
-          apb_read(offset(name, read_stream, k), data);
-        end
-      join
+      read_around_record(value, lead, offset(name, read_stream, k), data);
 
       // A record of cycle t is added at the end of cycle t + 1
       expected = 32'(lead >= 2 ? new_value : old_value);
@@ -2089,8 +2109,7 @@ module tb_regs #(
       idle(4);
     end
     for (int s = 0; s < STREAMS; s++) check_stream(s);
-    check(threshold_pulses == expected_pulses, $sformatf(
-          "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+    check_pulses();
   endtask
 
   // Read STAT_FILL and STAT_WINDOW around a record while the windows fill and once they are full
@@ -2109,13 +2128,7 @@ module tb_regs #(
     @(cb);
     shadow_model = reset_model();
     active_model = reset_model();
-    for (int s = 0; s < MAX_STREAMS; s++) begin
-      history[s].delete();
-      crossed_model[s] = '0;
-      for (int k = 0; k < STAT_COUNT; k++) total_model[s][k] = 0;
-    end
-    threshold_pulses = 0;
-    expected_pulses  = 0;
+    clear_stats_model();
 
     // Step through every lead for both registers, five rounds on one stream at a time
     for (int round = 0; round < 24 * STREAMS; round++) begin
@@ -2142,20 +2155,7 @@ module tb_regs #(
       new_value = fill ? history[read_stream].size() : window_sum(read_stream, k);
       if (fill && new_value != old_value) fill_checks++;
 
-      // Issue the record in cycle t and start the read in cycle t + lead
-      fork
-        begin
-          repeat (lead < 0 ? -lead : 0) @(cb);
-          cb.record_valid <= 1'b1;
-          cb.record <= value;
-          @(cb);
-          cb.record_valid <= 1'b0;
-        end
-        begin
-          repeat (lead > 0 ? lead : 0) @(cb);
-          apb_read(offset(name, read_stream, fill ? 0 : k), data);
-        end
-      join
+      read_around_record(value, lead, offset(name, read_stream, fill ? 0 : k), data);
 
       // Both registers take the record at the end of cycle t + 1
       expected = 32'(lead >= 2 ? new_value : old_value);
@@ -2166,8 +2166,7 @@ module tb_regs #(
       idle(4);
     end
     for (int s = 0; s < STREAMS; s++) check_stream(s);
-    check(threshold_pulses == expected_pulses, $sformatf(
-          "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+    check_pulses();
     check(fill_checks >= 24, $sformatf("only %0d fill reads met a rising fill count", fill_checks));
     $display("[regs] %0d fill reads met a rising fill count", fill_checks);
   endtask
@@ -2179,22 +2178,7 @@ module tb_regs #(
 
   // Drive one counted event for a cycle
   task automatic pulse_counter(input int index);
-    logic [COUNTERS-1:0] pulse = COUNTERS'(1) << index;
-    cb.ingest_events <= '{
-        discarded_disabled: pulse[0],
-        dropped_no_header: pulse[1],
-        dropped_bad_stream: pulse[2],
-        dropped_no_buffer: pulse[3],
-        dropped_no_bank: pulse[4],
-        dropped_engine_busy: pulse[5],
-        stale_header: pulse[6],
-        over_length: pulse[7]
-    };
-    cb.dma_events <= '{
-        dropped_queue_full: pulse[8],
-        discarded_ring_full: pulse[9],
-        write_error: pulse[10]
-    };
+    drive_events(COUNTERS'(1) << index);
     @(cb);
     cb.ingest_events <= '0;
     cb.dma_events <= '0;
@@ -2209,59 +2193,70 @@ module tb_regs #(
     return distance > -1 ? distance + 1 : 0;
   endfunction
 
-  // Read every counter with its event in the cycles around the access phase
+  // Read an event or memory counter with its event at a distance from the access phase
+  task automatic read_meets_event(input bit memory, input int index, input int distance);
+    string         name = memory ? memory_counter_names[index] : counter_names[index];
+    string         event_name = memory ? "add" : "event";
+    logic   [11:0] address = offset(name);
+    logic   [31:0] old_count;
+    logic   [31:0] new_count;
+    logic   [31:0] data;
+    logic   [31:0] expected;
+    logic   [15:0] amount = '0;
+    longint        event_at;
+    longint        seen;
+    string         place;
+    string         planned;
+
+    // Start from a settled count
+    apb_read(address, old_count);
+    idle(2);
+    new_count = old_count == 32'hffff_ffff ? old_count : old_count + 1;
+    if (memory) begin
+      check(old_count == dnd_memory_count(index), {name, " before the add matches the reference"});
+      amount = 16'($urandom_range(16'hffff, 1));
+    end
+
+    // Place the event against the access phase of the read
+    fork
+      begin
+        repeat (access_wait(distance)) @(cb);
+        apb_read(address, data);
+      end
+      begin
+        repeat (event_wait(distance)) @(cb);
+        if (!memory) pulse_counter(index);
+        else if (index == 0) memory_event(amount, random_amount());
+        else memory_event(random_amount(), amount);
+      end
+    join
+
+    // Let the port monitor take the last edge before the cycles are compared
+    @(cb);
+    if (memory) new_count = dnd_memory_count(index);
+    event_at = memory ? memory_event_cycle : event_cycle[index];
+    seen = event_at - read_access_cycle;
+    place = cycle_place(seen);
+    planned = cycle_place(distance);
+
+    // The counter flop holds an event from the next cycle, and the read returns the setup cycle
+    expected = distance <= -2 ? new_count : old_count;
+    check(seen == distance, {name, ": ", event_name, " ", place, ", planned ", planned});
+    check(data === expected, $sformatf(
+          "%s read with its %s %s: 0x%08x, expected 0x%08x", name, event_name, place, data, expected
+          ));
+    $display("[regs] %s read, %s of %0d %s (cycle %0d, access phase %0d): %0d, expected %0d", name,
+             event_name, memory ? amount : 16'd1, place, event_at, read_access_cycle, data,
+             expected);
+
+    // Count the event once
+    expect_read(address, new_count, {name, " after its ", event_name});
+  endtask
+
   task automatic test_counter_read_meets_event();
     $display("[regs] counter read meets its event");
     foreach (counter_names[index]) begin
-      logic [11:0] address = offset(counter_names[index]);
-      for (int distance = -2; distance <= 1; distance++) begin
-        logic   [31:0] old_count;
-        logic   [31:0] new_count;
-        logic   [31:0] data;
-        logic   [31:0] expected;
-        longint        seen;
-        string         place;
-
-        // Start from a settled count
-        apb_read(address, old_count);
-        idle(2);
-        new_count = old_count == 32'hffff_ffff ? old_count : old_count + 1;
-
-        // Place the event against the access phase of the read
-        fork
-          begin
-            repeat (access_wait(distance)) @(cb);
-            apb_read(address, data);
-          end
-          begin
-            repeat (event_wait(distance)) @(cb);
-            pulse_counter(index);
-          end
-        join
-
-        // Let the port monitor take the last edge before the cycles are compared
-        @(cb);
-        seen = event_cycle[index] - read_access_cycle;
-        place = cycle_place(seen);
-
-        // The counter flop holds an event from the next cycle, and the read returns the setup cycle
-        expected = distance <= -2 ? new_count : old_count;
-        check(seen == distance, {
-              counter_names[index], ": event ", place, ", planned ", cycle_place(distance)});
-        check(data === expected, $sformatf(
-              "%s read with its event %s: 0x%08x, expected 0x%08x",
-              counter_names[index],
-              place,
-              data,
-              expected
-              ));
-        $display("[regs] %s read, event %s (cycle %0d, access phase %0d): %0d, expected %0d",
-                 counter_names[index], place, event_cycle[index], read_access_cycle, data,
-                 expected);
-
-        // Count the event once
-        expect_read(address, new_count, {counter_names[index], " after its event"});
-      end
+      for (int distance = -2; distance <= 1; distance++) read_meets_event(1'b0, index, distance);
     end
     clear_interrupts();
   endtask
@@ -2272,10 +2267,7 @@ module tb_regs #(
     value.stream = 8'(stream);
     value.stats  = counts;
     model_block(stream, counts);
-    cb.record_valid <= 1'b1;
-    cb.record <= value;
-    @(cb);
-    cb.record_valid <= 1'b0;
+    issue_record(value);
   endtask
 
   // Clear a STAT_CROSSED bit with a new crossing in the cycles around the clear
@@ -2352,8 +2344,7 @@ module tb_regs #(
               data,
               crossed_model[stream]
               ));
-        check(threshold_pulses == expected_pulses, $sformatf(
-              "threshold pulses %0d, expected %0d", threshold_pulses, expected_pulses));
+        check_pulses();
         $display(
             "[regs] STAT_CROSSED %0d of stream %0d, crossing %s%s (cycle %0d, clear in %0d): %0d, expected %0d, bit from the setup cycle %s",
             k, stream, place, meeting_note(distance), crossing, crossed_clear_cycle, data[k],
@@ -2555,60 +2546,10 @@ module tb_regs #(
     memory_causes = '0;
   endtask
 
-  // Read each memory counter with an add in the cycles around the access phase
   task automatic test_memory_read_meets_add();
     $display("[regs] memory counter read meets an add");
     foreach (memory_counter_names[which]) begin
-      logic [11:0] address = offset(memory_counter_names[which]);
-      for (int distance = -2; distance <= 1; distance++) begin
-        logic   [31:0] old_count;
-        logic   [31:0] new_count;
-        logic   [31:0] data;
-        logic   [31:0] expected;
-        logic   [15:0] amount;
-        longint        seen;
-        string         place;
-
-        // Start from a settled count that matches the reference
-        apb_read(address, old_count);
-        idle(2);
-        check(old_count == dnd_memory_count(which), {
-              memory_counter_names[which], " before the add matches the reference"});
-        amount = 16'($urandom_range(16'hffff, 1));
-
-        // Place the add against the access phase of the read
-        fork
-          begin
-            repeat (access_wait(distance)) @(cb);
-            apb_read(address, data);
-          end
-          begin
-            repeat (event_wait(distance)) @(cb);
-            if (which == 0) memory_event(amount, random_amount());
-            else memory_event(random_amount(), amount);
-          end
-        join
-        @(cb);
-        new_count = dnd_memory_count(which);
-        seen = memory_event_cycle - read_access_cycle;
-        place = cycle_place(seen);
-
-        // The read returns the value of its setup cycle
-        expected = distance <= -2 ? new_count : old_count;
-        check(seen == distance, {
-              memory_counter_names[which], ": add ", place, ", planned ", cycle_place(distance)});
-        check(data === expected, $sformatf(
-              "%s read with an add %s: 0x%08x, expected 0x%08x",
-              memory_counter_names[which],
-              place,
-              data,
-              expected
-              ));
-        $display("[regs] %s read, add of %0d %s (cycle %0d, access phase %0d): %0d, expected %0d",
-                 memory_counter_names[which], amount, place, memory_event_cycle,
-                 read_access_cycle, data, expected);
-        expect_read(address, new_count, {memory_counter_names[which], " after its add"});
-      end
+      for (int distance = -2; distance <= 1; distance++) read_meets_event(1'b1, which, distance);
     end
     clear_interrupts();
     memory_causes = '0;
