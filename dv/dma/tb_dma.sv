@@ -1326,6 +1326,77 @@ module tb_dma #(
     end
   end
 
+  // Name a case after its action and where the action lies against the switch cycle
+  function automatic string meeting_name(string action, int offset);
+    return {action, offset < 0 ? "_before" : offset == 0 ? "_at" : "_after", "_ring_switch"};
+  endfunction
+
+  // Move the stream to a ring of another size and send a drop record that carries the change, with
+  // a software write to the ring registers timed from the arrival
+  task automatic send_meeting(int stream, string name, logic [15:0] value, bit clear, bit keep,
+                              int delay);
+    int slots;
+    $display("[%0d] %s: start", cycle, name);
+    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH clear before the case", name));
+
+    // Move the stream to a ring of another size
+    slots = int'(configured[stream].slots) == 3 ? 4 : 3;
+    configure(stream, slots, 64'h0000_0060_0000_0000 + AXI_ADDR_W'(slots) * 64'h0100_0000);
+
+    // Arm the write and send the block
+    watch(stream);
+    meet_stream      = stream;
+    meet_value       = value;
+    meet_clear       = clear;
+    meet_keep_switch = keep;
+    meet_delay       = delay;
+    request(0, stream, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, 1'b0, 1'b1);
+    settle(name);
+    watch_stream     = -1;
+    meet_clear       = 1'b0;
+    meet_keep_switch = 1'b0;
+  endtask
+
+  // Check the offset that the write reached and the switch of RING_SWITCH, and return the switch
+  // cycle, or -1 where the switch was not seen
+  function automatic int check_meeting(string name, string action, int action_cycle, int offset);
+    int switch_cycle;
+    switch_cycle = watch_reached;
+    $display("[%0d] %s: arrival in cycle %0d, %s in cycle %0d, switch in cycle %0d (offset %0d)",
+             cycle, name, watch_arrival, action, action_cycle, switch_cycle,
+             action_cycle - switch_cycle);
+    check(watch_arrival >= 0 && action_cycle >= 0 && switch_cycle >= 0, $sformatf(
+          "%s: arrival %0d, %s %0d or switch %0d not seen",
+          name,
+          watch_arrival,
+          action,
+          action_cycle,
+          switch_cycle
+          ));
+    check(action_cycle - switch_cycle == offset, $sformatf(
+          "%s: %s %0d cycles after the switch, wanted %0d",
+          name,
+          action,
+          action_cycle - switch_cycle,
+          offset
+          ));
+    if (switch_cycle < 0) return -1;
+    check(!watch_switch[switch_cycle] && watch_switch[switch_cycle+1], $sformatf(
+          "%s: RING_SWITCH %0d in the switch cycle and %0d after it",
+          name,
+          watch_switch[switch_cycle],
+          watch_switch[switch_cycle+1]
+          ));
+    return switch_cycle;
+  endfunction
+
+  // Clear RING_SWITCH for the next case
+  task automatic end_meeting(int stream, string name);
+    if (ring_switch[stream]) software_write(stream, 16'd0, 1'b1);
+    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH still set after its clear", name));
+    $display("[%0d] %s: done, %0d passed, %0d failed", cycle, name, passed, failed);
+  endtask
+
   // A consumer write one cycle before, in or one cycle after the cycle in which a drop record that
   // carries a ring change switches the stream's ring. The switch is taken as the cycle of the reached
   // pulse, which the ring state raises when it applies the switch. The delay from the arrival to the
@@ -1335,48 +1406,14 @@ module tb_dma #(
     int           switch_cycle;
     logic  [15:0] previous;
     logic  [15:0] value;
-    int           slots;
-
-    name = offset < 0 ? "consumer_write_before_ring_switch"
-        : offset == 0 ? "consumer_write_at_ring_switch" : "consumer_write_after_ring_switch";
-    $display("[%0d] %s: start", cycle, name);
-    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH clear before the case", name));
 
     // Pick a value that the old ring accepts and that differs from the index and from 0
+    name     = meeting_name("consumer_write", offset);
     previous = consumer[stream];
     value    = previous == 16'd1 ? 16'd2 : 16'd1;
-
-    // Move the stream to a ring of another size
-    slots = int'(configured[stream].slots) == 3 ? 4 : 3;
-    configure(stream, slots, 64'h0000_0060_0000_0000 + AXI_ADDR_W'(slots) * 64'h0100_0000);
-
-    // Arm the write and send the block
-    watch(stream);
-    meet_stream = stream;
-    meet_value  = value;
-    meet_delay  = delay + offset - 1;
-    request(0, stream, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, 1'b0, 1'b1);
-    settle(name);
-    watch_stream = -1;
-
-    // Show the alignment that was reached
-    switch_cycle = watch_reached;
-    $display(
-        "[%0d] %s: arrival in cycle %0d, consumer write of %0d in cycle %0d, switch in cycle %0d (offset %0d)",
-        cycle, name, watch_arrival, value, watch_write, switch_cycle, watch_write - switch_cycle);
-    check(watch_arrival >= 0 && watch_write >= 0 && switch_cycle >= 0, $sformatf(
-          "%s: arrival %0d, write %0d or switch %0d not seen",
-          name,
-          watch_arrival,
-          watch_write,
-          switch_cycle
-          ));
-    check(watch_write - switch_cycle == offset, $sformatf(
-          "%s: consumer write %0d cycles after the switch, wanted %0d",
-          name,
-          watch_write - switch_cycle,
-          offset
-          ));
+    send_meeting(stream, name, value, 1'b0, 1'b0, delay + offset - 1);
+    switch_cycle =
+        check_meeting(name, $sformatf("consumer write of %0d", value), watch_write, offset);
     if (switch_cycle < 0) return;
 
     // Check the index around the switch
@@ -1391,12 +1428,6 @@ module tb_dma #(
           watch_consumer[switch_cycle],
           offset < 0 ? value : previous
           ));
-    check(!watch_switch[switch_cycle] && watch_switch[switch_cycle+1], $sformatf(
-          "%s: RING_SWITCH %0d in the switch cycle and %0d after it",
-          name,
-          watch_switch[switch_cycle],
-          watch_switch[switch_cycle+1]
-          ));
     check(watch_consumer[switch_cycle+1] == 16'd0 && watch_consumer[switch_cycle+2] == 16'd0,
           $sformatf(
           "%s: consumer index %0d and %0d after the switch, expected 0",
@@ -1406,11 +1437,7 @@ module tb_dma #(
           ));
     check(consumer[stream] == 16'd0, $sformatf(
           "%s: consumer index %0d at the end, expected 0", name, consumer[stream]));
-
-    // Clear RING_SWITCH for the next case
-    software_write(stream, 16'd0, 1'b1);
-    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH still set after its clear", name));
-    $display("[%0d] %s: done, %0d passed, %0d failed", cycle, name, passed, failed);
+    end_meeting(stream, name);
   endtask
 
   // A clear of RING_SWITCH one cycle before, in or one cycle after the switch cycle, timed as for
@@ -1420,61 +1447,18 @@ module tb_dma #(
   task automatic switch_clear_meets_switch(int stream, int offset, int delay);
     string name;
     int    switch_cycle;
-    int    slots;
     bit    kept;
 
-    name = offset < 0 ? "switch_clear_before_ring_switch"
-        : offset == 0 ? "switch_clear_at_ring_switch" : "switch_clear_after_ring_switch";
+    name = meeting_name("switch_clear", offset);
     kept = offset <= 0;
-    $display("[%0d] %s: start", cycle, name);
-    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH clear before the case", name));
-
-    // Move the stream to a ring of another size
-    slots = int'(configured[stream].slots) == 3 ? 4 : 3;
-    configure(stream, slots, 64'h0000_0060_0000_0000 + AXI_ADDR_W'(slots) * 64'h0100_0000);
-
-    // Arm the clear and send the block
-    watch(stream);
-    meet_stream      = stream;
-    meet_value       = '0;
-    meet_clear       = 1'b1;
-    meet_keep_switch = kept;
-    meet_delay       = delay + offset - 1;
-    request(0, stream, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, 1'b0, 1'b1);
-    settle(name);
-    watch_stream     = -1;
-    meet_clear       = 1'b0;
-    meet_keep_switch = 1'b0;
-
-    // Show the alignment that was reached
-    switch_cycle     = watch_reached;
-    $display("[%0d] %s: arrival in cycle %0d, clear in cycle %0d, switch in cycle %0d (offset %0d)",
-             cycle, name, watch_arrival, watch_clear, switch_cycle, watch_clear - switch_cycle);
-    check(watch_arrival >= 0 && watch_clear >= 0 && switch_cycle >= 0, $sformatf(
-          "%s: arrival %0d, clear %0d or switch %0d not seen",
-          name,
-          watch_arrival,
-          watch_clear,
-          switch_cycle
-          ));
-    check(watch_clear - switch_cycle == offset, $sformatf(
-          "%s: clear %0d cycles after the switch, wanted %0d",
-          name,
-          watch_clear - switch_cycle,
-          offset
-          ));
+    send_meeting(stream, name, '0, 1'b1, kept, delay + offset - 1);
+    switch_cycle = check_meeting(name, "clear", watch_clear, offset);
     if (switch_cycle < 0) return;
 
-    // Check the bit around the switch and at the end
+    // Check the bit two cycles after the switch and at the end
     $display("[%0d] %s: RING_SWITCH %0d, %0d, %0d in cycles %0d to %0d, %0d at the end", cycle,
              name, watch_switch[switch_cycle], watch_switch[switch_cycle+1],
              watch_switch[switch_cycle+2], switch_cycle, switch_cycle + 2, ring_switch[stream]);
-    check(!watch_switch[switch_cycle] && watch_switch[switch_cycle+1], $sformatf(
-          "%s: RING_SWITCH %0d in the switch cycle and %0d after it",
-          name,
-          watch_switch[switch_cycle],
-          watch_switch[switch_cycle+1]
-          ));
     check(watch_switch[switch_cycle+2] == kept, $sformatf(
           "%s: RING_SWITCH %0d two cycles after the switch, expected %0d",
           name,
@@ -1483,11 +1467,7 @@ module tb_dma #(
           ));
     check(ring_switch[stream] == kept, $sformatf(
           "%s: RING_SWITCH %0d at the end, expected %0d", name, ring_switch[stream], kept));
-
-    // Clear RING_SWITCH for the next case
-    if (ring_switch[stream]) software_write(stream, 16'd0, 1'b1);
-    check(!ring_switch[stream], $sformatf("%s: RING_SWITCH still set after its clear", name));
-    $display("[%0d] %s: done, %0d passed, %0d failed", cycle, name, passed, failed);
+    end_meeting(stream, name);
   endtask
 
   task automatic software_write(int stream, logic [15:0] value, bit clear);
@@ -1523,6 +1503,22 @@ module tb_dma #(
     return -1;
   endfunction
 
+  // Check the memory counts that the reference gives a block with planned flips
+  function automatic void check_planned_counts(int id, int corrected, int uncorrectable,
+                                               string what);
+    memory_counts_t counts;
+    counts = expected_memory(id);
+    check(counts.corrected == STAT_W'(corrected) && counts.uncorrectable == STAT_W'(uncorrectable),
+          $sformatf(
+          "memory flips: counts %0d and %0d for the %s, expected %0d and %0d",
+          counts.corrected,
+          counts.uncorrectable,
+          what,
+          corrected,
+          uncorrectable
+          ));
+  endfunction
+
   // Flipped words in corrected and raw blocks, drops, and a discard for a full ring
   task automatic memory_flips();
     int inner;
@@ -1531,7 +1527,6 @@ module tb_dma #(
     int unread;
     int first;
     int discards;
-    memory_counts_t expected;
 
     inner      = find_word(1, 0);
     inner_next = find_word(1, 1);
@@ -1578,24 +1573,9 @@ module tb_dma #(
              service_max);
 
     // Check the counts the reference gave the decoded blocks
-    expected = expected_memory(first);
-    check(expected.corrected == 16'd104 && expected.uncorrectable == 16'd100, $sformatf(
-          "memory flips: single flips give %0d and %0d, expected 104 and 100",
-          expected.corrected,
-          expected.uncorrectable
-          ));
-    expected = expected_memory(first + 1);
-    check(expected.corrected == 16'd100 && expected.uncorrectable == 16'd104, $sformatf(
-          "memory flips: double flips give %0d and %0d, expected 100 and 104",
-          expected.corrected,
-          expected.uncorrectable
-          ));
-    expected = expected_memory(first + 2);
-    check(expected.corrected == 16'd102 && expected.uncorrectable == 16'd101, $sformatf(
-          "memory flips: raw block gives %0d and %0d, expected 102 and 101",
-          expected.corrected,
-          expected.uncorrectable
-          ));
+    check_planned_counts(first, 104, 100, "single flips");
+    check_planned_counts(first + 1, 100, 104, "double flips");
+    check_planned_counts(first + 2, 102, 101, "raw block");
     for (int index = first; index < first + 7; index++) begin
       check(blocks[index].finished, $sformatf("memory flips: block %0d not finished", index));
     end
