@@ -2,14 +2,10 @@
 
 `include "tb_secded_properties.svh"
 
-// Flips of a free data word at free positions. The double flips are checked only where DOUBLE is set,
-// because they do not close yet with a free word, and the single flips only where it is clear.
-module dnd_formal_secded #(
-    parameter bit DOUBLE = 1'b0
-) (
+// Single flips of a free data word at a free position
+module dnd_formal_secded (
     input logic [dnd_pkg::BUF_WORD_W-1:0] data_i,
-    input logic [dnd_pkg::CODE_BIT_W-1:0] first_i,
-    input logic [dnd_pkg::CODE_BIT_W-1:0] second_i
+    input logic [dnd_pkg::CODE_BIT_W-1:0] first_i
 );
 
   import dnd_pkg::*;
@@ -22,7 +18,6 @@ module dnd_formal_secded #(
   check_t check;
   word_t  original;
   word_t  single;
-  word_t  double;
 
   data_t  intact_data;
   check_t intact_check;
@@ -32,11 +27,6 @@ module dnd_formal_secded #(
   check_t single_check;
   logic   single_corrected;
   logic   single_uncorrectable;
-  data_t  double_data;
-  check_t double_check;
-  logic   double_corrected;
-  logic   double_uncorrectable;
-  check_t double_encoded;
 
   assign data = data_i;
 
@@ -46,10 +36,9 @@ module dnd_formal_secded #(
       .check_o(check)
   );
 
-  // Flip one bit, then a second one
+  // Flip one bit
   assign original = {check, data};
   assign single   = original ^ (word_t'(1) << first_i);
-  assign double   = single ^ (word_t'(1) << second_i);
 
   dnd_secded_check u_intact (
       .word_i         (original),
@@ -67,44 +56,21 @@ module dnd_formal_secded #(
       .uncorrectable_o(single_uncorrectable)
   );
 
-  dnd_secded_check u_double (
-      .word_i         (double),
-      .data_o         (double_data),
-      .check_o        (double_check),
-      .corrected_o    (double_corrected),
-      .uncorrectable_o(double_uncorrectable)
-  );
-
-  // Encode the data of the double flip as read
-  dnd_secded_encode u_double_encode (
-      .data_i (double_data),
-      .check_o(double_encoded)
-  );
-
   // Check in the same step, because the code is combinational
   always_comb begin
-    // Flip two distinct bits of the stored word
+    // Flip a bit of the stored word
     assume (first_i < CODE_BIT_W'(BUF_CODE_W));
-    assume (second_i < CODE_BIT_W'(BUF_CODE_W));
-    assume (first_i != second_i);
 
-    if (!DOUBLE) begin
-      // Encode as the specification does
-      a_encode_reference : assert (`DND_SECDED_ENCODE_REFERENCE);
+    // Encode as the specification does
+    a_encode_reference : assert (`DND_SECDED_ENCODE_REFERENCE);
 
-      // Pass an intact word unchanged
-      a_intact : assert (`DND_SECDED_INTACT);
+    // Pass an intact word unchanged
+    a_intact : assert (`DND_SECDED_INTACT);
 
-      // Correct one flip
-      a_single_flagged : assert (`DND_SECDED_SINGLE_FLAGGED);
-      a_single_data : assert (`DND_SECDED_SINGLE_DATA);
-      a_single_check : assert (`DND_SECDED_SINGLE_CHECK);
-    end else begin
-      // Detect two flips and pass the word as read
-      a_double_flagged : assert (`DND_SECDED_DOUBLE_FLAGGED);
-      a_double_data : assert (`DND_SECDED_DOUBLE_DATA);
-      a_double_check : assert (`DND_SECDED_DOUBLE_CHECK);
-    end
+    // Correct one flip
+    a_single_flagged : assert (`DND_SECDED_SINGLE_FLAGGED);
+    a_single_data : assert (`DND_SECDED_SINGLE_DATA);
+    a_single_check : assert (`DND_SECDED_SINGLE_CHECK);
   end
 
 endmodule

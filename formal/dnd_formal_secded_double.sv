@@ -1,5 +1,7 @@
 // Buffer word double flip proof harnesses
 
+`include "tb_secded_properties.svh"
+
 // Encode two free words and their XOR
 module dnd_formal_secded_linear (
     input logic [dnd_pkg::BUF_WORD_W-1:0] data_i,
@@ -44,13 +46,13 @@ module dnd_formal_secded_double (
 
   logic [BUF_CHECK_W-1:0] check;
   logic [ BUF_CODE_W-1:0] flips;
-  logic [ BUF_CODE_W-1:0] flipped;
+  logic [ BUF_CODE_W-1:0] double;
   logic [BUF_CHECK_W-1:0] flips_check;
-  logic [BUF_CHECK_W-1:0] flipped_check;
-  logic [ BUF_WORD_W-1:0] read_data;
-  logic [BUF_CHECK_W-1:0] read_check;
-  logic                   corrected;
-  logic                   uncorrectable;
+  logic [BUF_CHECK_W-1:0] double_encoded;
+  logic [ BUF_WORD_W-1:0] double_data;
+  logic [BUF_CHECK_W-1:0] double_check;
+  logic                   double_corrected;
+  logic                   double_uncorrectable;
 
   // Encode the free word
   dnd_secded_encode u_encode (
@@ -60,25 +62,25 @@ module dnd_formal_secded_double (
 
   // Flip the bits at both positions
   assign flips   = (BUF_CODE_W'(1) << first_i) ^ (BUF_CODE_W'(1) << second_i);
-  assign flipped = {check, data_i} ^ flips;
+  assign double  = {check, data_i} ^ flips;
 
   dnd_secded_check u_check (
-      .word_i         (flipped),
-      .data_o         (read_data),
-      .check_o        (read_check),
-      .corrected_o    (corrected),
-      .uncorrectable_o(uncorrectable)
+      .word_i         (double),
+      .data_o         (double_data),
+      .check_o        (double_check),
+      .corrected_o    (double_corrected),
+      .uncorrectable_o(double_uncorrectable)
   );
 
-  // Encode the flipped data bits and the data as read
+  // Encode the flipped data bits and the stored data
   dnd_secded_encode u_flips_encode (
       .data_i (flips[BUF_WORD_W-1:0]),
       .check_o(flips_check)
   );
 
-  dnd_secded_encode u_flipped_encode (
-      .data_i (flipped[BUF_WORD_W-1:0]),
-      .check_o(flipped_check)
+  dnd_secded_encode u_double_encode (
+      .data_i (double[BUF_WORD_W-1:0]),
+      .check_o(double_encoded)
   );
 
   always_comb begin
@@ -87,14 +89,14 @@ module dnd_formal_secded_double (
     assume (second_i < CODE_BIT_W'(BUF_CODE_W));
     assume (first_i != second_i);
 
-    // The secded_linear proof shows that the encoder is linear. It is assumed here for the data as
-    // read, because no engine cancels the free data word between the two encoders within the limit.
-    assume (flipped_check == (check ^ flips_check));
+    // The secded_linear proof shows that the encoder is linear. It is assumed here for the flipped
+    // data, because no engine cancels the free data word between the two encoders within the limit.
+    assume (double_encoded == (check ^ flips_check));
 
     // Flag the word and pass it as read
-    a_double_flagged : assert (uncorrectable && !corrected);
-    a_double_data : assert (read_data == flipped[BUF_WORD_W-1:0]);
-    a_double_check : assert (read_check == flipped_check);
+    a_double_flagged : assert (`DND_SECDED_DOUBLE_FLAGGED);
+    a_double_data : assert (`DND_SECDED_DOUBLE_DATA);
+    a_double_check : assert (`DND_SECDED_DOUBLE_CHECK);
   end
 
 endmodule
