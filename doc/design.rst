@@ -878,9 +878,9 @@ and the 64-bit address sums are split into halves. The register read multiplexer
 area in the setup phase, the statistics start their sums from registered values and select the stream of a
 read from a register loaded in the setup phase, and the timebase flags
 the all-ones state of its low half one cycle ahead, so the high half increments from a flop. With the
-buffer word code the default build meets the clock with +249.6 ps before layout, and the longest path of
-the synthesis estimate of the layout is now the corrector's write-back into a check-bit macro, through
-the word check, with 99 ps to spare.
+buffer word code the default build meets the clock with +3.8 ps before layout, again on statistics
+paths, and the longest path of the synthesis estimate of the layout is the corrector's write-back into a
+check-bit macro, through the word check, with 7 ps to spare.
 
 Assertions
 ----------
