@@ -309,10 +309,12 @@ module dnd_dma_queue #(
     end
   end
 
-  a_completions_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ENGINES > 1 && completion_valid_i[0] && completion_valid_i[1]
-      |-> completion_i[0].buffer != completion_i[1].buffer);
+  if (ENGINES > 1) begin : g_two_engines
+    a_completions_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        completion_valid_i[0] && completion_valid_i[1]
+        |-> completion_i[0].buffer != completion_i[1].buffer);
+  end
 
   // Every mark is kept until its buffer is released
   for (genvar buffer = 0; buffer < BUF_COUNT; buffer++) begin : g_done_check
