@@ -14,11 +14,12 @@ RTL_F := rtl/dnd_top.f
 LINT_WAIVERS := rtl/dnd_lint.vlt
 
 # Shipped builds: the default and the ends of every parameter
-BUILDS := default lanes4 lanes16 streams1 small
+BUILDS := default lanes4 lanes16 streams1 engines1 small
 PARAMS_default :=
 PARAMS_lanes4 := -GCHIEN_LANES=4
 PARAMS_lanes16 := -GCHIEN_LANES=16
 PARAMS_streams1 := -GSTREAMS=1
+PARAMS_engines1 := -GENGINES=1
 PARAMS_small := -GROWS=24 -GCOLS=20 -GROW_PARITY=4 -GCOL_PARITY=6 -GCHIEN_LANES=4 -GSTREAMS=2
 
 # Build that synthesis, layout and netlist simulation take, each in a folder of its own
