@@ -160,15 +160,15 @@ set buffer_macros [get_cells -quiet u_buffer_pool.*u_macro]
 set store_macros [get_cells -quiet u_syndrome_store.*u_macro]
 if {[llength $buffer_macros] > 0 && [llength $store_macros] > 0} {
   set accesses [list \
-    "buffer read data into the corrector port" $buffer_macros [get_cells u_buffer_pool.corr_rdata_q*] \
-    "corrector port write-back into the buffer" [get_cells u_buffer_pool.corr_rdata_q*] $buffer_macros \
-    "corrector into the buffer" [get_cells u_corrector.*] $buffer_macros \
+    "buffer read data into the corrector port" $buffer_macros [get_cells u_buffer_pool.*corr_rdata_q*] \
+    "corrector port write-back into the buffer" [get_cells u_buffer_pool.*corr_rdata_q*] $buffer_macros \
+    "corrector into the buffer" [get_cells g_engine*u_corrector.*] $buffer_macros \
     "buffer read data into the DMA port" $buffer_macros [get_cells u_buffer_pool.dma_rdata_q*] \
     "DMA port read data into the DMA" [get_cells u_buffer_pool.dma_rdata_q*] [get_cells u_dma.*] \
     "store read data into the column accumulator" $store_macros [get_cells u_ingest.u_col_accum.*] \
     "column accumulator into the store" [get_cells u_ingest.u_col_accum.*] $store_macros \
-    "store read data into the corrector" $store_macros [get_cells u_corrector.*] \
-    "corrector into the store" [get_cells u_corrector.*] $store_macros]
+    "store read data into the corrector" $store_macros [get_cells g_engine*u_corrector.*] \
+    "corrector into the store" [get_cells g_engine*u_corrector.*] $store_macros]
   set channel [open $out_dir/macro_paths.txt w]
   close $channel
   set index 0
