@@ -292,6 +292,73 @@ module tb_buffer_pool;
     update_model();
   endtask
 
+  // Start a cycle with every port idle
+  task automatic start_cycle();
+    step();
+    idle_inputs();
+  endtask
+
+  task automatic idle_cycles(int unsigned count);
+    repeat (count) begin
+      start_cycle();
+      finish_cycle();
+    end
+  endtask
+
+  // Take the offered buffer
+  task automatic alloc_cycle();
+    start_cycle();
+    alloc = 1'b1;
+    finish_cycle();
+  endtask
+
+  // End the fill of a buffer, with a drop or a hand-off to an engine
+  task automatic fill_end_cycle(int buffer, bit drop, int engine = 0);
+    start_cycle();
+    fill_done   = !drop;
+    fill_drop   = drop;
+    fill_buffer = buffer_id_t'(buffer);
+
+    // Keep the engine as noise on a drop, because the pool reads it only with a fill-done
+    if (!drop) fill_engine = engine_t'(engine);
+    finish_cycle();
+  endtask
+
+  // Raise an engine's decode-complete in the open cycle
+  task automatic request_decode_done(int engine, int buffer);
+    decode_done[engine]   = 1'b1;
+    decode_buffer[engine] = buffer_id_t'(buffer);
+  endtask
+
+  task automatic decode_done_cycle(int engine, int buffer);
+    start_cycle();
+    request_decode_done(engine, buffer);
+    finish_cycle();
+  endtask
+
+  task automatic drain_done_cycle(int buffer);
+    start_cycle();
+    drain_done   = 1'b1;
+    drain_buffer = buffer_id_t'(buffer);
+    finish_cycle();
+  endtask
+
+  // Put an access on an engine's corrector port in the open cycle, leaving the data as noise
+  task automatic request_corrector(int engine, int buffer, int unsigned addr, bit write);
+    corr_valid[engine]  = 1'b1;
+    corr[engine].buffer = buffer_id_t'(buffer);
+    corr[engine].write  = write;
+    corr[engine].addr   = BUF_ADDR_W'(addr);
+  endtask
+
+  // Read one word through an engine's corrector, or write a random nonzero word
+  task automatic corrector_cycle(int engine, int buffer, int unsigned addr, bit write);
+    start_cycle();
+    request_corrector(engine, buffer, addr, write);
+    if (write) corr[engine].data = random_word() | word_t'(1);
+    finish_cycle();
+  endtask
+
   // Random traffic on every port
   task automatic random_cycle();
     int buffer;
@@ -323,10 +390,7 @@ module tb_buffer_pool;
         corr[engine].addr = BUF_ADDR_W'($urandom_range(WORDS - 1));
         finish = $urandom_range(299) == 0;
         if (engine == 1 && decode_done[0]) finish = finish || $urandom_range(1) == 0;
-        if (finish) begin
-          decode_done[engine]   = 1'b1;
-          decode_buffer[engine] = buffer_id_t'(buffer);
-        end
+        if (finish) request_decode_done(engine, buffer);
       end
     end
 
@@ -345,11 +409,7 @@ module tb_buffer_pool;
   // Wait until the model sees a free buffer
   task automatic wait_free(int unsigned limit);
     int buffer;
-    for (int unsigned count = 0; count < limit && !model_free(buffer); count++) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    for (int unsigned count = 0; count < limit && !model_free(buffer); count++) idle_cycles(1);
   endtask
 
   // Take one buffer to decoding and read every word through an engine's corrector
@@ -358,47 +418,21 @@ module tb_buffer_pool;
     int unsigned mismatches_before;
     wait_free(2 * CLEAR_CYCLES);
     check(model_free(buffer), {label, ": a buffer is free"});
-    step();
-    idle_inputs();
-    alloc = 1'b1;
-    finish_cycle();
-    step();
-    idle_inputs();
-    fill_done   = 1'b1;
-    fill_buffer = buffer_id_t'(buffer);
-    fill_engine = engine_t'(engine);
-    finish_cycle();
+    alloc_cycle();
+    fill_end_cycle(buffer, 1'b0, engine);
     mismatches_before = failed;
     for (int unsigned addr = 0; addr < WORDS; addr++) begin
-      step();
-      idle_inputs();
-      corr_valid[engine]  = 1'b1;
-      corr[engine].buffer = buffer_id_t'(buffer);
-      corr[engine].write  = 1'b0;
-      corr[engine].addr   = BUF_ADDR_W'(addr);
-      finish_cycle();
+      corrector_cycle(engine, buffer, addr, 1'b0);
     end
-    for (int count = 0; count < BUF_READ_LATENCY; count++) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    idle_cycles(BUF_READ_LATENCY);
     $display("[tb_buffer_pool] %s: buffer %0d read back by engine %0d, %0d mismatches", label,
              buffer, engine, failed - mismatches_before);
   endtask
 
   // Release a decoding buffer straight to its clear
   task automatic release_buffer(int buffer);
-    step();
-    idle_inputs();
-    decode_done[model_engine[buffer]]   = 1'b1;
-    decode_buffer[model_engine[buffer]] = buffer_id_t'(buffer);
-    finish_cycle();
-    step();
-    idle_inputs();
-    drain_done   = 1'b1;
-    drain_buffer = buffer_id_t'(buffer);
-    finish_cycle();
+    decode_done_cycle(model_engine[buffer], buffer);
+    drain_done_cycle(buffer);
   endtask
 
   // Fill a decoding buffer with nonzero words through its engine's corrector, then release it
@@ -406,14 +440,7 @@ module tb_buffer_pool;
     int engine;
     engine = model_engine[buffer];
     for (int unsigned addr = 0; addr < WORDS; addr++) begin
-      step();
-      idle_inputs();
-      corr_valid[engine]  = 1'b1;
-      corr[engine].buffer = buffer_id_t'(buffer);
-      corr[engine].write  = 1'b1;
-      corr[engine].addr   = BUF_ADDR_W'(addr);
-      corr[engine].data   = random_word() | word_t'(1);
-      finish_cycle();
+      corrector_cycle(engine, buffer, addr, 1'b1);
     end
     check_stored(buffer, 1'b0, "written words");
     release_buffer(buffer);
@@ -424,19 +451,12 @@ module tb_buffer_pool;
     release_buffer(1);
     wait_free(2 * CLEAR_CYCLES);
     release_buffer(0);
-    while (model_clear[0] != 1) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
-    step();
-    idle_inputs();
+    while (model_clear[0] != 1) idle_cycles(1);
+    start_cycle();
     check(free_valid && free_buffer == 1, "buffer 1 offered while buffer 0 clears");
     alloc = 1'b1;
     finish_cycle();
-    step();
-    idle_inputs();
-    finish_cycle();
+    idle_cycles(1);
     check(state[0] == BUF_FREE && state[1] == BUF_FILLING, "alloc beside a finishing clear");
   endtask
 
@@ -488,11 +508,7 @@ module tb_buffer_pool;
     compared = 0;
     for (int unsigned row = 0; row < MACRO_WORDS; row++) begin
       probe_row = row;
-      repeat (2) begin
-        step();
-        idle_inputs();
-        finish_cycle();
-      end
+      idle_cycles(2);
       for (int unsigned macro = 0; macro < MACROS; macro++) begin
         if (!zero && macro * MACRO_WORDS + row >= WORDS) continue;
         expected = zero ? '0 : model_read(buffer, macro * MACRO_WORDS + row);
@@ -514,16 +530,8 @@ module tb_buffer_pool;
 
   // Drop and release one filling buffer
   task automatic drop_and_release(int buffer);
-    step();
-    idle_inputs();
-    fill_drop   = 1'b1;
-    fill_buffer = buffer_id_t'(buffer);
-    finish_cycle();
-    step();
-    idle_inputs();
-    drain_done   = 1'b1;
-    drain_buffer = buffer_id_t'(buffer);
-    finish_cycle();
+    fill_end_cycle(buffer, 1'b1);
+    drain_done_cycle(buffer);
   endtask
 
   // Release every buffer and run until all are free
@@ -541,9 +549,7 @@ module tb_buffer_pool;
         if (model_state[index] != BUF_FREE) all_free = 1'b0;
       end
       if (!all_free) begin
-        step();
-        idle_inputs();
-        finish_cycle();
+        idle_cycles(1);
         count++;
       end
     end while (!all_free && count < limit);
@@ -557,48 +563,33 @@ module tb_buffer_pool;
     int unsigned mismatches_before;
     wait_all_free(4 * CLEAR_CYCLES);
     for (int engine = 0; engine < MAX_ENGINES; engine++) begin
-      step();
-      idle_inputs();
       void'(model_free(buffers[engine]));
-      alloc = 1'b1;
-      finish_cycle();
+      alloc_cycle();
     end
     for (int engine = 0; engine < MAX_ENGINES; engine++) begin
-      step();
-      idle_inputs();
-      fill_done   = 1'b1;
-      fill_buffer = buffer_id_t'(buffers[engine]);
-      fill_engine = engine_t'(engine);
-      finish_cycle();
+      fill_end_cycle(buffers[engine], 1'b0, engine);
     end
 
     mismatches_before = failed;
     for (int pass = 0; pass < 2; pass++) begin
       for (int unsigned addr = 0; addr < WORDS; addr++) begin
-        step();
-        idle_inputs();
+        start_cycle();
         for (int engine = 0; engine < MAX_ENGINES; engine++) begin
-          corr_valid[engine]  = 1'b1;
-          corr[engine].buffer = buffer_id_t'(buffers[engine]);
-          corr[engine].write  = pass == 0;
-          corr[engine].addr   = BUF_ADDR_W'(addr);
+          request_corrector(engine, buffers[engine], addr, pass == 0);
         end
         finish_cycle();
       end
     end
 
-    step();
-    idle_inputs();
+    start_cycle();
     for (int engine = 0; engine < MAX_ENGINES; engine++) begin
-      decode_done[engine]   = 1'b1;
-      decode_buffer[engine] = buffer_id_t'(buffers[engine]);
+      request_decode_done(engine, buffers[engine]);
     end
     finish_cycle();
 
     for (int engine = 0; engine < MAX_ENGINES; engine++) begin
       for (int unsigned addr = 0; addr < WORDS; addr++) begin
-        step();
-        idle_inputs();
+        start_cycle();
         dma_valid  = 1'b1;
         dma.buffer = buffer_id_t'(buffers[engine]);
         dma.addr   = BUF_ADDR_W'(addr);
@@ -606,11 +597,7 @@ module tb_buffer_pool;
       end
     end
     for (int engine = 0; engine < MAX_ENGINES; engine++) begin
-      step();
-      idle_inputs();
-      drain_done   = 1'b1;
-      drain_buffer = buffer_id_t'(buffers[engine]);
-      finish_cycle();
+      drain_done_cycle(buffers[engine]);
     end
     $display(
         "[tb_buffer_pool] both engines at once: buffers %0d and %0d decoded side by side and drained, %0d mismatches",
@@ -640,61 +627,30 @@ module tb_buffer_pool;
 
     // Take every buffer
     wait_all_free(4 * CLEAR_CYCLES);
-    for (int index = 0; index < BUF_COUNT; index++) begin
-      step();
-      idle_inputs();
-      alloc = 1'b1;
-      finish_cycle();
-    end
+    repeat (BUF_COUNT) alloc_cycle();
 
     // Free the spare
     if (spare) begin
       drop_and_release(BUF_COUNT - 1);
-      while (model_state[BUF_COUNT-1] != BUF_FREE) begin
-        step();
-        idle_inputs();
-        finish_cycle();
-      end
+      while (model_state[BUF_COUNT-1] != BUF_FREE) idle_cycles(1);
     end
 
     // Start the clear of buffer 0
-    step();
-    idle_inputs();
-    fill_drop   = 1'b1;
-    fill_buffer = '0;
-    finish_cycle();
-    step();
-    idle_inputs();
-    drain_done    = 1'b1;
-    drain_buffer  = '0;
+    drop_and_release(0);
     drain_cycle   = cycle;
     writes_before = clear_writes;
-    finish_cycle();
 
     // Run to the cycle of the first beat
-    while (model_clear[0] != (offset < 0 ? 2 : 1)) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
-    if (offset > 0) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    while (model_clear[0] != (offset < 0 ? 2 : 1)) idle_cycles(1);
+    if (offset > 0) idle_cycles(1);
 
     // Take the offered buffer at the first beat
-    step();
-    idle_inputs();
+    start_cycle();
     beat_cycle = cycle;
     taken      = free_valid ? int'(free_buffer) : -1;
     alloc      = free_valid;
     finish_cycle();
-    repeat (3) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    idle_cycles(3);
 
     // Show the alignment that was reached
     clear_end = last_clear_write;
@@ -733,8 +689,7 @@ module tb_buffer_pool;
     if (illegal != "alloc_clearing") begin
       wait_free(2 * CLEAR_CYCLES);
     end
-    step();
-    idle_inputs();
+    start_cycle();
     buffer = int'(free_buffer);
     case (illegal)
       "alloc_clearing": begin
@@ -756,34 +711,15 @@ module tb_buffer_pool;
       "corr_wrong_engine": begin
         alloc = 1'b1;
         finish_cycle();
-        step();
-        idle_inputs();
-        fill_done   = 1'b1;
-        fill_buffer = buffer_id_t'(buffer);
-        fill_engine = '0;
-        finish_cycle();
-        step();
-        idle_inputs();
-        corr_valid[1]  = 1'b1;
-        corr[1].buffer = buffer_id_t'(buffer);
-        corr[1].write  = 1'b0;
-        corr[1].addr   = '0;
+        fill_end_cycle(buffer, 1'b0, 0);
+        start_cycle();
+        request_corrector(1, buffer, 0, 1'b0);
       end
       "dma_clearing": begin
         alloc = 1'b1;
         finish_cycle();
-        step();
-        idle_inputs();
-        fill_drop   = 1'b1;
-        fill_buffer = buffer_id_t'(buffer);
-        finish_cycle();
-        step();
-        idle_inputs();
-        drain_done   = 1'b1;
-        drain_buffer = buffer_id_t'(buffer);
-        finish_cycle();
-        step();
-        idle_inputs();
+        drop_and_release(buffer);
+        start_cycle();
         dma_valid  = 1'b1;
         dma.buffer = buffer_id_t'(buffer);
         dma.addr   = '0;
@@ -829,11 +765,7 @@ module tb_buffer_pool;
 
     // Reset clear: every buffer draining, then free after one clear
     $display("[tb_buffer_pool] reset clear");
-    for (int count = 0; count < CLEAR_CYCLES + 2; count++) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    idle_cycles(CLEAR_CYCLES + 2);
     check(free_valid && free_buffer == '0, "all buffers free after the reset clear");
     for (int index = 0; index < BUF_COUNT; index++) begin
       check_stored(index, 1'b1, "after reset, macros");
@@ -882,11 +814,7 @@ module tb_buffer_pool;
                  passed + failed, lifecycles, drops);
       end
     end
-    repeat (BUF_READ_LATENCY + 1) begin
-      step();
-      idle_inputs();
-      finish_cycle();
-    end
+    idle_cycles(BUF_READ_LATENCY + 1);
 
     // Coverage of the random run
     check(triple_cycles > 100, $sformatf(
