@@ -703,4 +703,25 @@ module dnd_pass_scheduler #(
   // verilog_format: on
 `endif
 
+`ifndef SYNTHESIS
+  // Engine release against decode-complete
+  // verilog_format: off
+  a_release_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !timing_q && !start |-> engine_release_o && engine_release_soon_o);
+  a_release_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timing_q && engine_release_o |-> ##[0:1] fire);
+  a_release_not_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !engine_release_o |-> !fire [* 2]);
+  a_release_soon_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (timing_q || start) && engine_release_soon_o |-> ##[0:BUILD.rows * BUILD.cols + 1] fire);
+  a_release_soon_not_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !engine_release_soon_o |-> !fire [* BUILD.rows * BUILD.cols + 2]);
+  // verilog_format: on
+`endif
+
 endmodule
