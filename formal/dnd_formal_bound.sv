@@ -21,6 +21,8 @@ module dnd_formal_bound (
   import dnd_pkg::*;
 
   localparam build_t BUILD = BUILD_SMALL;
+  localparam int unsigned PASSES = max_passes(BUILD);
+  localparam int unsigned TIMER_W = $clog2(decode_latency(BUILD, PASSES) + 1);
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_PASS = 3'd1;
@@ -29,7 +31,7 @@ module dnd_formal_bound (
   localparam logic [2:0] STATE_FINISHED = 3'd4;
 
   // Decode latency by pass count, padded to the range of the pass counter
-  localparam int LATENCY[8] = '{
+  localparam int LATENCY[2**PASS_W] = '{
       0,
       decode_latency(BUILD, 1),
       decode_latency(BUILD, 2),
@@ -37,22 +39,30 @@ module dnd_formal_bound (
       decode_latency(BUILD, 4),
       decode_latency(BUILD, 5),
       decode_latency(BUILD, 6),
+      7 <= PASSES ? decode_latency(BUILD, 7) : 0,
+      8 <= PASSES ? decode_latency(BUILD, 8) : 0,
+      9 <= PASSES ? decode_latency(BUILD, 9) : 0,
+      10 <= PASSES ? decode_latency(BUILD, 10) : 0,
+      11 <= PASSES ? decode_latency(BUILD, 11) : 0,
+      12 <= PASSES ? decode_latency(BUILD, 12) : 0,
+      0,
+      0,
       0
   };
 
-  logic        decode_done;
-  logic [ 2:0] state;
-  logic        timing;
-  logic [19:0] timer;
-  logic        start;
-  logic [ 2:0] pass;
-  logic [ 2:0] passes;
-  logic [ 8:0] issue_index;
-  logic [ 8:0] done_count;
-  logic        read_pending;
-  logic        job_valid;
-  logic [ 1:0] finish_age;
-  logic        finished;
+  logic               decode_done;
+  logic [        2:0] state;
+  logic               timing;
+  logic [TIMER_W-1:0] timer;
+  logic               start;
+  logic [ PASS_W-1:0] pass;
+  logic [ PASS_W-1:0] passes;
+  logic [        8:0] issue_index;
+  logic [        8:0] done_count;
+  logic               read_pending;
+  logic               job_valid;
+  logic [        1:0] finish_age;
+  logic               finished;
 
   dnd_formal_bound_dut u_dut (
       .clk_i             (clk_i),
@@ -101,7 +111,7 @@ module dnd_formal_bound (
   always_comb begin
     if (rst_ni && start) begin
       assume (state == STATE_IDLE && !timing);
-      assume (handoff_i.passes != '0 && int'(handoff_i.passes) <= MAX_PASSES);
+      assume (handoff_i.passes != '0 && int'(handoff_i.passes) <= PASSES);
     end
   end
 
@@ -171,9 +181,9 @@ module dnd_formal_bound (
       a_timing_while_busy : assert (timing == (state != STATE_IDLE));
 
       // Keep the pass counters in range
-      a_passes_legal : assert (passes != '0 && int'(passes) <= MAX_PASSES);
+      a_passes_legal : assert (passes != '0 && int'(passes) <= PASSES);
       a_pass_legal :
-      assert (!(state == STATE_PASS || state == STATE_BARRIER) || pass >= 3'd2 && pass <= passes);
+      assert (!(state == STATE_PASS || state == STATE_BARRIER) || pass >= PASS_W'(2) && pass <= passes);
       a_issue_in_pass :
       assert (state == STATE_PASS
           ? issue_index <= codewords && issue_index >= 9'(read_pending) + 9'(job_valid)
