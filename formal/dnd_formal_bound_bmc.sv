@@ -29,6 +29,7 @@ module dnd_formal_bound_bmc (
   logic       timing;
   logic       start;
   logic       finished;
+  logic       first_pass;
 
   dnd_formal_pass_time_dut u_dut (
       .clk_i                 (clk_i),
@@ -52,7 +53,8 @@ module dnd_formal_bound_bmc (
       .state_o               (state),
       .timing_o              (timing),
       .start_o               (start),
-      .finished_o            (finished)
+      .finished_o            (finished),
+      .first_pass_o          (first_pass)
   );
 
   // Start in reset, and hold reset released afterwards
@@ -70,11 +72,11 @@ module dnd_formal_bound_bmc (
   always_comb begin
     if (rst_ni && start) begin
       assume (state == 3'd0 && !timing);
-      assume (handoff_i.passes != '0 && int'(handoff_i.passes) <= MAX_PASSES);
+      assume (handoff_i.passes != '0 && int'(handoff_i.passes) <= max_passes(BUILD_SMALL));
     end
   end
 
-  // Offer a pass-1 row of the next block at most once per row time, held until taken
+  // Offer a pass-1 row of the next blocks at most once per row time, held until taken
   logic [7:0] since_offer_q = '0;
   logic       offered_q = 1'b0;
   logic       offer;
@@ -102,6 +104,11 @@ module dnd_formal_bound_bmc (
       assume (first_job_i.first_pass && first_job_i.kind == CW_ROW);
       assume (int'(first_job_i.erasure_count) <= BUILD_SMALL.row_parity);
     end
+  end
+
+  // Offer no pass-1 rows to an engine without the port, as at the top level
+  always_comb begin
+    if (rst_ni && !first_pass) assume (!first_job_valid_i);
   end
 
   always @(posedge clk_i) begin

@@ -50,6 +50,7 @@ module dnd_formal_pass_time (
   logic                  accept;
   logic                  corrector_ready;
   logic                  corrector_running;
+  logic                  first_pass;
 
   dnd_formal_pass_time_dut u_dut (
       .clk_i                 (clk_i),
@@ -90,7 +91,8 @@ module dnd_formal_pass_time (
       .result_first_o        (result_first),
       .corrector_accept_o    (accept),
       .corrector_ready_o     (corrector_ready),
-      .corrector_running_o   (corrector_running)
+      .corrector_running_o   (corrector_running),
+      .first_pass_o          (first_pass)
   );
 
   // Start in reset
@@ -108,7 +110,7 @@ module dnd_formal_pass_time (
   always_comb begin
     if (rst_ni && start) begin
       assume (state == STATE_IDLE && !timing);
-      assume (handoff_i.passes != '0 && int'(handoff_i.passes) <= MAX_PASSES);
+      assume (handoff_i.passes != '0 && int'(handoff_i.passes) <= max_passes(BUILD));
     end
   end
 
@@ -125,7 +127,7 @@ module dnd_formal_pass_time (
     if (started_q) assume (!early_fire_q);
   end
 
-  // Offer a pass-1 row of the next block at most once per row time, held until taken
+  // Offer a pass-1 row of the next blocks at most once per row time, held until taken
   logic [7:0] since_offer_q;
   logic       offered_q;
   logic       offer;
@@ -153,6 +155,11 @@ module dnd_formal_pass_time (
       assume (first_job_i.first_pass && first_job_i.kind == CW_ROW);
       assume (int'(first_job_i.erasure_count) <= BUILD.row_parity);
     end
+  end
+
+  // Offer no pass-1 rows to an engine without the port, as at the top level
+  always_comb begin
+    if (rst_ni && !first_pass) assume (!first_job_valid_i);
   end
 
   // Track the deadline of the next done

@@ -1,6 +1,8 @@
 // Scheduler, engine and corrector under proof
 
-module dnd_formal_pass_time_dut (
+module dnd_formal_pass_time_dut #(
+    parameter int unsigned ENGINE = 0
+) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  dnd_pkg::time_t                                now_i,
@@ -39,7 +41,8 @@ module dnd_formal_pass_time_dut (
     output logic                                          result_first_o,
     output logic                                          corrector_accept_o,
     output logic                                          corrector_ready_o,
-    output logic                                          corrector_running_o
+    output logic                                          corrector_running_o,
+    output logic                                          first_pass_o
 );
 
   logic                                      job_valid;
@@ -55,43 +58,47 @@ module dnd_formal_pass_time_dut (
   logic                                      raw_mode;
 
   dnd_pass_scheduler #(
-      .BUILD(dnd_pkg::BUILD_SMALL)
+      .BUILD (dnd_pkg::BUILD_SMALL),
+      .ENGINE(ENGINE)
   ) u_scheduler (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .now_i               (now_i),
-      .handoff_valid_i     (handoff_valid_i),
-      .handoff_i           (handoff_i),
-      .engine_release_o    (),
-      .bank_release_valid_o(),
-      .bank_release_o      (),
-      .decode_bank_o       (),
-      .col_rd_valid_o      (),
-      .col_rd_index_o      (),
-      .col_rd_data_i       (col_rd_data_i),
-      .row_rd_valid_o      (),
-      .row_rd_index_o      (),
-      .row_rd_syndrome_i   (row_rd_syndrome_i),
-      .row_rd_info_i       (row_rd_info_i),
-      .row_nonzero_i       (row_nonzero_i),
-      .col_nonzero_i       (col_nonzero_i),
-      .row_lost_i          (row_lost_i),
-      .lost_clear_o        (),
-      .job_valid_o         (job_valid),
-      .job_ready_i         (job_ready),
-      .job_o               (job),
-      .decode_buffer_o     (decode_buffer),
-      .raw_mode_o          (raw_mode),
-      .done_valid_i        (done_valid),
-      .done_i              (done),
-      .corrector_idle_i    (corrector_idle),
-      .decode_done_o       (decode_done_o),
-      .completion_valid_o  (),
-      .completion_o        ()
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .now_i                (now_i),
+      .handoff_valid_i      (handoff_valid_i),
+      .handoff_i            (handoff_i),
+      .engine_release_o     (),
+      .engine_release_soon_o(),
+      .bank_release_valid_o (),
+      .bank_release_o       (),
+      .decode_valid_o       (),
+      .decode_bank_o        (),
+      .col_rd_valid_o       (),
+      .col_rd_index_o       (),
+      .col_rd_data_i        (col_rd_data_i),
+      .row_rd_valid_o       (),
+      .row_rd_index_o       (),
+      .row_rd_syndrome_i    (row_rd_syndrome_i),
+      .row_rd_info_i        (row_rd_info_i),
+      .row_nonzero_i        (row_nonzero_i),
+      .col_nonzero_i        (col_nonzero_i),
+      .row_lost_i           (row_lost_i),
+      .lost_clear_o         (),
+      .job_valid_o          (job_valid),
+      .job_ready_i          (job_ready),
+      .job_o                (job),
+      .decode_buffer_o      (decode_buffer),
+      .raw_mode_o           (raw_mode),
+      .done_valid_i         (done_valid),
+      .done_i               (done),
+      .corrector_idle_i     (corrector_idle),
+      .decode_done_o        (decode_done_o),
+      .completion_valid_o   (),
+      .completion_o         ()
   );
 
   dnd_engine #(
-      .BUILD(dnd_pkg::BUILD_SMALL)
+      .BUILD     (dnd_pkg::BUILD_SMALL),
+      .FIRST_PASS(ENGINE == 0)
   ) u_engine (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -152,6 +159,9 @@ module dnd_formal_pass_time_dut (
   assign finished_o = u_scheduler.counts_ready && corrector_idle && !u_scheduler.job_valid_q
                    && !u_scheduler.read_pending_q;
 
+  // Tell whether the engine has the pass-1 port
+  assign first_pass_o = ENGINE == 0;
+
   // Tap the corrector's port
   assign result_valid_o = result_valid;
   assign result_kind_o = result.kind;
@@ -202,25 +212,47 @@ module dnd_formal_pass_time_dut (
   assign chien_out_later = u_engine.u_chien_forney.result_valid_q
                         && !u_engine.u_chien_forney.result_q.first_pass;
 
+  // Tap the pass-1 place and pending count, which an engine without the pass-1 port lacks
+  logic [1:0] first_pending;
+  logic       first_place_pointers;
+  logic       first_place_kind;
+
+  if (ENGINE == 0) begin : g_first
+    assign first_pending = u_engine.g_first.kes_first_pending_q;
+    assign first_place_pointers = u_engine.g_first.u_first_place.write_q == '0
+        && u_engine.g_first.u_first_place.read_q == '0;
+    assign first_place_kind = word_fits(
+        u_engine.g_first.u_first_place.count_q != '0,
+        1'b1,
+        u_engine.g_first.u_first_place.storage[0].kind,
+        pass_kind
+    ) && (u_engine.g_first.u_first_place.count_q == '0 ||
+          u_engine.g_first.u_first_place.storage[0].first_pass);
+  end else begin : g_no_first
+    assign first_pending = '0;
+    assign first_place_pointers = 1'b1;
+    assign first_place_kind = 1'b1;
+  end
+
   assign engine_later_o = 4'(u_engine.kes_later_pending_q) + 4'(u_engine.later_place_count)
                         + 4'(u_engine.chien_later_pending_q) + 4'(u_engine.result_place_count);
 
   assign engine_counts_o =
       u_engine.kes_later_pending_q == 2'(kes_busy_later) + 2'(kes_out_later)
-      && u_engine.g_first.kes_first_pending_q == 2'(kes_busy_first) + 2'(kes_out_first)
+      && first_pending == 2'(kes_busy_first) + 2'(kes_out_first)
       && u_engine.chien_later_pending_q == 2'(chien_busy_later) + 2'(chien_eval_later)
          + 2'(chien_invert_later) + 2'(chien_value_later) + 2'(chien_collect_later)
          + 2'(chien_out_later)
       && (!u_engine.u_kes.busy_q || {1'b0, u_engine.u_kes.iteration_q} < u_engine.u_kes.two_t)
       && (!u_engine.u_chien_forney.busy_q
           || u_engine.u_chien_forney.group_q <= u_engine.u_chien_forney.last_group)
-      && u_engine.g_first.u_first_place.write_q == '0 && u_engine.g_first.u_first_place.read_q == '0
+      && first_place_pointers
       && (u_engine.u_later_place.count_q == '0 || u_engine.u_later_place.count_q == 2'd2)
          == (u_engine.u_later_place.write_q == u_engine.u_later_place.read_q)
       && (u_engine.u_result_place.count_q == '0 || u_engine.u_result_place.count_q == 2'd2)
          == (u_engine.u_result_place.write_q == u_engine.u_result_place.read_q)
       && u_engine.u_later_place.count_q <= 2'd2 && u_engine.u_result_place.count_q <= 2'd2
-      && int'(u_engine.g_first.kes_first_pending_q) + int'(u_engine.first_place_count) <= 1
+      && int'(first_pending) + int'(u_engine.first_place_count) <= 1
       && int'(u_engine.kes_later_pending_q) + int'(u_engine.later_place_count) <= 2
       && int'(u_engine.chien_later_pending_q) + int'(u_engine.result_place_count) <= 2;
 
@@ -231,10 +263,7 @@ module dnd_formal_pass_time_dut (
       u_engine.u_kes.result_q.first_pass,
       u_engine.u_kes.result_q.kind,
       pass_kind
-  ) && word_fits(
-      u_engine.g_first.u_first_place.count_q != '0, 1'b1, u_engine.g_first.u_first_place.storage[0].kind, pass_kind
-  ) && (u_engine.g_first.u_first_place.count_q == '0 || u_engine.g_first.u_first_place.storage[0].first_pass) &&
-      word_fits(
+  ) && first_place_kind && word_fits(
       u_engine.u_later_place.count_q != '0,
       1'b0,
       u_engine.u_later_place.storage[u_engine.u_later_place.read_q].kind,
