@@ -63,6 +63,7 @@ module dnd_formal_wait_engine #(
   logic                 engine_kinds;
   logic     [     38:0] control;
   logic                 control_fits;
+  logic                 first_pass;
 
   dnd_formal_wait_engine_dut u_dut (
       .clk_i                (clk_i),
@@ -87,7 +88,8 @@ module dnd_formal_wait_engine #(
       .engine_counts_o      (engine_counts),
       .engine_kinds_o       (engine_kinds),
       .control_o            (control),
-      .control_fits_o       (control_fits)
+      .control_fits_o       (control_fits),
+      .first_pass_o         (first_pass)
   );
 
   assign result_kind = cw_kind_e'(result_row);
@@ -133,10 +135,12 @@ module dnd_formal_wait_engine #(
   end
 
   // Offer rows and open passes as the ingest and the scheduler do
+  // The engine without the pass-1 port is offered no rows, as at the top level.
   always_comb begin
     if (rst_ni) begin
       assume (offer_legal);
       assume (pass_legal);
+      if (!first_pass) assume (!first_job_valid_i);
     end
   end
 

@@ -1,7 +1,8 @@
 // Decode engine under the wait budget
 
 module dnd_formal_wait_engine_dut #(
-    parameter int unsigned CHIEN_LANES = dnd_pkg::BUILD_SMALL.chien_lanes
+    parameter int unsigned CHIEN_LANES = dnd_pkg::BUILD_SMALL.chien_lanes,
+    parameter int unsigned ENGINE      = 0
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -27,7 +28,8 @@ module dnd_formal_wait_engine_dut #(
     output logic engine_kinds_o,
 
     output logic [38:0] control_o,
-    output logic        control_fits_o
+    output logic        control_fits_o,
+    output logic        first_pass_o
 );
 
   localparam dnd_pkg::build_t BUILD = '{
@@ -43,7 +45,8 @@ module dnd_formal_wait_engine_dut #(
   dnd_pkg::result_t result;
 
   dnd_engine #(
-      .BUILD(BUILD)
+      .BUILD     (BUILD),
+      .FIRST_PASS(ENGINE == 0)
   ) u_engine (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -61,6 +64,39 @@ module dnd_formal_wait_engine_dut #(
   );
 
   assign result_kind_o = result.kind;
+  assign first_pass_o  = ENGINE == 0;
+
+  // Place every word held in the engine, later-pass words of the pass's kind and pass-1 words as rows
+  dnd_pkg::cw_kind_e pass_kind;
+
+  assign pass_kind = row_pass_i ? dnd_pkg::CW_ROW : dnd_pkg::CW_COL;
+
+  function automatic logic word_fits(logic valid, logic first_pass, dnd_pkg::cw_kind_e kind,
+                                     dnd_pkg::cw_kind_e later_kind);
+    return !valid || (first_pass ? kind == dnd_pkg::CW_ROW : kind == later_kind);
+  endfunction
+
+  // Tap the pass-1 place and pending count, which an engine without the pass-1 port lacks
+  logic [1:0] first_pending;
+  logic       first_place_pointers;
+  logic       first_place_kind;
+
+  if (ENGINE == 0) begin : g_first
+    assign first_pending = u_engine.g_first.kes_first_pending_q;
+    assign first_place_pointers = u_engine.g_first.u_first_place.write_q == '0
+        && u_engine.g_first.u_first_place.read_q == '0;
+    assign first_place_kind = word_fits(
+        u_engine.g_first.u_first_place.count_q != '0,
+        1'b1,
+        u_engine.g_first.u_first_place.storage[0].kind,
+        pass_kind
+    ) && (u_engine.g_first.u_first_place.count_q == '0 ||
+          u_engine.g_first.u_first_place.storage[0].first_pass);
+  end else begin : g_no_first
+    assign first_pending = '0;
+    assign first_place_pointers = 1'b1;
+    assign first_place_kind = 1'b1;
+  end
 
   // Pack the engine's control state, each field cleared while its stage is empty
   logic kes_busy;
@@ -89,7 +125,7 @@ module dnd_formal_wait_engine_dut #(
     kes_busy && u_engine.u_kes.kind_q == dnd_pkg::CW_COL,
     kes_out,
     kes_out && u_engine.u_kes.result_q.first_pass,
-    u_engine.g_first.kes_first_pending_q,
+    first_pending,
     u_engine.kes_later_pending_q,
     u_engine.first_place_count,
     u_engine.later_place_count,
@@ -126,16 +162,7 @@ module dnd_formal_wait_engine_dut #(
   assign solver_iteration_o = 4'(u_engine.u_kes.iteration_q);
   assign solver_result_first_o = u_engine.u_kes.result_valid_q && u_engine.u_kes.result_q.first_pass;
 
-  // Place every word held in the engine, later-pass words of the pass's kind and pass-1 words as rows
-  dnd_pkg::cw_kind_e pass_kind;
-
-  assign pass_kind = row_pass_i ? dnd_pkg::CW_ROW : dnd_pkg::CW_COL;
-
-  function automatic logic word_fits(logic valid, logic first_pass, dnd_pkg::cw_kind_e kind,
-                                     dnd_pkg::cw_kind_e later_kind);
-    return !valid || (first_pass ? kind == dnd_pkg::CW_ROW : kind == later_kind);
-  endfunction
-
+  // Count the words of each class in the stages
   logic kes_busy_later;
   logic kes_busy_first;
   logic kes_out_later;
@@ -173,20 +200,20 @@ module dnd_formal_wait_engine_dut #(
 
   assign engine_counts_o =
       u_engine.kes_later_pending_q == 2'(kes_busy_later) + 2'(kes_out_later)
-      && u_engine.g_first.kes_first_pending_q == 2'(kes_busy_first) + 2'(kes_out_first)
+      && first_pending == 2'(kes_busy_first) + 2'(kes_out_first)
       && u_engine.chien_later_pending_q == 2'(chien_busy_later) + 2'(chien_eval_later)
          + 2'(chien_invert_later) + 2'(chien_value_later) + 2'(chien_collect_later)
          + 2'(chien_out_later)
       && (!u_engine.u_kes.busy_q || {1'b0, u_engine.u_kes.iteration_q} < u_engine.u_kes.two_t)
       && (!u_engine.u_chien_forney.busy_q
           || u_engine.u_chien_forney.group_q <= u_engine.u_chien_forney.last_group)
-      && u_engine.g_first.u_first_place.write_q == '0 && u_engine.g_first.u_first_place.read_q == '0
+      && first_place_pointers
       && (u_engine.u_later_place.count_q == '0 || u_engine.u_later_place.count_q == 2'd2)
          == (u_engine.u_later_place.write_q == u_engine.u_later_place.read_q)
       && (u_engine.u_result_place.count_q == '0 || u_engine.u_result_place.count_q == 2'd2)
          == (u_engine.u_result_place.write_q == u_engine.u_result_place.read_q)
       && u_engine.u_later_place.count_q <= 2'd2 && u_engine.u_result_place.count_q <= 2'd2
-      && int'(u_engine.g_first.kes_first_pending_q) + int'(u_engine.first_place_count) <= 1
+      && int'(first_pending) + int'(u_engine.first_place_count) <= 1
       && int'(u_engine.kes_later_pending_q) + int'(u_engine.later_place_count) <= 2
       && int'(u_engine.chien_later_pending_q) + int'(u_engine.result_place_count) <= 2;
 
@@ -197,10 +224,7 @@ module dnd_formal_wait_engine_dut #(
       u_engine.u_kes.result_q.first_pass,
       u_engine.u_kes.result_q.kind,
       pass_kind
-  ) && word_fits(
-      u_engine.g_first.u_first_place.count_q != '0, 1'b1, u_engine.g_first.u_first_place.storage[0].kind, pass_kind
-  ) && (u_engine.g_first.u_first_place.count_q == '0 || u_engine.g_first.u_first_place.storage[0].first_pass) &&
-      word_fits(
+  ) && first_place_kind && word_fits(
       u_engine.u_later_place.count_q != '0,
       1'b0,
       u_engine.u_later_place.storage[u_engine.u_later_place.read_q].kind,

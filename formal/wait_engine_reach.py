@@ -34,8 +34,9 @@ QUALIFIED = {
 
 
 class Geometry:
-    def __init__(self, lanes):
+    def __init__(self, lanes, first_pass):
         self.lanes = lanes
+        self.first_pass = first_pass
 
     def codewords(self, row):
         return ROWS if row else COLS
@@ -166,7 +167,8 @@ def inputs(geometry, state):
         if state["pass"] and not pass_in and state["accepted"] != codewords:
             continue
         for row in ((state["row_pass"],) if state["pass"] else (0, 1)):
-            for offer in (0, 1):
+            # Engine 1 has no pass-1 port and is offered no rows
+            for offer in ((0, 1) if geometry.first_pass else (0,)):
                 # Hold an offered row until taken, and offer at most one per row time
                 if state["offered"] and not offer:
                     continue
@@ -207,11 +209,12 @@ def pack(key):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, default=4)
+    parser.add_argument("--engine", type=int, choices=(0, 1), default=0)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    geometry = Geometry(args.lanes)
+    geometry = Geometry(args.lanes, args.engine == 0)
 
-    print(f"[wait-reach] exploring the engine with {args.lanes} Chien lanes", flush=True)
+    print(f"[wait-reach] exploring engine {args.engine} with {args.lanes} Chien lanes", flush=True)
     most_waited = explore(geometry)
     for row, kind in ((1, "row"), (0, "column")):
         largest = max(waited for key, waited in most_waited.items()
