@@ -135,12 +135,13 @@ checker-faults:
 
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
-PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline wait_budget \
-	secded secded_read
+PROOFS := pool queue dma scheduler scheduler_engine1 engine corrector bound bound_engine1 bound_bmc bound_bmc_engine1 \
+	pass_time pass_time_engine1 pass_time_deadline pass_time_deadline_engine1 wait_budget wait_budget_engine1 \
+	wait_engine_engine1 secded secded_read
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # Proofs that do not close yet, or not within their limit on a loaded machine. They run with the others
 # and are listed in dv/known_failures.txt, so they are reported but do not fail the target.
-OPEN_PROOFS := pass_time_wait wait_engine secded_double
+OPEN_PROOFS := pass_time_wait pass_time_wait_engine1 wait_engine secded_double
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
@@ -169,7 +170,7 @@ $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS)): proof-%:
 
 # The wait budget proofs without the five-minute limit, for a release and never in the test command.
 # RELEASE_TIMEOUT (seconds) sets a limit of its own, so that a run can end undecided at a known time.
-RELEASE_PROOFS := wait_engine pass_time_wait
+RELEASE_PROOFS := wait_engine pass_time_wait pass_time_wait_engine1
 # The engine lemma with 16 Chien lanes, run on its own
 RELEASE_VARIANTS := wait_engine_lanes16
 RELEASE_TIMEOUT ?=
