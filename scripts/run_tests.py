@@ -53,6 +53,8 @@ def main():
     parser.add_argument("--times", help="CPU seconds of each test, to start the longest first")
     parser.add_argument("--first", help="make target to build before any test")
     parser.add_argument("--first-needed-by", default="", help="tests that fail when that build fails")
+    parser.add_argument("--build", action="append", default=[],
+                        help="further shared build and the tests that need it, as TARGET=TEST,TEST")
     parser.add_argument("--coverage-data", help="folder of the runs' coverage data, emptied first")
     parser.add_argument("--run", default="", help="name of this run in the list of planned work")
     parser.add_argument("--record-times", help="file to write the CPU seconds of each test of this run to")
@@ -75,23 +77,29 @@ def main():
     done = logs / "done"
     shutil.rmtree(done, ignore_errors=True)
     done.mkdir()
-    planned = [args.run] + ([args.first] if args.first else []) + args.tests
+    builds = {}
+    for item in args.build:
+        target, _, needers = item.partition("=")
+        builds[target] = set(needers.split(","))
+    planned = [args.run] + ([args.first] if args.first else []) + list(builds) + args.tests
     (done / "planned.new").write_text("\n".join(planned) + "\n")
     (done / "planned.new").rename(done / "planned")
 
-    # Order the work: the shared build, then the longest tests, then the rest as given
+    # Order the work: the shared builds, then the longest tests, then the rest as given
     times = test_times(pathlib.Path(args.times) if args.times else None)
-    needs_first = set(args.first_needed_by.split()) if args.first else set()
+    if args.first:
+        builds = {args.first: set(args.first_needed_by.split()), **builds}
     tests = list(dict.fromkeys(args.tests))
     order = sorted(range(len(tests)), key=lambda index: (-times.get(tests[index], 0.0), index))
-    pending = [tests[index] for index in order]
-    if args.first:
-        pending.insert(0, args.first)
+    pending = list(builds) + [tests[index] for index in order]
     slots = Slots(args.jobs)
     print(f"[test] {len(tests)} tests on {slots.describe()}", flush=True)
 
     state = threading.Condition()
-    first_state = {"done": not args.first, "ok": True}
+    build_state = {target: {"done": False, "ok": True} for target in builds}
+
+    def build_of(name):
+        return next((target for target, needers in builds.items() if name in needers), None)
 
     cpu_seconds = {}
 
@@ -132,26 +140,26 @@ def main():
             for line in log.read_text().splitlines()[-25:]:
                 print(f"    {line}", flush=True)
 
-    def build_first():
+    def build_shared(target):
         start = time.time()
-        print(f"[test] building {args.first}", flush=True)
-        log = logs / f"{args.first}.log"
-        ok = run_make(args.first, args.first, log)
+        print(f"[test] building {target}", flush=True)
+        log = logs / f"{target}.log"
+        ok = run_make(target, target, log)
         with state:
             if ok:
-                print(f"[test] {args.first} built ({time.time() - start:.0f} s)", flush=True)
+                print(f"[test] {target} built ({time.time() - start:.0f} s)", flush=True)
             else:
-                print(f"[test] {args.first} FAILED, log {log}", flush=True)
+                print(f"[test] {target} FAILED, log {log}", flush=True)
                 for line in log.read_text().splitlines()[-25:]:
                     print(f"    {line}", flush=True)
-            first_state.update(done=True, ok=ok)
+            build_state[target].update(done=True, ok=ok)
             state.notify_all()
-        (done / args.first).touch()
+        (done / target).touch()
 
     def run_one(name):
         try:
-            if name == args.first:
-                build_first()
+            if name in builds:
+                build_shared(name)
                 return
             start = time.time()
             print(f"[test] {name} started", flush=True)
@@ -164,7 +172,8 @@ def main():
             slots.release()
 
     def ready(name):
-        return name == args.first or name not in needs_first or first_state["done"]
+        build = build_of(name)
+        return build is None or build_state[build]["done"]
 
     # Start each test once a slot is free and the build it needs is done
     threads = []
@@ -176,10 +185,11 @@ def main():
         with state:
             name = next(name for name in pending if ready(name))
             pending.remove(name)
-            if name in needs_first and not first_state["ok"]:
+            build = build_of(name)
+            if build is not None and not build_state[build]["ok"]:
                 slots.release()
                 log = logs / f"{name}.log"
-                log.write_text(f"not run: {args.first} failed\n")
+                log.write_text(f"not run: {build} failed\n")
                 report(name, False, 0.0, log)
                 (done / name).touch()
                 continue
