@@ -55,7 +55,7 @@ UNIT_TESTS = codec model model_framing_gaps engine_p4 engine_p8 engine_p16 stora
 	dma_dvd_256 dma_small_64 regs
 SIM_TESTS = sim_engine_p8 sim_secded sim_top_smoke sim_top_errors sim_top_syndrome_bank_handover sim_top_zero_lost_rows \
 	sim_top_reset_busy sim_top_sync
-TESTS ?= $(TOP_VARIANTS) $(UNIT_TESTS) $(SIM_TESTS) $(addprefix top_,$(TOP_RUNS))
+TESTS ?= $(TOP_VARIANT_RUNS) $(UNIT_TESTS) $(SIM_TESTS) $(addprefix top_,$(TOP_RUNS))
 
 .PHONY: all lint elab test $(addprefix lint-,$(BUILDS)) mutants synth clean
 
@@ -75,9 +75,13 @@ elab:
 	$(ELAB_RUN) -f $(RTL_F)
 
 # Self-checking tests, one make target each. The top-level build comes first, because most tests share it,
-# and a failed build fails every test that needs it. The longest tests start next.
+# then the builds of the variants, and a failed build fails every test that needs it. The longest tests
+# start next.
+comma := ,
+space := $(subst ,, )
 test:
 	$(PYTHON) scripts/run_tests.py --jobs 4 --first build-top --first-needed-by "$(addprefix top_,$(TOP_RUNS))" \
+	  $(foreach variant,$(TOP_VARIANTS),--build build-$(variant)=$(subst $(space),$(comma),$(addprefix $(variant)_,$(TOP_TESTS_$(variant))))) \
 	  --times dv/test_times.txt --run $(RUN_NAME) --coverage-data $(COVERAGE_DATA) \
 	  --record-times $(BUILD_DIR)/test_times.txt $(TESTS)
 

@@ -218,6 +218,19 @@ $(addprefix run-,$(TOP_VARIANTS)): run-%:
 $(addprefix test-,$(TOP_VARIANTS)): test-%: build-%
 	@$(MAKE) --no-print-directory run-$*
 
+# One run of a built variant, so that the test command can run a variant's tests side by side
+define TOP_VARIANT_RUN
+.PHONY: run-$(1)_$(2) test-$(1)_$(2)
+run-$(1)_$(2):
+	@echo "[run] $(1) $(2)"
+	@mkdir -p $$(COVERAGE_DATA)
+	$$(BUILD_DIR)/test/$(1)/sim $$(VL_RUN_ARGS) +verilator+coverage+file+$$(COVERAGE_DATA)/$(1)_$(2).dat \
+	  +seed=$$(SEED) +test=$(2)
+test-$(1)_$(2): run-$(1)_$(2)
+endef
+$(foreach variant,$(TOP_VARIANTS),$(foreach test,$(TOP_TESTS_$(variant)),$(eval $(call TOP_VARIANT_RUN,$(variant),$(test)))))
+TOP_VARIANT_RUNS := $(foreach variant,$(TOP_VARIANTS),$(addprefix $(variant)_,$(TOP_TESTS_$(variant))))
+
 # Model self-test, including the latency table
 .PHONY: test-model
 test-model:
