@@ -6,7 +6,7 @@ package tb_top_pkg;
 
   // Model set-up
   import "DPI-C" function void tb_init(input int rows, input int cols, input int row_parity, input int col_parity,
-                                       input int lanes, input int streams, input int seed);
+                                       input int lanes, input int streams, input int engines, input int seed);
   import "DPI-C" function int tb_model_latency(input int passes);
   import "DPI-C" function int tb_model_handoff();
   import "DPI-C" function void tb_set_verbose(input int on);
@@ -137,6 +137,17 @@ package tb_top_pkg;
   import "DPI-C" function int tb_upsets(input int which);
   import "DPI-C" function int tb_block_memory(input int id, input int which);
 
+  // Engines, banks and the records of single blocks
+  import "DPI-C" function int tb_model_engines();
+  import "DPI-C" function int tb_engine_preferred();
+  import "DPI-C" function int tb_engine_choice(input longint tlast, output int busy);
+  import "DPI-C" function longint tb_engine_complete(input int engine);
+  import "DPI-C" function int tb_bank_choice(input longint arrival);
+  import "DPI-C" function longint tb_bank_free_at(input int bank);
+  import "DPI-C" function int tb_block_model(input int id, input int which);
+  import "DPI-C" function longint tb_block_cycle(input int id, input int which);
+  import "DPI-C" function longint tb_block_record(input int id, input int which);
+
   // Register selectors, in the order the model glue lists them
   typedef enum int {
     REG_COMMIT,
@@ -180,6 +191,30 @@ package tb_top_pkg;
   // Model outcomes
   localparam int OUTCOME_DECODED = 0;
   localparam int OUTCOME_DROP_RECORD = 1;
+
+  // Views of a block in the model, its cycles and its record
+  localparam int MODEL_ENGINE = 0;
+  localparam int MODEL_BUSY = 1;
+  localparam int MODEL_BANK = 2;
+  localparam int MODEL_DROP_REASON = 3;
+  localparam int MODEL_OUTCOME = 4;
+  localparam int CYCLE_ARRIVAL = 0;
+  localparam int CYCLE_TLAST = 1;
+  localparam int CYCLE_READY = 2;
+  localparam int RECORD_ORDER = 0;
+  localparam int RECORD_FLAGS = 1;
+  localparam int RECORD_DECODE_TIME = 2;
+  localparam int RECORD_DRAIN_TIME = 3;
+  localparam int RECORD_PASSES = 4;
+  localparam int RECORD_ARRIVAL_TIME = 5;
+  localparam int RECORD_MEMORY_CORRECTED = 6;
+  localparam int RECORD_MEMORY_UNCORRECTABLE = 7;
+
+  // Rules of the model that drop a block for ENGINE_BUSY
+  localparam int BUSY_NONE = 0;
+  localparam int BUSY_HANDOFF = 1;
+  localparam int BUSY_ENGINES = 2;
+  localparam int BUSY_RESERVE = 3;
 
   // Codeword states of the decode trace
   localparam int WORD_FAILED = 0;

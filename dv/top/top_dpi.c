@@ -64,6 +64,7 @@ static dnd_system_t system_model;
 static dnd_config_t config;
 static uint32_t latency[DND_MAX_PASSES + 1];
 static uint32_t handoff;
+static int build_engines = DND_MAX_ENGINES;
 static uint64_t seed_state = 1;
 
 static dnd_stream_t blocks[MAX_BLOCKS];
@@ -133,6 +134,23 @@ static uint8_t memory_marked[MAX_BLOCKS];
 static int memory_error_blocks;
 static int memory_error_failed;
 
+/* Each block as the model placed it and as the design's record showed it */
+typedef struct {
+  int known;
+  int outcome;
+  int bank;
+  int engine;
+  int busy;
+  int drop_reason;
+  long long arrival;
+  long long tlast;
+  long long ready;
+  int record_order;
+  dnd_record_t record;
+} block_view_t;
+
+static block_view_t block_view[MAX_BLOCKS];
+
 static int pending_consumer_stream = -1;
 static uint32_t pending_consumer_value;
 static int consumer_follow = 1;
@@ -185,7 +203,7 @@ extern "C" {
 
 /* Set-up */
 
-void tb_init(int rows, int cols, int row_parity, int col_parity, int lanes, int streams, int seed) {
+void tb_init(int rows, int cols, int row_parity, int col_parity, int lanes, int streams, int engines, int seed) {
   build_geometry.rows = rows;
   build_geometry.cols = cols;
   build_geometry.row_parity = row_parity;
@@ -195,7 +213,9 @@ void tb_init(int rows, int cols, int row_parity, int col_parity, int lanes, int 
   for (int passes = 1; passes <= DND_MAX_PASSES; passes++) latency[passes] = dnd_decode_latency(geometry, lanes, passes);
   seed_state = 0x5eedull + (uint64_t)seed * 0x9e3779b97f4a7c15ull;
   dnd_config_default(&config);
+  build_engines = engines;
   dnd_system_init(&system_model, geometry, latency, handoff);
+  dnd_system_engines(&system_model, build_engines);
 }
 
 /* Decode latency L and hand-off delay D0 as the model computes them */
@@ -250,6 +270,7 @@ void tb_model_reset(void) {
   memset(track, 0, sizeof(track));
   dnd_config_default(&config);
   dnd_system_init(&system_model, geometry, latency, handoff);
+  dnd_system_engines(&system_model, build_engines);
   pending_consumer_stream = -1;
   timed_due = 0;
   write_errors_seen = 0;
@@ -1045,6 +1066,44 @@ static void report(const dnd_expected_t *item, const char *when, long long cycle
   printf("\n");
 }
 
+/* Note what the model made of a block at its first beat and at its tlast */
+static block_view_t *view_of(int id) {
+  return id >= 0 && id < MAX_BLOCKS ? &block_view[id] : NULL;
+}
+
+static int drop_reason(const dnd_expected_t *item) {
+  if (!(item->record.flags & DND_FLAG_DROPPED)) return DND_DROP_NONE;
+  return (item->record.flags >> DND_FLAG_DROP_REASON_SHIFT) & 7;
+}
+
+static void view_start(int id, const dnd_expected_t *item, long long arrival) {
+  block_view_t *view = view_of(id);
+  if (!view) return;
+  memset(view, 0, sizeof(*view));
+  view->known = 1;
+  view->outcome = item->outcome;
+  view->bank = item->bank;
+  view->engine = -1;
+  view->busy = DND_BUSY_NONE;
+  view->drop_reason = queued(item) ? drop_reason(item) : -1;
+  view->arrival = arrival;
+  view->tlast = -1;
+  view->ready = -1;
+  view->record_order = -1;
+}
+
+static void view_end(int id, const dnd_expected_t *item, long long tlast) {
+  block_view_t *view = view_of(id);
+  if (!view || !view->known) return;
+  view->tlast = tlast;
+  if (!item) return;
+  view->outcome = item->outcome;
+  view->engine = item->engine;
+  view->busy = item->busy;
+  view->drop_reason = drop_reason(item);
+  view->ready = (long long)item->ready;
+}
+
 /* Take in the first beat of a block */
 int tb_block_start(int id, long long arrival) {
   dnd_expected_t *item = (dnd_expected_t *)calloc(1, sizeof(*item));
@@ -1055,6 +1114,7 @@ int tb_block_start(int id, long long arrival) {
   dnd_system_start(&system_model, (uint64_t)arrival, item);
   item->id = id;
   report(item, "arrival", arrival);
+  view_start(id, item, arrival);
 
   // Queue every block that gets a record for the output
   if (queued(item)) {
@@ -1166,6 +1226,79 @@ int tb_block_memory(int id, int which) {
   return which < 2 ? memory_counts[id][which] : memory_marked[id];
 }
 
+/* Engines and banks */
+
+int tb_model_engines(void) {
+  return system_model.engines;
+}
+
+int tb_engine_preferred(void) {
+  return dnd_system_preferred_engine(&system_model);
+}
+
+/* Engine that a block ending in this cycle would take, or -1 with the ENGINE_BUSY rule in busy */
+int tb_engine_choice(long long tlast, int *busy) {
+  return dnd_system_engine_choice(&system_model, (uint64_t)tlast, busy);
+}
+
+/* Decode-complete of the engine's last block, 0 if it has none */
+long long tb_engine_complete(int engine) {
+  return (long long)dnd_system_engine_complete(&system_model, engine);
+}
+
+int tb_bank_choice(long long arrival) {
+  return dnd_system_bank_choice(&system_model, (uint64_t)arrival);
+}
+
+/* First free cycle of a bank */
+long long tb_bank_free_at(int bank) {
+  if (bank < 0 || bank >= system_model.banks) return -1;
+  return system_model.bank_free_at[bank] == UINT64_MAX ? -1 : (long long)system_model.bank_free_at[bank];
+}
+
+/* What the model made of a block: 0 the engine it took or -1, 1 the ENGINE_BUSY rule, 2 its bank or -1,
+   3 its drop reason or -1 without a record, 4 its outcome. A block the model has not seen gives -2. */
+int tb_block_model(int id, int which) {
+  const block_view_t *view = view_of(id);
+  if (!view || !view->known) return -2;
+  switch (which) {
+    case 0: return view->engine;
+    case 1: return view->busy;
+    case 2: return view->bank;
+    case 3: return view->drop_reason;
+    default: return view->outcome;
+  }
+}
+
+/* Cycles of a block: 0 its first beat, 1 its tlast, 2 its ready cycle in the model, -1 where unknown */
+long long tb_block_cycle(int id, int which) {
+  const block_view_t *view = view_of(id);
+  if (!view || !view->known) return -1;
+  switch (which) {
+    case 0: return view->arrival;
+    case 1: return view->tlast;
+    default: return view->ready;
+  }
+}
+
+/* The design's record of a block as it landed: 0 its place among the records checked, from 1, 1 flags,
+   2 decode time, 3 drain time, 4 pass count, 5 arrival time, 6 and 7 its corrected and uncorrectable
+   memory reads. Gives -1 before the record has landed. */
+long long tb_block_record(int id, int which) {
+  const block_view_t *view = view_of(id);
+  if (!view || !view->known || view->record_order < 0) return -1;
+  switch (which) {
+    case 0: return view->record_order;
+    case 1: return view->record.flags;
+    case 2: return (long long)view->record.decode_time;
+    case 3: return (long long)view->record.drain_time;
+    case 4: return view->record.passes;
+    case 5: return (long long)view->record.arrival_time;
+    case 6: return view->record.memory_corrected;
+    default: return view->record.memory_uncorrectable;
+  }
+}
+
 /* Complete a block at its last beat */
 int tb_block_sent(int id, long long tlast) {
   dnd_expected_t *item = open_block;
@@ -1181,12 +1314,14 @@ int tb_block_sent(int id, long long tlast) {
     memset(&closed, 0, sizeof(closed));
     closed.id = id;
     dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, &closed);
+    view_end(id, NULL, tlast);
     if (exact_data[id]) fail("block %d: the model drops a block that must come out exact", id);
     return -1;
   }
   item->id = id;
   model_upsets(item, id);
   dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, item);
+  view_end(id, item, tlast);
   if (id >= 0 && id < MAX_BLOCKS) {
     memory_counts[id][0] = item->record.memory_corrected;
     memory_counts[id][1] = item->record.memory_uncorrectable;
@@ -1630,6 +1765,13 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
   dnd_expected_t *item = queue->item[queue->head];
   const dnd_record_t *want = &item->record;
   const int dropped = item->outcome == DND_OUTCOME_DROP_RECORD;
+  block_view_t *view = view_of(item->id);
+
+  // Keep the record as written, for tests that look at the order and times of several blocks
+  if (view) {
+    view->record_order = records_checked;
+    view->record = got;
+  }
 
   if (item->open) fail("block %d: record written before the block ended", item->id);
 
