@@ -357,12 +357,19 @@ module tb #(
     return int'(longint'(default_count) * BLOCK_BYTES / block_bytes(BUILD_DEFAULT));
   endfunction
 
-  // Most passes whose L lets the next block through at 64-cycle gaps
+  // Most passes kept back to back at 64-cycle gaps. One engine must be free again one cycle after the next
+  // tlast. With two engines each block has two periods, but the engine it leaves must also be free by the
+  // earliest tlast of a full block behind it, which is the tighter bound.
+  function automatic longint sustained_bound();
+    if (BUILD.engines > 1) return longint'(BLOCK_PERIOD) + longint'(BLOCK_BYTES) + 1;
+    return longint'(BLOCK_PERIOD) + 1;
+  endfunction
+
   function automatic int sustained_passes();
     int passes;
     passes = 0;
-    for (int count = 1; count <= MAX_PASSES; count++) begin
-      if (longint'(latency_of(count)) <= longint'(BLOCK_PERIOD) + 1) passes = count;
+    for (int count = 1; count <= int'(max_passes(BUILD)); count++) begin
+      if (longint'(latency_of(count)) <= sustained_bound()) passes = count;
     end
     return passes;
   endfunction
@@ -461,7 +468,7 @@ module tb #(
     for (int index = 0; index < blocks; index++) begin
       int id;
       int passes;
-      passes = 1 + (index % MAX_PASSES);
+      passes = 1 + (index % int'(max_passes(BUILD)));
       tb_cfg_threshold(3, scaled(1500));
       tb_cfg_threshold(4, scaled(2500));
       default_config(TRAFFIC_STREAMS, passes);
@@ -504,7 +511,7 @@ module tb #(
 
   task automatic test_latency();
     $display("[test] latency for every pass count");
-    for (int passes = 1; passes <= MAX_PASSES; passes++) begin
+    for (int passes = 1; passes <= int'(max_passes(BUILD)); passes++) begin
       int id;
       int value;
       default_config(1, passes);
@@ -1439,8 +1446,8 @@ module tb #(
       "errors": test_errors(blocks);
       "throughput": test_throughput(blocks * 2);
       "sustained": begin
-        $display("[test] L %0d at %0d passes is the most within a block period of %0d cycles", latency_of(
-                 sustained_passes()), sustained_passes(), BLOCK_PERIOD);
+        $display("[test] L %0d at %0d passes is the most within %0d cycles, with a block period of %0d cycles",
+                 latency_of(sustained_passes()), sustained_passes(), sustained_bound(), BLOCK_PERIOD);
         tb_check(sustained_passes() > 0, "one pass or more sustained back to back");
         test_throughput(blocks * 2, sustained_passes() > 0 ? sustained_passes() : 1);
       end

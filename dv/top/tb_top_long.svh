@@ -96,7 +96,7 @@ task automatic test_long_b2b(input int passes);
            streams);
   $display("[test] AW and W stalled half the time, every response %0d cycles after its last W beat",
            LONG_RESPONSE_DELAY);
-  tb_check(latency_of(passes) <= int'(BLOCK_PERIOD) + 1, "pass count sustained at back-to-back arrival");
+  tb_check(passes <= sustained_passes(), "pass count sustained at back-to-back arrival");
   memory.aw_stall_percent = 50;
   memory.w_stall_percent = 50;
   memory.b_delay_fixed = LONG_RESPONSE_DELAY;

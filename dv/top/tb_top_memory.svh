@@ -221,8 +221,11 @@ endtask
 
 // Each case captures its own INJECT at its first beat and is sent straight after the commit
 task automatic test_memory_injection(input bit raw, input flip_case_e cases[], input int passes[]);
+  int most;
+  most = 1;
+  foreach (passes[index]) if (passes[index] > most) most = passes[index];
   $display("[test] injection through INJECT, %s mode: %0d blocks", mode_name(raw), cases.size());
-  tb_check(sustained_passes() == MAX_PASSES, "six passes sustained, so the blocks need no gaps");
+  tb_check(sustained_passes() >= most, $sformatf("%0d passes sustained, so the blocks need no gaps", most));
   default_config(1, 1);
   foreach (cases[index]) begin
     int id;
@@ -234,11 +237,11 @@ task automatic test_memory_injection(input bit raw, input flip_case_e cases[], i
     $display("[test] block %0d: %s (word %0d, INJECT %h), %0d passes", id, flip_case_name(cases[index]), word,
              tb_cfg_inject_value(), passes[index]);
 
-    // Give a cut block room, so the six-pass block ahead completes before its tlast
-    send(id, 0, cases[index] == FLIP_MISSING_ROW ? latency_of(MAX_PASSES) : 64);
+    // Give a cut block room, so the block ahead completes before its tlast
+    send(id, 0, cases[index] == FLIP_MISSING_ROW ? latency_of(most) : 64);
     memory_case_check(cases[index], id, passes[index], raw);
   end
-  wait_records(longint'(latency_of(MAX_PASSES)) + 2 * BLOCK_PERIOD);
+  wait_records(longint'(latency_of(most)) + 2 * BLOCK_PERIOD);
   check_counters();
   check_memory_causes();
   tb_cfg_inject(0, 0, 0, 0);

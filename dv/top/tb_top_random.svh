@@ -346,7 +346,7 @@ task automatic test_random_single_framing_faults();
     block.error_rows = add_row_errors(block.id, $urandom_range(RANDOM_ERROR_ROWS));
 
     // One pass leaves the lost rows in the bitmap, so those blocks get one fault or more
-    passes.push_back(index % 3 == 0 ? 1 : $urandom_range(MAX_PASSES, 2));
+    passes.push_back(index % 3 == 0 ? 1 : $urandom_range(MAX_PASSES_ONE_ENGINE, 2));
     gaps.push_back($urandom_range(62, 1));
     fault_rows = pick_fault_rows(passes[index] == 1 ? $urandom_range(3, 1) : $urandom_range(3));
 
@@ -412,7 +412,7 @@ task automatic test_random_single_framing_faults();
       end
     end
   join
-  wait_records(longint'(latency_of(MAX_PASSES)) + 4 * BLOCK_PERIOD);
+  wait_records(longint'(latency_of(MAX_PASSES_ONE_ENGINE)) + 4 * BLOCK_PERIOD);
   consumer_random_stop();
 
   // Check every block without the model

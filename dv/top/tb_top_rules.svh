@@ -720,7 +720,8 @@ task automatic test_block_during_buffer_clear();
 endtask
 
 // A block is kept when the previous decode-complete comes at its tlast or one cycle later, and dropped for
-// ENGINE_BUSY when it comes two cycles later
+// ENGINE_BUSY when it comes two cycles later. With two engines the second block prefers the idle engine,
+// so it is kept at every offset.
 task automatic test_engine_busy_at_tlast_boundary();
   int offsets[3] = '{-2, -1, 0};
   $display("[test] short blocks ending two cycles, one cycle and no cycle before the previous decode-complete");
@@ -761,7 +762,8 @@ task automatic test_engine_busy_at_tlast_boundary();
     kept = int'(tb_reg_expected(REG_COUNT_ENGINE_BUSY, 0, 0)) == busy_before;
     $display("[case] decode-complete in cycle %0d, second tlast in cycle %0d: the model %s the block", complete,
              second_tlast, kept ? "keeps" : "drops");
-    tb_check(kept == (offsets[index] >= -1), "the model keeps the block exactly when decode-complete comes by T + 1");
+    if (BUILD.engines > 1) tb_check(kept, "the model gives the block its preferred engine, which is idle");
+    else tb_check(kept == (offsets[index] >= -1), "the model keeps the block exactly when decode-complete comes by T + 1");
     wait_records(longint'(latency_of(1)) + 20_000);
   end
   check_counters();
@@ -806,6 +808,14 @@ task automatic record_response_due(input longint record_address, output longint 
   end
 endtask
 
+// Pass count of each kind. The one-beat blocks behind the block of kind 2 must all be dropped for
+// ENGINE_BUSY. With one engine two passes hold the engine long enough. With two engines the block
+// ahead runs the most passes, so it is not free soon and the idle engine is kept for a full block.
+function automatic int ring_check_passes(input int kind);
+  if (kind != 2) return 1;
+  return BUILD.engines > 1 ? int'(max_passes(BUILD)) : 2;
+endfunction
+
 // Send a block of stream 0 for each kind and plan the cycle of its ring-full check from the port events
 task automatic ring_check_case(input int kind, output int id, output longint check);
   localparam int BEHIND_BEATS = 400;
@@ -819,7 +829,7 @@ task automatic ring_check_case(input int kind, output int id, output longint che
   int ahead;
   int latency;
   int handoff;
-  latency = latency_of(kind == 2 ? 2 : 1);
+  latency = latency_of(ring_check_passes(kind));
   handoff = tb_model_handoff();
 
   case (kind)
@@ -847,7 +857,7 @@ task automatic ring_check_case(input int kind, output int id, output longint che
       tb_check(tlast + longint'(latency) < due, "block ready before the record response ahead of it");
     end
 
-    // Decoded block at two passes and three one-beat blocks dropped for ENGINE_BUSY hold the four buffers.
+    // Decoded block and three one-beat blocks dropped for ENGINE_BUSY hold the four buffers.
     // All four are discarded at once, and a one-beat block sent while their buffers are cleared is dropped
     // for NO_BUFFER with the output idle.
     2: begin
@@ -917,9 +927,9 @@ task automatic test_consumer_write_meets_ring_full_check();
   foreach (kinds[kind]) begin
     bit missed = 1'b0;
 
-    // Run the NO_BUFFER case at two passes, so that the decoded block ahead holds the engine long enough
-    if ((kind == 2 ? 2 : 1) != passes) begin
-      passes = kind == 2 ? 2 : 1;
+    // Run the NO_BUFFER case at more passes, so that the decoded block ahead holds the engine long enough
+    if (ring_check_passes(kind) != passes) begin
+      passes = ring_check_passes(kind);
       tb_cfg_passes(passes);
       commit_config();
     end
