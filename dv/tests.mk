@@ -171,6 +171,19 @@ TOP_RUNS += $(TOP_RUNS_PAIRS)
 TOP_RUNS_MEMORY := memory_injection_corrected memory_injection_raw memory_double_flip_in_unread_parity_word \
 	memory_upsets_back_to_back memory_reset_with_injection memory_flip_smoke
 TOP_RUNS += $(TOP_RUNS_MEMORY)
+
+# Two decode engines: engine choice, banks, completions out of order, pass counts to twelve, and long runs at
+# twelve passes at two fixed seeds and at eight passes
+TOP_RUNS_ENGINES := truncated_block_leaves_engine_for_full_blocks three_blocks_ready_in_one_cycle \
+	commit_refuses_pass_counts_out_of_range block_takes_other_engine_completing_at_tlast block_ends_in_previous_handoff \
+	no_bank_with_three_banks_held bank_taken_in_its_first_free_cycle later_block_completes_first_waits_in_order \
+	engine_busy_with_both_engines_busy reset_with_both_engines_decoding corner_cases_on_engine_1 \
+	memory_flips_on_both_engines latency_every_pass_count long_b2b12 long_b2b12_seed2 long_b2b8
+TOP_SEED_long_b2b12 := 1
+TOP_SEED_long_b2b12_seed2 := 2
+TOP_TEST_long_b2b12_seed2 := long_b2b12
+TOP_SEED_long_b2b8 := 1
+TOP_RUNS += $(TOP_RUNS_ENGINES)
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
 
@@ -185,17 +198,18 @@ $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 
 # Top-level build variants, each built once and run on its own tests
 TOP_VARIANTS := top_p4 top_p16 top_axi64 top_axi256 top_streams1 top_small
-TOP_PARAMS_top_p4 := -GCHIEN_LANES=4
+TOP_PARAMS_top_p4 := -GCHIEN_LANES=4 -GENGINES=1
 TOP_PARAMS_top_p16 := -GCHIEN_LANES=16
 TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
 TOP_PARAMS_top_axi256 := -GAXI_DATA_WIDTH=256
 TOP_PARAMS_top_streams1 := -GSTREAMS=1
 TOP_PARAMS_top_small := $(PARAMS_small)
-TOP_TESTS_top_p4 := smoke throughput_three_passes sustained memory_flip_smoke
+TOP_TESTS_top_p4 := smoke throughput_three_passes sustained memory_flip_smoke commit_refuses_pass_counts_out_of_range \
+	latency_every_pass_count engine_busy_truncated_block engine_busy_at_tlast_boundary
 TOP_TESTS_top_p16 := smoke errors latency sustained short_row_then_failed_last_row memory_flip_smoke
-TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke
-TOP_TESTS_top_axi256 := smoke throughput errors memory_flip_smoke
-TOP_TESTS_top_streams1 := smoke latency register_access_refused memory_flip_smoke
+TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke sustained latency
+TOP_TESTS_top_axi256 := smoke throughput errors memory_flip_smoke sustained latency
+TOP_TESTS_top_streams1 := smoke latency register_access_refused memory_flip_smoke sustained
 TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))

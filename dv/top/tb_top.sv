@@ -694,12 +694,11 @@ module tb #(
   task automatic test_bitmaps_of_delivered_block();
     int id;
     $display("[test] 17 failed rows, 11 failed columns, clean after four passes");
-    default_config(1, 4);
+    default_config(1, corner_pass_count(4));
     id = tb_block_new();
     for (int row = 0; row < 9; row++) tb_block_row_errors(id, 10 + 20 * row, 3, 11, 15, 0);
     for (int row = 0; row < 8; row++) tb_block_row_errors(id, 15 + 20 * row, 4 + row, 6, 15, 0);
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(4)) + 20_000);
+    corner_send(id, 4);
   endtask
 
   // Errors in parity bytes only
@@ -1383,6 +1382,45 @@ module tb #(
     return address;
   endfunction
 
+  // Cases that a test has seen in the design's own records and registers, one cover point each
+  typedef enum int {
+    CASE_RESERVE_DROP,
+    CASE_TWO_COMPLETES,
+    CASE_THREE_READY,
+    CASE_PASSES_REFUSED,
+    CASE_OTHER_ENGINE_AT_TLAST,
+    CASE_TLAST_BEFORE_HANDOFF,
+    CASE_TLAST_AT_HANDOFF,
+    CASE_NO_BANK,
+    CASE_BANK_FIRST_FREE,
+    CASE_OUT_OF_ORDER,
+    CASE_BOTH_BUSY,
+    CASE_RESET_BOTH_DECODING,
+    CASE_CORNER_ENGINE_1,
+    CASE_MEMORY_ENGINE_1,
+    CASE_LATENCY_MOST_PASSES,
+    CASE_SUSTAINED_MOST_PASSES
+  } engine_case_e;
+
+  localparam int ENGINE_CASES = 16;
+
+  int engine_case_count[ENGINE_CASES] = '{default: 0};
+  int engine_case_seen[ENGINE_CASES] = '{default: 0};
+  bit [ENGINE_CASES-1:0] engine_case_hit;
+
+  // Pulse a case for one cycle each time a test notes it
+  always @(posedge clk) begin
+    for (int index = 0; index < ENGINE_CASES; index++) begin
+      engine_case_hit[index] <= engine_case_count[index] != engine_case_seen[index];
+      engine_case_seen[index] <= engine_case_count[index];
+    end
+  end
+
+  task automatic note_case(input engine_case_e which, input string text);
+    engine_case_count[which]++;
+    $display("[case] shown by the design: %s", text);
+  endtask
+
   // Test groups kept in their own files
   `include "tb_top_framing_rings.svh"
   `include "tb_top_corner.svh"
@@ -1393,6 +1431,7 @@ module tb #(
   `include "tb_top_reset.svh"
   `include "tb_top_framing_pairs.svh"
   `include "tb_top_memory.svh"
+  `include "tb_top_engines.svh"
 
   // Watchdog
   initial begin
@@ -1494,7 +1533,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 9;
+  localparam int GROUPS = 10;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1568,6 +1607,14 @@ module tb #(
     bit found;
     @(group_start);
     run_memory_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_engines_test(group_test, found);
     group_found |= found;
     groups_done++;
   end
@@ -1759,6 +1806,39 @@ module tb #(
   cover property (@(posedge clk) disable iff (!rst_n) read_poisoned);
   c_memory_raw_read :
   cover property (@(posedge clk) disable iff (!rst_n) read_raw);
+
+  c_engine_reserve_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_RESERVE_DROP]);
+  c_engines_complete_together :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_TWO_COMPLETES]);
+  c_three_ready_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_THREE_READY]);
+  c_commit_passes_above_most :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_PASSES_REFUSED]);
+  c_other_engine_at_tlast :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_OTHER_ENGINE_AT_TLAST]);
+  c_tlast_before_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_TLAST_BEFORE_HANDOFF]);
+  c_tlast_at_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_TLAST_AT_HANDOFF]);
+  c_no_bank_three_held :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_NO_BANK]);
+  c_bank_first_free_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_BANK_FIRST_FREE]);
+  c_completion_out_of_order :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_OUT_OF_ORDER]);
+  c_engine_busy_both_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_BOTH_BUSY]);
+  c_reset_both_engines_decoding :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_RESET_BOTH_DECODING]);
+  c_corner_on_engine_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_CORNER_ENGINE_1]);
+  c_memory_on_engine_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_MEMORY_ENGINE_1]);
+  c_latency_most_passes :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_LATENCY_MOST_PASSES]);
+  c_sustained_most_passes :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_SUSTAINED_MOST_PASSES]);
 `endif
 
 endmodule

@@ -46,8 +46,43 @@
     tb_check(tb_trace_rows_failed() == 0 && tb_trace_cols_failed() == 0, name);
   endtask
 
+  // Pass count of the corner blocks and engine of the next one, where a test asks for them
+  int corner_passes = 0;
+  int corner_engine = -1;
+  int corner_block = -1;
+  localparam int CORNER_AHEAD_BEATS = 2_000;
+
+  function automatic int corner_pass_count(input int passes);
+    return corner_passes > 0 ? corner_passes : passes;
+  endfunction
+
+  // Send a corner block of stream 0 and wait for its record. Where an engine is asked for and the block
+  // would prefer the other one, a short block sent ahead takes that one first. The block after it is
+  // then asked to take the other engine, which it prefers.
+  task automatic corner_send(input int id, input int passes);
+    int ahead;
+    ahead = -1;
+    corner_block = id;
+    if (corner_engine >= 0 && tb_engine_preferred() != corner_engine) begin
+      ahead = tb_block_new();
+      tb_block_truncate(ahead, CORNER_AHEAD_BEATS);
+      send(ahead, 0, 64);
+    end
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(corner_pass_count(passes))) + 20_000);
+    if (corner_engine >= 0) begin
+      $display("[case] block %0d decoded on engine %0d at %0d passes%s", id, tb_block_model(id, MODEL_ENGINE),
+               corner_pass_count(passes), ahead >= 0 ? $sformatf(", behind block %0d", ahead) : "");
+      tb_check(tb_block_model(id, MODEL_ENGINE) == corner_engine, "the corner block takes the engine asked for");
+      if (corner_engine == 1 && tb_block_record(id, RECORD_ORDER) > 0) begin
+        note_case(CASE_CORNER_ENGINE_1, $sformatf("corner block %0d decoded on engine 1", id));
+      end
+      corner_engine = 1 - corner_engine;
+    end
+  endtask
+
   task automatic commit_policies(input int passes, input int first, input int second, input int third);
-    default_config(1, passes);
+    default_config(1, corner_pass_count(passes));
     tb_cfg_policy(1, first);
     tb_cfg_policy(2, second);
     tb_cfg_policy(3, third);
@@ -63,8 +98,7 @@
     tb_block_row_errors(id, 40, 3, 10, 17, 1);
     tb_block_row_errors(id, 41, 5, 6, 17, 1);
     for (int index = 6; index < 10; index++) tb_block_flag(id, tb_index(41, 5 + 17 * index));
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(4)) + 20_000);
+    corner_send(id, 4);
     void'(tb_trace_block(id));
   endtask
 
@@ -78,8 +112,7 @@
       else tb_block_flag(id, tb_index(40, 3 + 17 * index));
     end
     tb_block_row_errors(id, 41, 3, 11, 17, 1);
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(4)) + 20_000);
+    corner_send(id, 4);
     void'(tb_trace_block(id));
   endtask
 
@@ -110,8 +143,7 @@
     // Fill the eleven columns past the column code's reach
     for (int row = 50; row < 140; row += 10) tb_block_row_errors(id, row, FLAGS_FIRST_COL, 11, FLAGS_STEP, 0);
 
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(4)) + 20_000);
+    corner_send(id, 4);
     void'(tb_trace_block(id));
     expect_pass(1, 11, -1, "pass 1 fails the two flagged rows and nine others");
     expect_pass(2, 11, -1, "pass 2 decodes errors only and fails the eleven columns");
@@ -166,8 +198,7 @@
     tb_block_row_codeword(id, 5, CAPACITY_COL - int'(BUILD.row_parity), 8'h3c);
     tb_block_row_codeword(id, 6, CAPACITY_COL, 8'h81);
     tb_block_row_codeword(id, 7, CAPACITY_COL - int'(BUILD.row_parity) / 2, 8'he7);
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(4)) + 20_000);
+    corner_send(id, 4);
     void'(tb_trace_block(id));
     for (int row = 5; row <= 7; row++) expect_word(1, row, WORD_ACCEPTED, 0, 0, "row codeword passes pass 1 unseen");
     expect_pass(1, failed_rows, -1, "pass 1 fails the rows with eight errors");
@@ -217,8 +248,7 @@
       tb_block_row_errors(id, row, (7 * index + 73) % 140, 1, 1, 0);
     end
     tb_block_delete(id, tb_index(LOST_ROW, LOST_ROW_BYTES), int'(BUILD.cols) - LOST_ROW_BYTES);
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(passes)) + 20_000);
+    corner_send(id, passes);
     void'(tb_trace_block(id));
     tb_check(tb_trace_row_lost(LOST_ROW) != 0 && tb_trace_lost_rows(1) == 1, "only the cut row is lost");
     expect_pass(1, 21, -1, "pass 1 fails the lost row and the twenty rows");
@@ -242,9 +272,12 @@
     expect_pass(4, 0, 1, "pass 4 erases the lost row and clears its mark");
     expect_clean("block clean after four passes");
 
-    $display("[test] the same block at three passes leaves the lost row reported failed");
-    send_lost_row_block(3, id);
-    tb_check(tb_trace_rows_failed() >= 1, "the lost row is still reported failed");
+    // A pass count set by the test would clear the lost row in any case
+    if (corner_passes == 0) begin
+      $display("[test] the same block at three passes leaves the lost row reported failed");
+      send_lost_row_block(3, id);
+      tb_check(tb_trace_rows_failed() >= 1, "the lost row is still reported failed");
+    end
     check_counters();
   endtask
 
@@ -270,8 +303,7 @@
     // Fail a parity row in pass 1 so that pass 2 corrects the column parity
     tb_block_row_errors(id, 201, 1, 8, 22, 0);
 
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(4)) + 20_000);
+    corner_send(id, 4);
     void'(tb_trace_block(id));
     void'(tb_trace_row_roots(70, length, degree, roots));
     $display("[case] row 70: L_r = %0d, locator degree %0d, %0d roots", length, degree, roots);
@@ -298,8 +330,7 @@
     // Add one real error, so that one root of two is valid
     tb_block_row_errors(id, 83, 50, 1, 1, 0);
 
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(4)) + 20_000);
+    corner_send(id, 4);
     void'(tb_trace_block(id));
     foreach (rows[index]) begin
       int length;
@@ -324,7 +355,7 @@
 
   task automatic test_17_failed_rows();
     test_bitmaps_of_delivered_block();
-    void'(tb_trace_block(tb_last_block()));
+    void'(tb_trace_block(corner_block));
     expect_pass(1, 17, -1, "pass 1 fails seventeen rows");
     expect_pass(2, 11, -1, "pass 2 decodes errors only and fails eleven columns");
     expect_clean("block clean after four passes");

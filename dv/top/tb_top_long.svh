@@ -86,13 +86,13 @@ task automatic check_counter_zero(input reg_select_e which, input string name);
 endtask
 
 // Back-to-back blocks over every stream, write channel stalled and responses at the limit
-task automatic test_long_b2b(input int passes);
+task automatic test_long_b2b(input int passes, input int blocks = LONG_BLOCKS);
   longint start;
   longint uncorrected;
   longint corrected;
   int streams;
   streams = int'(BUILD.streams);
-  $display("[test] long back-to-back: %0d blocks at %0d passes over %0d streams, 64-cycle gaps", LONG_BLOCKS, passes,
+  $display("[test] long back-to-back: %0d blocks at %0d passes over %0d streams, 64-cycle gaps", blocks, passes,
            streams);
   $display("[test] AW and W stalled half the time, every response %0d cycles after its last W beat",
            LONG_RESPONSE_DELAY);
@@ -105,7 +105,7 @@ task automatic test_long_b2b(input int passes);
 
   start = now;
   long_watch = 1'b1;
-  for (int index = 0; index < LONG_BLOCKS; index++) begin
+  for (int index = 0; index < blocks; index++) begin
     int id;
     int kind;
     int stream;
@@ -116,8 +116,8 @@ task automatic test_long_b2b(input int passes);
 
     // Idle 62 cycles, since sending the header adds two more before the first beat
     send(id, stream, 62);
-    if ((index + 1) % 8 == 0 || index + 1 == LONG_BLOCKS) begin
-      $display("[test] %0d of %0d blocks sent at %0d, %0d records checked", index + 1, LONG_BLOCKS, now, tb_records());
+    if ((index + 1) % 8 == 0 || index + 1 == blocks) begin
+      $display("[test] %0d of %0d blocks sent at %0d, %0d records checked", index + 1, blocks, now, tb_records());
     end
   end
   long_watch = 1'b0;
@@ -137,8 +137,8 @@ task automatic test_long_b2b(input int passes);
            long_gap_min, long_gap_max, memory.responses_returned, memory.responses_late, memory.max_outstanding);
   $display("[result] symbols corrected %0d, rows left uncorrectable %0d", corrected, uncorrected);
 
-  tb_check(tb_blocks_in() == LONG_BLOCKS, "every block arrived");
-  tb_check(tb_records() + tb_discards() == LONG_BLOCKS, "every block left a checked record or was discarded");
+  tb_check(tb_blocks_in() == blocks, "every block arrived");
+  tb_check(tb_records() + tb_discards() == blocks, "every block left a checked record or was discarded");
   tb_check(tb_drops() == 0, "no drop record");
   tb_check(long_gap_min == 64 && long_gap_max == 64, "blocks arrived 64 idle cycles apart");
   tb_check(memory.responses_returned > 0 && memory.responses_late == 0, "every response returned on its cycle");
@@ -152,6 +152,9 @@ task automatic test_long_b2b(input int passes);
   check_producers(streams);
   check_counters();
   check_statistics(streams);
+  if (passes == int'(max_passes(BUILD)) && tb_drops() == 0 && tb_records() + tb_discards() == blocks) begin
+    note_case(CASE_SUSTAINED_MOST_PASSES, $sformatf("%0d blocks kept back to back at %0d passes", blocks, passes));
+  end
 endtask
 
 task automatic run_long_test(input string test, output bit found);
