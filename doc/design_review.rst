@@ -468,5 +468,5 @@ counts were recomputed and hold. All three findings were taken into the plan.
      - low
      - The field is bits 7 to 4 in CTRL and ACTIVE_CTRL and as wide in every struct and record field that
        carries it. A commit refuses 0 and every count above 12, or above 6 with one engine.
-     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build and in ``top_engines1``
+     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build and in ``top_p4``
        (every value from 0 to 15, with LATENCY and the record's pass count), ``regs``, ``model``

@@ -24,7 +24,8 @@ You build the top-level testbench once and run a test named ``top_NAME`` below w
     make JOBS=2 build-top
     make run-top_NAME
 
-You run a build variant (``top_p4`` and the others) with ``make JOBS=2 test-top_p4``. Every top-level
+You run a build variant (``top_p4`` and the others) with ``make JOBS=2 test-top_p4``. The ``top_p4`` variant
+is also the build with one engine, so it runs the decoder of release 1.1 at its low ends. Every top-level
 test prints its progress and the model's view of each case, in lines that start with ``[case]``, and
 ends with a line of the form ``N passed, N failed``. ``make coverage`` reports every cover point as hit
 or missed. The corner tests place their errors by row and column of the default geometry, so you should
@@ -81,12 +82,13 @@ Corner cases of the requirements
        count, and the stream's next block is decoded once it has a ring.
      - ``top_stream_without_ring``
      - ``c_drop_stream_without_ring``, ``c_drop_bad_stream``
-   * - Parameter ends: four and sixteen Chien lanes, one stream, 64 and 256-bit AXI, and the small
-       geometry.
-     - ``top_p4``, ``top_p16``, ``top_streams1``, ``top_axi64``, ``top_axi256``, ``top_small``
+   * - Parameter ends: four and sixteen Chien lanes, one stream, 64 and 256-bit AXI, the small
+       geometry and one engine. Each variant runs 12 blocks back to back at the most passes it sustains
+       and checks ``L`` at every pass count.
+     - ``top_p4`` (one engine), ``top_p16``, ``top_streams1``, ``top_axi64``, ``top_axi256``, ``top_small``
      - the variant's own tests
-   * - Long back-to-back runs at four and at six passes.
-     - ``top_long_b2b4``, ``top_long_b2b6``
+   * - Long back-to-back runs at four, six, eight and twelve passes.
+     - ``top_long_b2b4``, ``top_long_b2b6``, ``top_long_b2b8``, ``top_long_b2b12``
      - records compared with the model
    * - Raw blocks at two and at four passes with one framing fault each (an inserted byte, a dropped byte,
        a false mark, a cut row and a missing mark) whose lost rows a column pass clears. One more block
@@ -222,8 +224,8 @@ unit tests named in that table are not repeated here.
      - ``top_syndrome_bank_handover``
      - records compared with the model
    * - R3, a truncated block dropped for ``ENGINE_BUSY``
-     - ``top_engine_busy_truncated_block``
-     - ``c_drop_engine_busy``
+     - ``top_engine_busy_truncated_block`` in ``top_p4``, ``top_engine_busy_with_both_engines_busy``
+     - ``c_drop_engine_busy``, ``c_engine_busy_both_busy``
    * - R4, four Chien lanes
      - ``top_p4``
      - exact ``L`` in every record
@@ -302,6 +304,15 @@ unit tests named in that table are not repeated here.
    * - E5, both sources of the memory counters in one run with a full ring
      - ``top_memory_upsets_back_to_back``
      - COUNT_MEMORY_CORRECTED and COUNT_MEMORY_UNCORRECTABLE compared with the model
+   * - G1, a truncated block takes the idle engine and two full blocks are lost
+     - ``top_truncated_block_leaves_engine_for_full_blocks``
+     - ``c_engine_reserve_drop``
+   * - G2, three buffers become ready in one cycle
+     - ``top_three_blocks_ready_in_one_cycle``
+     - ``c_three_ready_one_cycle``, ``c_engines_complete_together``
+   * - G3, the pass count field holds only 0 to 7
+     - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4``
+     - ``c_commit_passes_above_most``, LATENCY and the record's pass count
 
 Commits, ring changes and the end of a block
 --------------------------------------------
@@ -435,14 +446,39 @@ that no test checks is marked none, with the reason.
      - Admission and drops
      - ``top_no_buffer``, ``top_queue_full``, ``top_commit_one_beat_block``,
        ``top_header_candidates_at_first_beat``
-   * - A block is dropped for ``ENGINE_BUSY`` when the last kept block's decode-complete comes after
-       ``T + 1``
+   * - With one engine, a block is dropped for ``ENGINE_BUSY`` when the last kept block's decode-complete
+       comes after ``T + 1``
      - Admission and drops
-     - ``top_engine_busy_truncated_block``, ``top_commit_one_beat_block``,
-       ``top_statistics_window_past_eight_blocks``, ``ingest``
-   * - A decode-complete at ``T`` or ``T + 1`` keeps the block
+     - ``top_engine_busy_truncated_block`` and ``top_engine_busy_at_tlast_boundary`` in ``top_p4``
+   * - With one engine, a decode-complete at ``T`` or ``T + 1`` keeps the block
      - Meeting requests
-     - ``top_engine_busy_at_tlast_boundary``, ``ingest``
+     - ``top_engine_busy_at_tlast_boundary`` in ``top_p4``, ``ingest``
+   * - A block takes its preferred engine if it is free and the other is free soon, else the other engine
+       under the same conditions, else it is dropped for ``ENGINE_BUSY``
+     - Engines and hand-off
+     - ``top_truncated_block_leaves_engine_for_full_blocks``, ``top_engine_busy_with_both_engines_busy``,
+       every back-to-back test
+   * - A decode-complete of the engine that a block does not prefer, at ``T`` or ``T + 1``, gives the block
+       that engine, and at ``T + 2`` the block is dropped
+     - Engines and hand-off, Meeting requests
+     - ``top_block_takes_other_engine_completing_at_tlast``
+   * - A block that ends before the last kept block's hand-off is dropped, and one that ends in the cycle
+       of that hand-off takes the other engine
+     - Engines and hand-off, Meeting requests
+     - ``top_block_ends_in_previous_handoff``, ``top_commit_one_beat_block``,
+       ``top_statistics_window_past_eight_blocks``
+   * - A block takes the lowest free bank at its first beat, a bank is free from ``T + L + 1`` or
+       ``T + D0 + 1``, and a block that finds all three held is dropped for ``NO_BANK``
+     - Syndrome banks, Meeting requests
+     - ``top_no_bank_with_three_banks_held``, ``top_bank_taken_in_its_first_free_cycle``
+   * - Blocks that complete out of arrival order wait for the older blocks, and two decode-completes and
+       a drop reaching ``T + D0`` in one cycle are all served in arrival order
+     - Indices, Meeting requests
+     - ``top_later_block_completes_first_waits_in_order``, ``top_three_blocks_ready_in_one_cycle``
+   * - A commit refuses 0 and every pass count above 12, or above 6 with one engine, and keeps the active
+       count
+     - Configuration and commit
+     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build and in ``top_p4``, ``top_irq``
    * - A buffer whose clear ends in a first-beat cycle is free only from the next cycle
      - Meeting requests
      - ``storage_pool`` (cases ``first_beat_before_clear_end``, ``first_beat_at_clear_end`` and
@@ -520,7 +556,7 @@ that no test checks is marked none, with the reason.
      - the invariant checker in every top-level test, ``checker-faults``
    * - Decode-complete comes exactly ``L`` after ``T``, and LATENCY reads ``L`` of the active pass count
      - Latency
-     - every record, ``top_latency``, ``top_p4``, ``top_p16``, ``top_small``, ``regs``
+     - every record, ``top_latency``, ``top_latency_every_pass_count``, every variant, ``regs``
    * - Blocks are served one at a time in arrival order, and no record is visible before its data
      - Output
      - every top-level test, ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``
@@ -758,9 +794,10 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
        * a decoded block that reaches an idle output, checked at ``T + L + 3``,
        * a decoded block of 400 beats that waits for the record response of a stream 1 block ahead of
          it, checked three cycles after that response,
-       * a one-beat block dropped for ``NO_BUFFER`` at two passes, while the buffers of a decoded block
-         and three one-beat blocks dropped for ``ENGINE_BUSY`` are cleared after their discard, checked
-         four cycles after its first beat,
+       * a one-beat block dropped for ``NO_BUFFER``, while the buffers of a decoded block and three
+         one-beat blocks dropped for ``ENGINE_BUSY`` are cleared after their discard, checked four cycles
+         after its first beat. The decoded block runs two passes with one engine and twelve with two, so
+         that the idle engine is kept for a full block and the one-beat blocks are dropped,
        * a one-beat block dropped for ``ENGINE_BUSY`` after the block ahead has been discarded, checked
          at ``T + D0 + 3``.
 
@@ -772,8 +809,8 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
        before, in and one cycle after a check (each nonzero), COUNT_DISCARDED_RING_FULL and PRODUCER
        compared with the model
    * - Headers accepted in the first-beat cycles of a full and two one-beat blocks sent back to back, with
-       a stale header for the first two. The one-beat blocks leave drop records for ``ENGINE_BUSY`` and
-       ``NO_BANK``.
+       a stale header for the first two. Both one-beat blocks end before the hand-off of the full block and
+       leave drop records for ``ENGINE_BUSY``.
      - ``top_header_candidates_at_first_beat``
      - ``c_stale_header``, ``c_record_multi_header``, records compared with the model
    * - Reads and writes of unmapped words, writes to read-only registers, zero writes to INT_STATUS and
@@ -795,8 +832,9 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
      - ``top_sync_held_through_reset``
      - TIME_LO against the setup cycle of each read
    * - A short block ends two cycles, one cycle and no cycle before the decode-complete of the block ahead
-       of it. It is dropped for ``ENGINE_BUSY`` in the first case and kept in the other two.
-     - ``top_engine_busy_at_tlast_boundary``
+       of it. With one engine it is dropped for ``ENGINE_BUSY`` in the first case and kept in the other
+       two. With two engines it prefers the idle engine and is kept in all three.
+     - ``top_engine_busy_at_tlast_boundary``, also in ``top_p4``
      - ``c_drop_engine_busy``, records and counters compared with the model
    * - A block sent to an enabled decoder about 100 cycles after reset, while the buffers are cleared, is
        dropped for ``NO_BUFFER``. A block sent after the clear is decoded.
@@ -1129,6 +1167,94 @@ pass one read of the word by the drain. Every other case must be read at least o
      - Corrected and uncorrectable reads in both blocks, records, counters and causes against the
        model
 
+Two decode engines
+------------------
+
+These tests run in the default build, which has two engines. Most of them plan the cycle of every first
+beat and ``tlast`` before they queue the blocks, so that each ``tlast`` falls on the decode-complete, the
+hand-off or the bank release that the case needs. Each header is presented in the first-beat cycle of its
+block. For every block the test prints the model's engine, bank, ENGINE_BUSY rule and ready cycle,
+counted from the first block's ``tlast``, and checks them against the rules of section Engines and
+hand-off of the interface specification. Once the records have landed it checks the design's own records
+for the case: a drop with the right reason, a kept block, equal decode times or the order of the records.
+The engine that decodes a block is not visible at the ports, so the design shows it only through the
+blocks that it keeps and drops. A block is steered onto an engine by a short one-pass block sent ahead of
+it, which takes the other engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Tests
+     - Stimulus
+     - Checked
+   * - ``top_truncated_block_leaves_engine_for_full_blocks``
+     - The sequence of the specification's table at twelve, eight and six passes: full block A, block B
+       cut to 1,000 beats, full blocks C and D, 64 idle cycles apart, with engine 1 idle when A ends.
+     - B dropped for ``ENGINE_BUSY`` at twelve and eight passes because engine 0 is not free soon, and
+       kept on engine 1 at six. C and D kept, no ``NO_BANK`` drop.
+   * - ``top_three_blocks_ready_in_one_cycle``
+     - A at twelve passes, four passes committed in A, B ending at ``L(12) - L(4)`` after A, C cut to end
+       at ``L(12) - D0``, then two full blocks D and E.
+     - A, B and C ready in one cycle in the model, A and B with equal decode times in their records, C's
+       drop record, every record in arrival order and D and E decoded
+   * - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4``
+     - Commits of every pass count from 0 to 15, each from an active count of four, and a block of 2,000
+       beats after each.
+     - COMMIT_STATUS, ACTIVE_CTRL, CTRL read back, LATENCY, the record's pass count and its decode time
+   * - ``top_block_takes_other_engine_completing_at_tlast``
+     - X at twelve passes, Y at two passes 64 idle cycles behind it, and Z of 3,000 beats ending 0, 1 and
+       2 cycles before Y's decode-complete, while X holds the engine that Z prefers.
+     - Z kept on Y's engine with the decode-complete at ``T`` and ``T + 1``, dropped with it at ``T + 2``
+   * - ``top_block_ends_in_previous_handoff``
+     - A block P of 1,000 beats at four passes and a block Q of ``D0 / 2`` beats ending one cycle before
+       and in the cycle of P's hand-off.
+     - Q dropped for ``ENGINE_BUSY`` before the hand-off and kept on the engine that P left in its cycle
+   * - ``top_no_bank_with_three_banks_held``, ``top_bank_taken_in_its_first_free_cycle``
+     - Two short blocks decode at two passes and a third, cut to ``D0 / 2`` beats, is dropped for
+       ``ENGINE_BUSY``. A fourth block starts in the last held cycle or in the first free cycle of the
+       first decoding block's bank, or of the dropped block's bank, while the two other banks are held.
+     - ``NO_BANK`` in the last held cycle, the freed bank taken in the first free cycle
+   * - ``top_later_block_completes_first_waits_in_order``
+     - Eight blocks back to back at 12, 4, 12, 12, 1, 12, 4 and 4 passes, each count committed while the
+       block before is open, AW and W stalled half the time.
+     - Three later blocks complete first in the design's records, every record and drain time in arrival
+       order and equal to the model, no drop
+   * - ``top_engine_busy_with_both_engines_busy``
+     - Two full blocks at twelve passes, then two blocks of 1,000 beats, each block behind a drop sent once
+       the drop has freed its bank.
+     - Both short blocks dropped for ``ENGINE_BUSY`` with neither engine free, the full block after them
+       kept
+   * - ``top_reset_with_both_engines_decoding``
+     - Three full blocks at twelve passes, reset 20,000 beats into the third with the next stream's header
+       presented, a header held through the reset, then an access on every port in the first cycle after
+       reset and two blocks after the clear.
+     - Both engines decoding at reset in the model, the first-cycle checks of ``top_reset_busy``, the two
+       later blocks on engines 0 and 1
+   * - ``top_corner_cases_on_engine_1``
+     - The corner blocks of ``top_row_10_erasures``, ``top_row_11_erasures``, ``top_col_2e_f_16``,
+       ``top_col_2e_f_17``, ``top_lost_row_third_pass`` (four-pass part), ``top_parity_errors``,
+       ``top_shortened_root`` and ``top_17_failed_rows`` at twelve passes, twice, each block on engine 0 in
+       one round and on engine 1 in the other.
+     - The traces of the corner tests, the engine of each block, and at least twelve pass boundaries
+       checked by the invariant checker for every decoded block
+   * - ``top_memory_flips_on_both_engines``
+     - Four blocks back to back at twelve passes in corrected mode with INJECT on one data bit, then four
+       in raw mode with INJECT on two data bits of word 11, each block with the fix pattern of the
+       injection tests and upsets of one bit, two data bits and one check bit.
+     - Flips of both classes read on both engines, records, counters and causes against the model
+   * - ``top_latency_every_pass_count``, also in ``top_p4``
+     - Two blocks at every pass count from 1 to 12, or 1 to 6 with one engine, back to back with two
+       engines.
+     - LATENCY against the model's ``L``, and every record's decode time ``L`` after its ``tlast``
+   * - ``top_long_b2b12`` (seeds 1 and 2), ``top_long_b2b8``
+     - As ``top_long_b2b4``, at twelve passes with 40 blocks and at eight passes with 12 blocks.
+     - No drop, every record, byte and time against the model
+
+The ``top_p4`` variant is built with one engine, so it also runs ``top_engine_busy_truncated_block`` and
+``top_engine_busy_at_tlast_boundary``, whose cases need one engine. In the default build the truncated
+block of the first test takes the idle second engine, and the second test expects every block kept.
+
 Cover points
 ------------
 
@@ -1157,6 +1283,62 @@ erasures does not hit it, so the pass-1 case of ``top_row_10_erasures`` is shown
 alone. ``c_drop_stream_without_ring`` takes the stream tag from the newest header accepted before the
 drop, which is the dropped block's own header as long as no other header arrives between its first beat
 and the drop.
+
+The cover points of the two engines are set by the tests from the design's own records and registers, once
+the model has shown that the stimulus made the case. Each fires for one cycle when its test sees the case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Shown when
+     - Test that must hit it
+   * - ``c_engine_reserve_drop``
+     - B is dropped for ``ENGINE_BUSY`` with engine 1 idle, and C and D are kept
+     - ``top_truncated_block_leaves_engine_for_full_blocks``
+   * - ``c_engines_complete_together``
+     - two records carry the same decode time
+     - ``top_three_blocks_ready_in_one_cycle``
+   * - ``c_three_ready_one_cycle``
+     - a drop for ``ENGINE_BUSY`` reaches ``T + D0`` in that cycle, and every later record lands
+     - ``top_three_blocks_ready_in_one_cycle``
+   * - ``c_commit_passes_above_most``
+     - COMMIT_STATUS.PASSES is set by a count above the build's most
+     - ``top_commit_refuses_pass_counts_out_of_range``
+   * - ``c_other_engine_at_tlast``
+     - a block is kept with the other engine's decode-complete at its ``tlast`` or one cycle later
+     - ``top_block_takes_other_engine_completing_at_tlast``
+   * - ``c_tlast_before_handoff``, ``c_tlast_at_handoff``
+     - a block ending before the last kept block's hand-off is dropped, and one ending in its cycle is
+       kept
+     - ``top_block_ends_in_previous_handoff``
+   * - ``c_no_bank_three_held``
+     - a block is dropped for ``NO_BANK`` in the last held cycle of a bank
+     - ``top_no_bank_with_three_banks_held``
+   * - ``c_bank_first_free_cycle``
+     - a block is admitted in the first free cycle of the only free bank
+     - ``top_bank_taken_in_its_first_free_cycle``
+   * - ``c_completion_out_of_order``
+     - later blocks complete first and drain after the older ones
+     - ``top_later_block_completes_first_waits_in_order``
+   * - ``c_engine_busy_both_busy``
+     - blocks are dropped for ``ENGINE_BUSY`` while both engines decode
+     - ``top_engine_busy_with_both_engines_busy``
+   * - ``c_reset_both_engines_decoding``
+     - a reset cuts two decoding blocks, and both engines decode again after it
+     - ``top_reset_with_both_engines_decoding``
+   * - ``c_corner_on_engine_1``
+     - a corner block decoded on engine 1 lands
+     - ``top_corner_cases_on_engine_1``
+   * - ``c_memory_on_engine_1``
+     - a block on engine 1 counts flips of both classes
+     - ``top_memory_flips_on_both_engines``
+   * - ``c_latency_most_passes``
+     - every block at the most passes completes ``L`` after its ``tlast``
+     - ``top_latency_every_pass_count``
+   * - ``c_sustained_most_passes``
+     - a long run at the most passes keeps every block
+     - ``top_long_b2b12``
 
 The four cover points of memory protection classify every buffer read at the ports of the buffer pool,
 two cycles after its request, with a syndrome that the testbench computes from the columns of the
