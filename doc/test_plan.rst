@@ -1195,7 +1195,7 @@ it, which takes the other engine.
        kept on engine 1 at six. C and D kept, no ``NO_BANK`` drop.
    * - ``top_three_blocks_ready_in_one_cycle``
      - A at twelve passes, four passes committed in A, B ending at ``L(12) - L(4)`` after A, C cut to end
-       at ``L(12) - D0``, then two full blocks D and E.
+       at ``L(12) - D0``, then two full blocks D and E. D starts once C has freed its bank.
      - A, B and C ready in one cycle in the model, A and B with equal decode times in their records, C's
        drop record, every record in arrival order and D and E decoded
    * - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4``
@@ -1221,10 +1221,11 @@ it, which takes the other engine.
      - Three later blocks complete first in the design's records, every record and drain time in arrival
        order and equal to the model, no drop
    * - ``top_engine_busy_with_both_engines_busy``
-     - Two full blocks at twelve passes, then two blocks of 1,000 beats, each block behind a drop sent once
-       the drop has freed its bank.
-     - Both short blocks dropped for ``ENGINE_BUSY`` with neither engine free, the full block after them
-       kept
+     - Two full blocks at twelve passes, a block of 1,000 beats, and a full block sent once the short
+       block has freed its bank. The short block keeps its buffer until the output has passed the two
+       blocks ahead of it, so the last block takes the fourth buffer.
+     - The short block dropped for ``ENGINE_BUSY`` with neither engine free, the last block kept on the
+       engine of the first
    * - ``top_reset_with_both_engines_decoding``
      - Three full blocks at twelve passes, reset 20,000 beats into the third with the next stream's header
        presented, a header held through the reset, then an access on every port in the first cycle after
@@ -1322,7 +1323,7 @@ the model has shown that the stimulus made the case. Each fires for one cycle wh
      - later blocks complete first and drain after the older ones
      - ``top_later_block_completes_first_waits_in_order``
    * - ``c_engine_busy_both_busy``
-     - blocks are dropped for ``ENGINE_BUSY`` while both engines decode
+     - a block is dropped for ``ENGINE_BUSY`` while both engines decode, and the next one is kept
      - ``top_engine_busy_with_both_engines_busy``
    * - ``c_reset_both_engines_decoding``
      - a reset cuts two decoding blocks, and both engines decode again after it

@@ -240,7 +240,9 @@ task automatic test_three_blocks_ready_in_one_cycle();
   plan_add(ids[0], 0, 0);
   plan_add(ids[1], 1, gap_to(0, tlast_b, int'(BLOCK_BYTES)));
   plan_add(ids[2], 2, gap_to(tlast_b, tlast_c, tb_block_beats(ids[2])));
-  plan_add(ids[3], 3 % TRAFFIC_STREAMS, 64);
+
+  // Start D once C has freed its bank, since A and B hold the two others up to the same cycle
+  plan_add(ids[3], 3 % TRAFFIC_STREAMS, handoff + 64);
   plan_add(ids[4], 0, 64);
   fork
     plan_send();
@@ -609,12 +611,12 @@ endtask
 // ENGINE_BUSY with both engines decoding
 
 task automatic test_engine_busy_with_both_engines_busy();
-  int ids[5];
-  string names[5] = '{"A", "B", "C1, truncated", "C2, truncated", "D"};
+  int ids[4];
+  string names[4] = '{"A", "B", "C, truncated", "D"};
   longint base;
   int handoff;
   int most;
-  $display("[test] truncated blocks while both engines decode");
+  $display("[test] a truncated block while both engines decode");
   most = int'(max_passes(BUILD));
   handoff = tb_model_handoff();
   default_config(TRAFFIC_STREAMS, most);
@@ -623,30 +625,27 @@ task automatic test_engine_busy_with_both_engines_busy();
     tb_block_errors(ids[index], scaled(200), 10);
   end
   tb_block_truncate(ids[2], scaled(1_000));
-  tb_block_truncate(ids[3], scaled(1_000));
 
-  // Each block behind a drop waits until the drop has freed its bank
+  // Send D once C has freed its bank. C keeps its buffer until the output has passed A and B, so D takes
+  // the last buffer.
   plan_clear();
   plan_add(ids[0], 0, 0);
   plan_add(ids[1], 1, 64);
   plan_add(ids[2], 2, 64);
   plan_add(ids[3], 3 % TRAFFIC_STREAMS, handoff + 64);
-  plan_add(ids[4], 0, handoff + 64);
   plan_send();
   base = plan_tlast[0];
   foreach (ids[index]) show_block(names[index], ids[index], base);
   tb_check(tb_block_model(ids[0], MODEL_ENGINE) >= 0 && tb_block_model(ids[1], MODEL_ENGINE) >= 0,
            "A and B decode");
-  tb_check(tb_block_model(ids[2], MODEL_BUSY) == BUSY_ENGINES && tb_block_model(ids[3], MODEL_BUSY) == BUSY_ENGINES,
-           "C1 and C2 are dropped with both engines busy");
-  tb_check(tb_block_model(ids[4], MODEL_ENGINE) == tb_block_model(ids[0], MODEL_ENGINE), "D takes the engine of A");
+  tb_check(tb_block_model(ids[2], MODEL_BUSY) == BUSY_ENGINES, "C is dropped with both engines busy");
+  tb_check(tb_block_model(ids[3], MODEL_ENGINE) == tb_block_model(ids[0], MODEL_ENGINE), "D takes the engine of A");
 
   wait_records(longint'(latency_of(most)) + 2 * BLOCK_PERIOD);
-  tb_check(record_dropped(ids[2], int'(DROP_ENGINE_BUSY)) && record_dropped(ids[3], int'(DROP_ENGINE_BUSY)),
-           "the design drops C1 and C2 for ENGINE_BUSY");
-  tb_check(record_decoded(ids[4]), "the design keeps D");
-  if (record_dropped(ids[2], int'(DROP_ENGINE_BUSY)) && record_dropped(ids[3], int'(DROP_ENGINE_BUSY))) begin
-    note_case(CASE_BOTH_BUSY, "two truncated blocks dropped while both engines decoded");
+  tb_check(record_dropped(ids[2], int'(DROP_ENGINE_BUSY)), "the design drops C for ENGINE_BUSY");
+  tb_check(record_decoded(ids[3]), "the design keeps D");
+  if (record_dropped(ids[2], int'(DROP_ENGINE_BUSY)) && record_decoded(ids[3])) begin
+    note_case(CASE_BOTH_BUSY, "a truncated block dropped while both engines decoded, and the next one kept");
   end
   check_counters();
   check_producers(TRAFFIC_STREAMS);
