@@ -268,8 +268,9 @@ task automatic test_three_blocks_ready_in_one_cycle();
     tb_check(tb_block_record(ids[index], RECORD_ORDER) > tb_block_record(ids[index-1], RECORD_ORDER) &&
              tb_block_record(ids[index-1], RECORD_ORDER) > 0, "records in arrival order");
   end
-  $display("[case] design decode times: A %0d, B %0d, C dropped %0d", tb_block_record(ids[0], RECORD_DECODE_TIME) - base,
-           tb_block_record(ids[1], RECORD_DECODE_TIME) - base, record_dropped(ids[2], int'(DROP_ENGINE_BUSY)));
+  $display("[case] design decode times: A %0d, B %0d, C dropped %0d",
+           tb_block_record(ids[0], RECORD_DECODE_TIME) - base, tb_block_record(ids[1], RECORD_DECODE_TIME) - base,
+           record_dropped(ids[2], int'(DROP_ENGINE_BUSY)));
   if (tb_block_record(ids[0], RECORD_DECODE_TIME) == tb_block_record(ids[1], RECORD_DECODE_TIME)) begin
     note_case(CASE_TWO_COMPLETES, "A and B completed in the same cycle");
     if (record_dropped(ids[2], int'(DROP_ENGINE_BUSY)) &&
@@ -423,7 +424,8 @@ task automatic test_block_ends_in_previous_handoff();
     wait_until(plan_tlast[1] + 2);
     base = plan_tlast[0];
     foreach (ids[index]) show_block(names[index], ids[index], base);
-    tb_check(plan_tlast[1] - base == longint'(handoff + offsets[round]), "Q ends at the planned offset from P's hand-off");
+    tb_check(plan_tlast[1] - base == longint'(handoff + offsets[round]),
+             "Q ends at the planned offset from P's hand-off");
     if (offsets[round] < 0) begin
       tb_check(tb_block_model(ids[1], MODEL_BUSY) == BUSY_HANDOFF, "Q is dropped before P's hand-off");
     end else begin
@@ -434,10 +436,14 @@ task automatic test_block_ends_in_previous_handoff();
     wait_records(longint'(latency_of(4)) + 20_000);
     if (offsets[round] < 0) begin
       tb_check(record_dropped(ids[1], int'(DROP_ENGINE_BUSY)), "the design drops Q for ENGINE_BUSY");
-      if (record_dropped(ids[1], int'(DROP_ENGINE_BUSY))) note_case(CASE_TLAST_BEFORE_HANDOFF, "Q dropped one cycle before P's hand-off");
+      if (record_dropped(ids[1], int'(DROP_ENGINE_BUSY))) begin
+        note_case(CASE_TLAST_BEFORE_HANDOFF, "Q dropped one cycle before P's hand-off");
+      end
     end else begin
       tb_check(record_decoded(ids[1]), "the design keeps Q");
-      if (record_decoded(ids[1])) note_case(CASE_TLAST_AT_HANDOFF, "Q kept with its tlast in the cycle of P's hand-off");
+      if (record_decoded(ids[1])) begin
+        note_case(CASE_TLAST_AT_HANDOFF, "Q kept with its tlast in the cycle of P's hand-off");
+      end
     end
     check_counters();
   end
