@@ -1404,7 +1404,7 @@ Register map
      - PASSES
      - 7:4
      - 0x4
-     - Decoding passes (1 to 12, 1 to 6 with one engine)
+     - Decoding passes (1 to 12 with two engines and 1 to 6 with one)
    * - POLICY
      - PASS1
      - 1:0
@@ -1474,7 +1474,7 @@ Register map
      - PASSES
      - 0
      - 0x0
-     - Pass count not 1 to 12, or above 6 with one engine
+     - Pass count not 1 to 12 (1 to 6 with one engine)
    * - COMMIT_STATUS
      - POLICY
      - 1
