@@ -1474,9 +1474,9 @@ module tb #(
     tb_init(int'(BUILD.rows), int'(BUILD.cols), int'(BUILD.row_parity), int'(BUILD.col_parity), CHIEN_LANES, STREAMS,
             int'(BUILD.engines), seed);
     tb_set_verbose(verbose);
-    $display("[test] %s, seed %0d, %0d x %0d bytes, P = %0d, %0d streams, AXI %0d bits, %0d %s, D0 %0d, L %0d to %0d",
-             test, seed, ROWS, COLS, CHIEN_LANES, STREAMS, AXI_DATA_WIDTH, ENGINES, ENGINES > 1 ? "engines" : "engine",
-             tb_model_handoff(), latency_of(1), latency_of(int'(max_passes(BUILD))));
+    $display("[test] %s, seed %0d, %0d x %0d bytes, P = %0d, %0d streams, AXI %0d bits, engines %0d, D0 %0d, L %0d to %0d",
+             test, seed, ROWS, COLS, CHIEN_LANES, STREAMS, AXI_DATA_WIDTH, ENGINES, tb_model_handoff(), latency_of(1),
+             latency_of(int'(max_passes(BUILD))));
 
     apply_reset(8);
     if (test != "first_cycle") idle(CLEAR_CYCLES + 20);

@@ -237,17 +237,39 @@
   // Row LOST_ROW is cut short and eleven columns above its cut carry too many errors for pass 2, so
   // the lost mark survives pass 2. Twenty rows hold five errors in those columns and two elsewhere,
   // which pass 1 cannot correct, pass 2 reduces to five and pass 3 corrects.
+  function automatic int lost_row_rows_matched();
+    int matched;
+    matched = 0;
+    for (int index = 0; index < 20; index++) begin
+      matched += int'(word_matches(1, 10 + 9 * index, WORD_FAILED, 0, -1, 1'b0)
+                      && word_matches(3, 10 + 9 * index, WORD_ACCEPTED, 0, 5, 1'b0));
+    end
+    return matched;
+  endfunction
+
   task automatic send_lost_row_block(input int passes, output int id);
     int matched;
+    int tries;
     commit_policies(passes, POLICY_FLAGS, POLICY_FAILED, POLICY_FAILED);
-    id = tb_block_new();
-    for (int index = 0; index < 20; index++) begin
-      int row = 10 + 9 * index;
-      for (int slot = 0; slot < 5; slot++) tb_block_row_errors(id, row, 151 + 2 * ((5 * index + slot) % 11), 1, 1, 0);
-      tb_block_row_errors(id, row, (7 * index + 3) % 140, 1, 1, 0);
-      tb_block_row_errors(id, row, (7 * index + 73) % 140, 1, 1, 0);
-    end
-    tb_block_delete(id, tb_index(LOST_ROW, LOST_ROW_BYTES), int'(BUILD.cols) - LOST_ROW_BYTES);
+
+    // Draw the error values again where the seven errors of a row happen to decode as a wrong codeword,
+    // which leaves that row out of the case
+    tries = 0;
+    do begin
+      id = tb_block_new();
+      for (int index = 0; index < 20; index++) begin
+        int row = 10 + 9 * index;
+        for (int slot = 0; slot < 5; slot++) tb_block_row_errors(id, row, 151 + 2 * ((5 * index + slot) % 11), 1, 1, 0);
+        tb_block_row_errors(id, row, (7 * index + 3) % 140, 1, 1, 0);
+        tb_block_row_errors(id, row, (7 * index + 73) % 140, 1, 1, 0);
+      end
+      tb_block_delete(id, tb_index(LOST_ROW, LOST_ROW_BYTES), int'(BUILD.cols) - LOST_ROW_BYTES);
+      void'(tb_trace_block(id));
+      tries++;
+      matched = tb_trace_pass_failures(1) == 21 ? lost_row_rows_matched() : 0;
+      if (matched != 20) $display("[case] block %0d: %0d of 20 rows show the case, drawn again", id, matched);
+    end while (matched != 20 && tries < 4);
+
     corner_send(id, passes);
     void'(tb_trace_block(id));
     tb_check(tb_trace_row_lost(LOST_ROW) != 0 && tb_trace_lost_rows(1) == 1, "only the cut row is lost");
@@ -256,11 +278,7 @@
     expect_pass(3, 1, -1, "pass 3 decodes errors only and fails the lost row alone");
     tb_check(tb_trace_lost_rows(3) == 1, "the lost mark is kept into pass 3");
     expect_word(3, LOST_ROW, WORD_LOST, 0, 0, "the lost row fails pass 3 without a decode");
-    matched = 0;
-    for (int index = 0; index < 20; index++) begin
-      matched += int'(word_matches(1, 10 + 9 * index, WORD_FAILED, 0, -1, 1'b0)
-                      && word_matches(3, 10 + 9 * index, WORD_ACCEPTED, 0, 5, 1'b0));
-    end
+    matched = lost_row_rows_matched();
     $display("[case] %0d of 20 rows failed pass 1 and had five errors corrected in pass 3", matched);
     tb_check(matched == 20, "only pass 3 clears the twenty rows");
   endtask

@@ -156,6 +156,7 @@ task automatic test_truncated_block_leaves_engine_for_full_blocks();
     string names[4] = '{"A, full length", "B, truncated", "C, full length", "D, full length"};
     longint base;
     bit keeps_b;
+    string outcome;
     int no_bank;
     passes = counts[round];
     $display("[test] %0d passes", passes);
@@ -178,8 +179,10 @@ task automatic test_truncated_block_leaves_engine_for_full_blocks();
     base = plan_tlast[0];
     foreach (ids[index]) show_block(names[index], ids[index], base);
     keeps_b = longint'(latency_of(passes)) <= plan_tlast[1] - base + longint'(BLOCK_BYTES) + 1;
+    if (keeps_b) outcome = "kept";
+    else outcome = "dropped";
     $display("[case] A completes at %0d, B must leave engine 0 free by %0d, so B is %s", latency_of(passes),
-             plan_tlast[1] - base + longint'(BLOCK_BYTES) + 1, keeps_b ? "kept" : "dropped");
+             plan_tlast[1] - base + longint'(BLOCK_BYTES) + 1, outcome);
     tb_check(tb_block_model(ids[0], MODEL_ENGINE) == 0, "A takes engine 0");
     if (keeps_b) begin
       tb_check(tb_block_model(ids[1], MODEL_ENGINE) == 1, "B takes engine 1, as engine 0 is free soon");
@@ -289,8 +292,7 @@ task automatic test_commit_refuses_pass_counts_out_of_range();
   int base;
   most = int'(max_passes(BUILD));
   base = 4;
-  $display("[test] commits of pass counts 0 to 15 with %0d %s, %0d passes the most", ENGINES,
-           ENGINES > 1 ? "engines" : "engine", most);
+  $display("[test] commits of pass counts 0 to 15, %0d passes the most in this build", most);
   default_config(1, base);
   for (int passes = 0; passes < 16; passes++) begin
     int id;
@@ -298,6 +300,7 @@ task automatic test_commit_refuses_pass_counts_out_of_range();
     int value;
     bit refused;
     string name;
+    string outcome;
     tb_cfg_passes(base);
     commit_config();
     tb_cfg_passes(passes);
@@ -326,8 +329,10 @@ task automatic test_commit_refuses_pass_counts_out_of_range();
     tb_block_truncate(id, scaled(2_000));
     send(id, 0, 64);
     wait_records(longint'(latency_of(active)) + 20_000);
+    if (refused) outcome = "refused";
+    else outcome = "taken";
     $display("[case] %s %s: ACTIVE_CTRL.PASSES %0d, LATENCY %0d, record passes %0d, decode-complete %0d after tlast",
-             name, refused ? "refused" : "taken", active, value, tb_block_record(id, RECORD_PASSES),
+             name, outcome, active, value, tb_block_record(id, RECORD_PASSES),
              tb_block_record(id, RECORD_DECODE_TIME) - tb_block_cycle(id, CYCLE_TLAST));
     tb_check(tb_block_record(id, RECORD_PASSES) == longint'(active), {name, ": the record's pass count"});
     tb_check(tb_block_record(id, RECORD_DECODE_TIME) - tb_block_cycle(id, CYCLE_TLAST) == longint'(value),
@@ -339,7 +344,8 @@ endtask
 // A decode-complete at T or T + 1 on the engine that the block does not prefer
 
 task automatic test_block_takes_other_engine_completing_at_tlast();
-  int offsets[3] = '{0, 1, 2};
+  int offsets[5] = '{0, 1, 0, 1, 2};
+  int first_engines[5] = '{0, 0, 1, 1, 0};
   int most;
   int fewer;
   $display("[test] a block whose tlast meets the decode-complete of the engine it does not prefer");
@@ -352,9 +358,10 @@ task automatic test_block_takes_other_engine_completing_at_tlast();
     longint base;
     longint complete;
     int preferred;
-    timed_commits = 1'b1;
     tb_cfg_passes(most);
     commit_config();
+    steer_engine(first_engines[round]);
+    timed_commits = 1'b1;
     foreach (ids[index]) begin
       ids[index] = tb_block_new();
       tb_block_errors(ids[index], scaled(200), 10);
@@ -379,6 +386,7 @@ task automatic test_block_takes_other_engine_completing_at_tlast();
     $display("[case] Y completes %0d cycles after Z's tlast, Z prefers engine %0d, which completes at %0d",
              complete - plan_tlast[2], preferred, tb_block_cycle(ids[0], CYCLE_READY) - base);
     tb_check(complete - plan_tlast[2] == longint'(offsets[round]), "Y completes at the planned offset from Z's tlast");
+    tb_check(preferred == first_engines[round], "X takes the engine it was steered to");
     tb_check(tb_block_model(ids[1], MODEL_ENGINE) == 1 - preferred, "Y takes the other engine");
     tb_check(tb_block_cycle(ids[0], CYCLE_READY) > plan_tlast[2] + 1, "X's engine is busy at Z's tlast");
     if (offsets[round] <= 1) begin
@@ -766,7 +774,7 @@ task automatic test_corner_cases_on_engine_1();
 `ifndef DND_GATE_LEVEL
   boundaries = invariants.boundaries - boundaries;
   $display("[result] %0d decoded blocks, %0d pass boundaries checked", decoded, boundaries);
-  tb_check(boundaries >= decoded * int'(max_passes(BUILD)), "the invariants were checked at every pass boundary");
+  tb_check(boundaries == decoded * int'(max_passes(BUILD)), "the invariants were checked at every pass boundary");
 `endif
 endtask
 
