@@ -1249,7 +1249,9 @@ it, which takes the other engine.
        engines.
      - LATENCY against the model's ``L``, and every record's decode time ``L`` after its ``tlast``
    * - ``top_long_b2b12`` (seeds 1 and 2), ``top_long_b2b8``
-     - As ``top_long_b2b4``, at twelve passes with 40 blocks and at eight passes with 12 blocks.
+     - As ``top_long_b2b4``, at twelve passes with 40 blocks over eight streams, and at eight passes
+       with 12 blocks over two streams. With fewer blocks than streams per ring, few rings would be
+       adopted early enough for the random consumer writes to fill one.
      - No drop, every record, byte and time against the model
 
 The ``top_p4`` variant is built with one engine, so it also runs ``top_engine_busy_truncated_block`` and

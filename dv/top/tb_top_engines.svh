@@ -893,7 +893,9 @@ task automatic run_engines_test(input string test, output bit found);
     "memory_flips_on_both_engines": test_memory_flips_on_both_engines();
     "latency_every_pass_count": test_latency_every_pass_count();
     "long_b2b12": test_long_b2b(12);
-    "long_b2b8": test_long_b2b(8, 12);
+
+    // Keep the twelve blocks on two streams, so that the random consumer writes can fill an adopted ring
+    "long_b2b8": test_long_b2b(8, 12, 2);
     default: found = 1'b0;
   endcase
 endtask

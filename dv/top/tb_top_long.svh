@@ -86,12 +86,12 @@ task automatic check_counter_zero(input reg_select_e which, input string name);
 endtask
 
 // Back-to-back blocks over every stream, write channel stalled and responses at the limit
-task automatic test_long_b2b(input int passes, input int blocks = LONG_BLOCKS);
+task automatic test_long_b2b(input int passes, input int blocks = LONG_BLOCKS, input int stream_count = 0);
   longint start;
   longint uncorrected;
   longint corrected;
   int streams;
-  streams = int'(BUILD.streams);
+  streams = stream_count > 0 && stream_count < int'(BUILD.streams) ? stream_count : int'(BUILD.streams);
   $display("[test] long back-to-back: %0d blocks at %0d passes over %0d streams, 64-cycle gaps", blocks, passes,
            streams);
   $display("[test] AW and W stalled half the time, every response %0d cycles after its last W beat",
