@@ -14,11 +14,12 @@ RTL_F := rtl/dnd_top.f
 LINT_WAIVERS := rtl/dnd_lint.vlt
 
 # Shipped builds: the default and the ends of every parameter
-BUILDS := default lanes4 lanes16 streams1 small
+BUILDS := default lanes4 lanes16 streams1 engines1 small
 PARAMS_default :=
 PARAMS_lanes4 := -GCHIEN_LANES=4
 PARAMS_lanes16 := -GCHIEN_LANES=16
 PARAMS_streams1 := -GSTREAMS=1
+PARAMS_engines1 := -GENGINES=1
 PARAMS_small := -GROWS=24 -GCOLS=20 -GROW_PARITY=4 -GCOL_PARITY=6 -GCHIEN_LANES=4 -GSTREAMS=2
 
 # Build that synthesis, layout and netlist simulation take, each in a folder of its own
@@ -51,7 +52,7 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 
 UNIT_TESTS = codec model model_framing_gaps engine_p4 engine_p8 engine_p16 storage_pool storage_store storage_store_small \
-	storage_parts secded ingest ingest_one_engine framing_sweep framing_sweep_stray corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep scheduler_engine1 dma_dvd_128 \
+	storage_store_one_engine storage_parts secded ingest ingest_one_engine framing_sweep framing_sweep_stray corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep scheduler_engine1 dma_dvd_128 \
 	dma_dvd_256 dma_small_64 regs regs_one_engine
 SIM_TESTS = sim_engine_p8 sim_secded sim_top_smoke sim_top_errors sim_top_syndrome_bank_handover sim_top_zero_lost_rows \
 	sim_top_reset_busy sim_top_sync
@@ -136,16 +137,20 @@ checker-faults:
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
 PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline wait_budget \
-	secded secded_read
+	secded secded_read secded_linear secded_double
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # Proofs that do not close yet, or not within their limit on a loaded machine. They run with the others
 # and are listed in dv/known_failures.txt, so they are reported but do not fail the target.
-OPEN_PROOFS := pass_time_wait wait_engine secded_double
+OPEN_PROOFS := pass_time_wait wait_engine
+# The engine lemma closes close to its five-minute limit, so it starts first. In the job slots of make it
+# takes the slot that make formal itself holds, and does not wait for one that other work gives back.
+FORMAL_FIRST := wait_engine
+FORMAL_ORDER := $(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(PROOFS) $(OPEN_PROOFS))
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
 	@rm -rf $(BUILD_DIR)/formal/results; mkdir -p $(BUILD_DIR)/formal/results
 	-@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(FORMAL_JOBS)) \
-	  $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
+	  $(addprefix proof-,$(FORMAL_ORDER))
 	@for proof in $(OPEN_PROOFS); do \
 	  if test -f $(BUILD_DIR)/formal/results/$$proof.pass; then \
 	    echo "[formal] $$proof passes in this run (dv/known_failures.txt says when it does not)"; \
@@ -166,6 +171,9 @@ $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS)): proof-%:
 	fi; \
 	echo "[formal] $*: $$(tail -n 1 $(BUILD_DIR)/formal/$*/logfile.txt 2>/dev/null || echo 'no log')"; \
 	test -f $(BUILD_DIR)/formal/results/$*.pass
+
+# The double flips take the encoder's linearity as an assumption, so its proof runs first
+proof-secded_double: proof-secded_linear
 
 # The wait budget proofs without the five-minute limit, for a release and never in the test command.
 # RELEASE_TIMEOUT (seconds) sets a limit of its own, so that a run can end undecided at a known time.

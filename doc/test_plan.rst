@@ -24,12 +24,12 @@ You build the top-level testbench once and run a test named ``top_NAME`` below w
     make JOBS=2 build-top
     make run-top_NAME
 
-You run a build variant (``top_p4`` and the others) with ``make JOBS=2 test-top_p4``. The ``top_p4`` variant
-is also the build with one engine, so it runs the decoder of release 1.1 at its low ends. Every top-level
-test prints its progress and the model's view of each case, in lines that start with ``[case]``, and
-ends with a line of the form ``N passed, N failed``. ``make coverage`` reports every cover point as hit
-or missed. The corner tests place their errors by row and column of the default geometry, so you should
-not run them in the small-geometry build.
+You run a build variant (``top_p4_streams1`` and the others) with ``make JOBS=2 test-top_p4_streams1``.
+The ``top_p4_streams1`` variant is also the build with one engine, so it runs the decoder of release 1.1
+at its low ends. Every top-level test prints its progress and the model's view of each case, in lines
+that start with ``[case]``, and ends with a line of the form ``N passed, N failed``. ``make coverage``
+reports every cover point as hit or missed. The corner tests place their errors by row and column of the
+default geometry, so you should not run them in the small-geometry build.
 
 Corner cases of the requirements
 --------------------------------
@@ -85,7 +85,8 @@ Corner cases of the requirements
    * - Parameter ends: four and sixteen Chien lanes, one stream, 64 and 256-bit AXI, the small
        geometry and one engine. Each variant runs 12 blocks back to back at the most passes it sustains
        and checks ``L`` at every pass count.
-     - ``top_p4`` (one engine), ``top_p16``, ``top_streams1``, ``top_axi64``, ``top_axi256``, ``top_small``
+     - ``top_p4_streams1`` (four lanes, one stream, one engine), ``top_p16_axi256`` (sixteen lanes,
+       256-bit AXI), ``top_axi64``, ``top_small``
      - the variant's own tests
    * - Long back-to-back runs at four, six, eight and twelve passes.
      - ``top_long_b2b4``, ``top_long_b2b6``, ``top_long_b2b8``, ``top_long_b2b12``
@@ -224,10 +225,11 @@ unit tests named in that table are not repeated here.
      - ``top_syndrome_bank_handover``
      - records compared with the model
    * - R3, a truncated block dropped for ``ENGINE_BUSY``
-     - ``top_engine_busy_truncated_block`` in ``top_p4``, ``top_engine_busy_with_both_engines_busy``
+     - ``top_engine_busy_truncated_block`` in ``top_p4_streams1``,
+       ``top_engine_busy_with_both_engines_busy``
      - ``c_drop_engine_busy``, ``c_engine_busy_both_busy``
    * - R4, four Chien lanes
-     - ``top_p4``
+     - ``top_p4_streams1``
      - exact ``L`` in every record
    * - R5, bitmaps of the delivered block
      - ``top_bitmaps_of_delivered_block``, ``top_17_failed_rows``
@@ -311,7 +313,7 @@ unit tests named in that table are not repeated here.
      - ``top_three_blocks_ready_in_one_cycle``
      - ``c_three_ready_one_cycle``, ``c_engines_complete_together``
    * - G3, the pass count field holds only 0 to 7
-     - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4``
+     - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4_streams1``
      - ``c_commit_passes_above_most``, LATENCY and the record's pass count
 
 Commits, ring changes and the end of a block
@@ -449,10 +451,11 @@ that no test checks is marked none, with the reason.
    * - With one engine, a block is dropped for ``ENGINE_BUSY`` when the last kept block's decode-complete
        comes after ``T + 1``
      - Admission and drops
-     - ``top_engine_busy_truncated_block`` and ``top_engine_busy_at_tlast_boundary`` in ``top_p4``
+     - ``top_engine_busy_truncated_block`` and ``top_engine_busy_at_tlast_boundary`` in
+       ``top_p4_streams1``
    * - With one engine, a decode-complete at ``T`` or ``T + 1`` keeps the block
      - Meeting requests
-     - ``top_engine_busy_at_tlast_boundary`` in ``top_p4``, ``ingest``
+     - ``top_engine_busy_at_tlast_boundary`` in ``top_p4_streams1``, ``ingest``
    * - A block takes its preferred engine if it is free and the other is free soon, else the other engine
        under the same conditions, else it is dropped for ``ENGINE_BUSY``
      - Engines and hand-off
@@ -478,7 +481,8 @@ that no test checks is marked none, with the reason.
    * - A commit refuses 0 and every pass count above 12, or above 6 with one engine, and keeps the active
        count
      - Configuration and commit
-     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build and in ``top_p4``, ``top_irq``
+     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build and in ``top_p4_streams1``,
+       ``top_irq``
    * - A buffer whose clear ends in a first-beat cycle is free only from the next cycle
      - Meeting requests
      - ``storage_pool`` (cases ``first_beat_before_clear_end``, ``first_beat_at_clear_end`` and
@@ -652,7 +656,7 @@ that no test checks is marked none, with the reason.
      - ``top_partial_strobes_write_whole_word``
    * - Stream words past the build's stream count are unmapped
      - Bus protocol
-     - ``top_register_access_refused`` in the one-stream build (``top_streams1``)
+     - ``top_register_access_refused`` in the one-stream build (``top_p4_streams1``)
    * - Field widths, reset values and the W1C and W1S types, with zeros that change nothing
      - Register map
      - ``regs``, ``top_register_access_refused``
@@ -816,7 +820,7 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
    * - Reads and writes of unmapped words, writes to read-only registers, zero writes to INT_STATUS and
        COMMIT, and a write of ones to the read-only PENDING bit. In the one-stream build the words of
        stream 1 are unmapped as well.
-     - ``top_register_access_refused``, also in ``top_streams1``
+     - ``top_register_access_refused``, also in ``top_p4_streams1``
      - PSLVERR and read data of every access
    * - Raw mode switched on by a COMMIT in a ``tlast`` cycle and off in mid-block, with an inserted byte
        and a cut row in the raw blocks.
@@ -834,7 +838,7 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
    * - A short block ends two cycles, one cycle and no cycle before the decode-complete of the block ahead
        of it. With one engine it is dropped for ``ENGINE_BUSY`` in the first case and kept in the other
        two. With two engines it prefers the idle engine and is kept in all three.
-     - ``top_engine_busy_at_tlast_boundary``, also in ``top_p4``
+     - ``top_engine_busy_at_tlast_boundary``, also in ``top_p4_streams1``
      - ``c_drop_engine_busy``, records and counters compared with the model
    * - A block sent to an enabled decoder about 100 cycles after reset, while the buffers are cleared, is
        dropped for ``NO_BUFFER``. A block sent after the clear is decoded.
@@ -1159,8 +1163,7 @@ pass one read of the word by the drain. Every other case must be read at least o
        enabled at two passes.
      - INJECT reads zero after reset and back as written, the first-cycle block is discarded, and the
        clean block's one corrected read is found by the drain
-   * - ``memory_flip_smoke`` in ``top_p4``, ``top_p16``, ``top_axi64``, ``top_axi256``, ``top_streams1`` and
-       ``top_small``
+   * - ``memory_flip_smoke`` in ``top_p4_streams1``, ``top_p16_axi256``, ``top_axi64`` and ``top_small``
      - A corrected block at two passes with one injected data bit, two upset data bits in a word that
        the column pass fixes and one upset check bit, then a raw block with two injected check bits and
        one upset data bit.
@@ -1198,7 +1201,7 @@ it, which takes the other engine.
        at ``L(12) - D0``, then two full blocks D and E. D starts once C has freed its bank.
      - A, B and C ready in one cycle in the model, A and B with equal decode times in their records, C's
        drop record, every record in arrival order and D and E decoded
-   * - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4``
+   * - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4_streams1``
      - Commits of every pass count from 0 to 15, each from an active count of four, and a block of 2,000
        beats after each.
      - COMMIT_STATUS, ACTIVE_CTRL, CTRL read back, LATENCY, the record's pass count and its decode time
@@ -1244,7 +1247,7 @@ it, which takes the other engine.
        in raw mode with INJECT on two data bits of word 11, each block with the fix pattern of the
        injection tests and upsets of one bit, two data bits and one check bit.
      - Flips of both classes read on both engines, records, counters and causes against the model
-   * - ``top_latency_every_pass_count``, also in ``top_p4``
+   * - ``top_latency_every_pass_count``, also in ``top_p4_streams1``
      - Two blocks at every pass count from 1 to 12, or 1 to 6 with one engine, back to back with two
        engines.
      - LATENCY against the model's ``L``, and every record's decode time ``L`` after its ``tlast``
@@ -1254,9 +1257,10 @@ it, which takes the other engine.
        adopted early enough for the random consumer writes to fill one.
      - No drop, every record, byte and time against the model
 
-The ``top_p4`` variant is built with one engine, so it also runs ``top_engine_busy_truncated_block`` and
-``top_engine_busy_at_tlast_boundary``, whose cases need one engine. In the default build the truncated
-block of the first test takes the idle second engine, and the second test expects every block kept.
+The ``top_p4_streams1`` variant is built with one engine, so it also runs
+``top_engine_busy_truncated_block`` and ``top_engine_busy_at_tlast_boundary``, whose cases need one
+engine. In the default build the truncated block of the first test takes the idle second engine, and the
+second test expects every block kept.
 
 Cover points
 ------------

@@ -85,18 +85,20 @@ test-codec:
 	$(PYTHON) dv/scripts/check_codec.py
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,engine_p$(lanes),tb_engine,dv/engine/engine.f,dv/engine/engine_dpi.c $(CODEC_C),-GCHIEN_LANES=$(lanes),+seed=$(SEED))))
 
-# Storage: the pool, the store at both geometries and the memory parts
+# Storage: the pool, the store at both geometries and with one engine, and the memory parts
 STORAGE_F := dv/storage/storage.f
-STORAGE_TESTS := storage_pool storage_store storage_store_small storage_parts
+STORAGE_TESTS := storage_pool storage_store storage_store_small storage_store_one_engine storage_parts
 
 # Illegal ownership actions of the pool and the assertion that must stop each
 STORAGE_ILLEGAL := alloc_clearing:a_alloc_free fill_done_free:a_fill_done_filling \
-	ingest_free:a_ingest_owner drain_done_free:a_drain_done_draining dma_clearing:a_dma_owner
+	ingest_free:a_ingest_owner drain_done_free:a_drain_done_draining dma_clearing:a_dma_owner \
+	corr_wrong_engine:a_corr_engine
 STORAGE_ILLEGAL_RUNS := $(foreach case,$(STORAGE_ILLEGAL),run-storage_illegal_$(firstword $(subst :, ,$(case))))
 
 $(eval $(call VL_TEST,storage_pool,tb_buffer_pool,$(STORAGE_F),dv/storage/tb_buffer_pool.sv,,+seed=1,3,$(STORAGE_ILLEGAL_RUNS)))
 $(eval $(call VL_TEST,storage_store,tb_syndrome_store,$(STORAGE_F),dv/storage/tb_syndrome_store.sv,,+seed=1,7))
 $(eval $(call VL_TEST,storage_store_small,tb_syndrome_store,$(STORAGE_F),dv/storage/tb_syndrome_store.sv,-GSMALL=1,+seed=3))
+$(eval $(call VL_TEST,storage_store_one_engine,tb_syndrome_store,$(STORAGE_F),dv/storage/tb_syndrome_store.sv,-GENGINES=1,+seed=5))
 $(eval $(call VL_TEST,storage_parts,tb_storage_parts,$(STORAGE_F),dv/storage/tb_storage_parts.sv,,+seed=1,5))
 $(foreach case,$(STORAGE_ILLEGAL),$(eval $(call VL_FAIL,storage_illegal_$(firstword $(subst :, ,$(case))),storage_pool,+seed=1 +illegal=$(firstword $(subst :, ,$(case))),$(lastword $(subst :, ,$(case))))))
 
@@ -212,20 +214,21 @@ $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 
 $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 
-# Top-level build variants, each built once and run on its own tests
-TOP_VARIANTS := top_p4 top_p16 top_axi64 top_axi256 top_streams1 top_small
-TOP_PARAMS_top_p4 := -GCHIEN_LANES=4 -GENGINES=1
-TOP_PARAMS_top_p16 := -GCHIEN_LANES=16
+# Top-level build variants, each built once and run on its own tests. Together they take every parameter
+# to both of its ends, several parameters a build. Four Chien lanes sustain only three passes back to back
+# (interface specification, section Latency), so the four-lane build keeps the default AXI width and
+# runs no four-pass throughput test, and each AXI width has a build of the default geometry of its own.
+# The four-lane build has one engine, the low end of the engine count.
+TOP_VARIANTS := top_p4_streams1 top_p16_axi256 top_axi64 top_small
+TOP_PARAMS_top_p4_streams1 := -GCHIEN_LANES=4 -GSTREAMS=1 -GENGINES=1
+TOP_PARAMS_top_p16_axi256 := -GCHIEN_LANES=16 -GAXI_DATA_WIDTH=256
 TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
-TOP_PARAMS_top_axi256 := -GAXI_DATA_WIDTH=256
-TOP_PARAMS_top_streams1 := -GSTREAMS=1
 TOP_PARAMS_top_small := $(PARAMS_small)
-TOP_TESTS_top_p4 := smoke throughput_three_passes sustained memory_flip_smoke commit_refuses_pass_counts_out_of_range \
-	latency_every_pass_count engine_busy_truncated_block engine_busy_at_tlast_boundary
-TOP_TESTS_top_p16 := smoke errors latency sustained short_row_then_failed_last_row memory_flip_smoke
+TOP_TESTS_top_p4_streams1 := smoke throughput_three_passes sustained latency register_access_refused memory_flip_smoke \
+	commit_refuses_pass_counts_out_of_range latency_every_pass_count engine_busy_truncated_block \
+	engine_busy_at_tlast_boundary
+TOP_TESTS_top_p16_axi256 := smoke errors latency sustained short_row_then_failed_last_row throughput memory_flip_smoke
 TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke sustained latency
-TOP_TESTS_top_axi256 := smoke throughput errors memory_flip_smoke sustained latency
-TOP_TESTS_top_streams1 := smoke latency register_access_refused memory_flip_smoke sustained
 TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))

@@ -290,7 +290,6 @@ package dnd_pkg;
     logic                             ring_epoch;
     logic                             multi_header;
     drop_reason_e                     drop_reason;
-    inject_cfg_t                      inject;
   } block_ctx_t;
 
   // Hand-off of a filled block at T + D0
@@ -501,6 +500,11 @@ package dnd_pkg;
   // Largest pass count of a build
   function automatic int unsigned max_passes(build_t build);
     return build.engines > 1 ? MAX_PASSES : MAX_PASSES_ONE_ENGINE;
+  endfunction
+
+  // Syndrome banks of a build, one filling and one per engine
+  function automatic int unsigned syndrome_banks(build_t build);
+    return build.engines + 1;
   endfunction
 
   // Decode timing, in cycles
