@@ -755,7 +755,7 @@ task automatic test_engine_busy_at_tlast_boundary();
     demod.queue_block(first);
     demod.queue_block(second, 0, gap);
     wait_until(arrival + 10);
-    demod.hold_header(header_for(1, second));
+    demod.hold_header(header_for(BUILD.streams > 1 ? 1 : 0, second));
 
     wait_until(second_tlast + 5);
     tb_check(demod.last_tlast == second_tlast, "the second block ended in its planned cycle");
@@ -767,7 +767,7 @@ task automatic test_engine_busy_at_tlast_boundary();
     wait_records(longint'(latency_of(1)) + 20_000);
   end
   check_counters();
-  check_producers(2);
+  check_producers(BUILD.streams > 1 ? 2 : 1);
 endtask
 
 // Whether slot holds the record of a block, by its header
