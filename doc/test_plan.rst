@@ -1253,8 +1253,9 @@ it, which takes the other engine.
      - LATENCY against the model's ``L``, and every record's decode time ``L`` after its ``tlast``
    * - ``top_long_b2b12`` (seeds 1 and 2), ``top_long_b2b8``
      - As ``top_long_b2b4``, at twelve passes with 40 blocks over eight streams, and at eight passes
-       with 12 blocks over two streams. With fewer blocks than streams per ring, few rings would be
-       adopted early enough for the random consumer writes to fill one.
+       with 12 blocks over two streams, starting with the two error patterns that eight passes leave
+       uncorrectable. With eight streams few rings would be adopted early enough for the random consumer
+       writes to fill one, and the first block of a stream is never discarded for a full ring.
      - No drop, every record, byte and time against the model
 
 The ``top_p4_streams1`` variant is built with one engine, so it also runs

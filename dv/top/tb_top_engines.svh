@@ -894,8 +894,10 @@ task automatic run_engines_test(input string test, output bit found);
     "latency_every_pass_count": test_latency_every_pass_count();
     "long_b2b12": test_long_b2b(12);
 
-    // Keep the twelve blocks on two streams, so that the random consumer writes can fill an adopted ring
-    "long_b2b8": test_long_b2b(8, 12, 2);
+    // Keep the twelve blocks on two streams, so that the random consumer writes can fill an adopted ring.
+    // The first block of each stream, which no full ring can discard, takes an error pattern that eight
+    // passes leave uncorrectable.
+    "long_b2b8": test_long_b2b(8, 12, 2, 6);
     default: found = 1'b0;
   endcase
 endtask

@@ -86,7 +86,8 @@ task automatic check_counter_zero(input reg_select_e which, input string name);
 endtask
 
 // Back-to-back blocks over every stream, write channel stalled and responses at the limit
-task automatic test_long_b2b(input int passes, input int blocks = LONG_BLOCKS, input int stream_count = 0);
+task automatic test_long_b2b(input int passes, input int blocks = LONG_BLOCKS, input int stream_count = 0,
+                             input int first_kind = 0);
   longint start;
   longint uncorrected;
   longint corrected;
@@ -109,7 +110,7 @@ task automatic test_long_b2b(input int passes, input int blocks = LONG_BLOCKS, i
     int id;
     int kind;
     int stream;
-    kind = index % 10;
+    kind = (index + first_kind) % 10;
     stream = index % streams;
     id = tb_block_new();
     long_errors(id, kind);
