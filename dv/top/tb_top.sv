@@ -357,12 +357,19 @@ module tb #(
     return int'(longint'(default_count) * BLOCK_BYTES / block_bytes(BUILD_DEFAULT));
   endfunction
 
-  // Most passes whose L lets the next block through at 64-cycle gaps
+  // Most passes kept back to back at 64-cycle gaps. One engine must be free again one cycle after the next
+  // tlast. With two engines each block has two periods, but the engine it leaves must also be free by the
+  // earliest tlast of a full block behind it, which is the tighter bound.
+  function automatic longint sustained_bound();
+    if (BUILD.engines > 1) return longint'(BLOCK_PERIOD) + longint'(BLOCK_BYTES) + 1;
+    return longint'(BLOCK_PERIOD) + 1;
+  endfunction
+
   function automatic int sustained_passes();
     int passes;
     passes = 0;
-    for (int count = 1; count <= MAX_PASSES; count++) begin
-      if (longint'(latency_of(count)) <= longint'(BLOCK_PERIOD) + 1) passes = count;
+    for (int count = 1; count <= int'(max_passes(BUILD)); count++) begin
+      if (longint'(latency_of(count)) <= sustained_bound()) passes = count;
     end
     return passes;
   endfunction
@@ -461,7 +468,7 @@ module tb #(
     for (int index = 0; index < blocks; index++) begin
       int id;
       int passes;
-      passes = 1 + (index % MAX_PASSES);
+      passes = 1 + (index % int'(max_passes(BUILD)));
       tb_cfg_threshold(3, scaled(1500));
       tb_cfg_threshold(4, scaled(2500));
       default_config(TRAFFIC_STREAMS, passes);
@@ -504,7 +511,7 @@ module tb #(
 
   task automatic test_latency();
     $display("[test] latency for every pass count");
-    for (int passes = 1; passes <= MAX_PASSES; passes++) begin
+    for (int passes = 1; passes <= int'(max_passes(BUILD)); passes++) begin
       int id;
       int value;
       default_config(1, passes);
@@ -687,12 +694,11 @@ module tb #(
   task automatic test_bitmaps_of_delivered_block();
     int id;
     $display("[test] 17 failed rows, 11 failed columns, clean after four passes");
-    default_config(1, 4);
+    default_config(1, corner_pass_count(4));
     id = tb_block_new();
     for (int row = 0; row < 9; row++) tb_block_row_errors(id, 10 + 20 * row, 3, 11, 15, 0);
     for (int row = 0; row < 8; row++) tb_block_row_errors(id, 15 + 20 * row, 4 + row, 6, 15, 0);
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(4)) + 20_000);
+    corner_send(id, 4);
   endtask
 
   // Errors in parity bytes only
@@ -1376,6 +1382,45 @@ module tb #(
     return address;
   endfunction
 
+  // Cases that a test has seen in the design's own records and registers, one cover point each
+  typedef enum int {
+    CASE_RESERVE_DROP,
+    CASE_TWO_COMPLETES,
+    CASE_THREE_READY,
+    CASE_PASSES_REFUSED,
+    CASE_OTHER_ENGINE_AT_TLAST,
+    CASE_TLAST_BEFORE_HANDOFF,
+    CASE_TLAST_AT_HANDOFF,
+    CASE_NO_BANK,
+    CASE_BANK_FIRST_FREE,
+    CASE_OUT_OF_ORDER,
+    CASE_BOTH_BUSY,
+    CASE_RESET_BOTH_DECODING,
+    CASE_CORNER_ENGINE_1,
+    CASE_MEMORY_ENGINE_1,
+    CASE_LATENCY_MOST_PASSES,
+    CASE_SUSTAINED_MOST_PASSES
+  } engine_case_e;
+
+  localparam int ENGINE_CASES = 16;
+
+  int engine_case_count[ENGINE_CASES] = '{default: 0};
+  int engine_case_seen[ENGINE_CASES] = '{default: 0};
+  bit [ENGINE_CASES-1:0] engine_case_hit;
+
+  // Pulse a case for one cycle each time a test notes it
+  always @(posedge clk) begin
+    for (int index = 0; index < ENGINE_CASES; index++) begin
+      engine_case_hit[index] <= engine_case_count[index] != engine_case_seen[index];
+      engine_case_seen[index] <= engine_case_count[index];
+    end
+  end
+
+  task automatic note_case(input engine_case_e which, input string text);
+    engine_case_count[which]++;
+    $display("[case] shown by the design: %s", text);
+  endtask
+
   // Test groups kept in their own files
   `include "tb_top_framing_rings.svh"
   `include "tb_top_corner.svh"
@@ -1386,6 +1431,7 @@ module tb #(
   `include "tb_top_reset.svh"
   `include "tb_top_framing_pairs.svh"
   `include "tb_top_memory.svh"
+  `include "tb_top_engines.svh"
 
   // Watchdog
   initial begin
@@ -1426,11 +1472,11 @@ module tb #(
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 1;
     void'($urandom(seed));
     tb_init(int'(BUILD.rows), int'(BUILD.cols), int'(BUILD.row_parity), int'(BUILD.col_parity), CHIEN_LANES, STREAMS,
-            seed);
+            int'(BUILD.engines), seed);
     tb_set_verbose(verbose);
-    $display("[test] %s, seed %0d, %0d x %0d bytes, P = %0d, %0d streams, AXI %0d bits, D0 %0d, L %0d to %0d", test,
-             seed, ROWS, COLS, CHIEN_LANES, STREAMS, AXI_DATA_WIDTH, tb_model_handoff(), latency_of(1),
-             latency_of(MAX_PASSES));
+    $display("[test] %s, seed %0d, %0d x %0d bytes, P = %0d, %0d streams, AXI %0d bits, engines %0d, D0 %0d, L %0d to %0d",
+             test, seed, ROWS, COLS, CHIEN_LANES, STREAMS, AXI_DATA_WIDTH, ENGINES, tb_model_handoff(), latency_of(1),
+             latency_of(int'(max_passes(BUILD))));
 
     apply_reset(8);
     if (test != "first_cycle") idle(CLEAR_CYCLES + 20);
@@ -1439,8 +1485,8 @@ module tb #(
       "errors": test_errors(blocks);
       "throughput": test_throughput(blocks * 2);
       "sustained": begin
-        $display("[test] L %0d at %0d passes is the most within a block period of %0d cycles", latency_of(
-                 sustained_passes()), sustained_passes(), BLOCK_PERIOD);
+        $display("[test] L %0d at %0d passes is the most within %0d cycles, with a block period of %0d cycles",
+                 latency_of(sustained_passes()), sustained_passes(), sustained_bound(), BLOCK_PERIOD);
         tb_check(sustained_passes() > 0, "one pass or more sustained back to back");
         test_throughput(blocks * 2, sustained_passes() > 0 ? sustained_passes() : 1);
       end
@@ -1487,7 +1533,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 9;
+  localparam int GROUPS = 10;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1561,6 +1607,14 @@ module tb #(
     bit found;
     @(group_start);
     run_memory_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_engines_test(group_test, found);
     group_found |= found;
     groups_done++;
   end
@@ -1753,6 +1807,39 @@ module tb #(
   cover property (@(posedge clk) disable iff (!rst_n) read_poisoned);
   c_memory_raw_read :
   cover property (@(posedge clk) disable iff (!rst_n) read_raw);
+
+  c_engine_reserve_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_RESERVE_DROP]);
+  c_engines_complete_together :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_TWO_COMPLETES]);
+  c_three_ready_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_THREE_READY]);
+  c_commit_passes_above_most :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_PASSES_REFUSED]);
+  c_other_engine_at_tlast :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_OTHER_ENGINE_AT_TLAST]);
+  c_tlast_before_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_TLAST_BEFORE_HANDOFF]);
+  c_tlast_at_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_TLAST_AT_HANDOFF]);
+  c_no_bank_three_held :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_NO_BANK]);
+  c_bank_first_free_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_BANK_FIRST_FREE]);
+  c_completion_out_of_order :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_OUT_OF_ORDER]);
+  c_engine_busy_both_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_BOTH_BUSY]);
+  c_reset_both_engines_decoding :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_RESET_BOTH_DECODING]);
+  c_corner_on_engine_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_CORNER_ENGINE_1]);
+  c_memory_on_engine_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_MEMORY_ENGINE_1]);
+  c_latency_most_passes :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_LATENCY_MOST_PASSES]);
+  c_sustained_most_passes :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_SUSTAINED_MOST_PASSES]);
 `endif
 
 endmodule
