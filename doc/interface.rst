@@ -1759,7 +1759,7 @@ Register map
      - COUNTS
      - 4:0
      - 0x0
-     - One bit per count
+     - One bit per count, indexed by the ``STAT_`` constants
 
 The count index used by THRESHOLD, STAT_TOTAL, STAT_WINDOW and STAT_CROSSED follows the order of
 the counts in the status record.
