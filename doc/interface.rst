@@ -4,8 +4,9 @@ Dandenong-ECC interface specification
 Dandenong-ECC decodes DVD-geometry product codes. You stream ECC blocks of 208 rows by 182 bytes into it at
 up to one byte per cycle, each block preceded by a 64-bit header, and it writes the corrected 192 by 172
 data bytes of every block, followed by a status record, into a descriptor ring in system memory through an
-AXI4 write master. Software configures it through APB4 registers and is told of events by one interrupt.
-Everything runs in one clock domain.
+AXI4 write master. Two decode engines take alternate blocks, so a block can run up to twelve correction
+passes while blocks arrive back to back. Software configures it through APB4 registers and is told of
+events by one interrupt. Everything runs in one clock domain.
 
 This document specifies what is visible at the ports and in the registers. It is the reference for
 verification. The microarchitecture is described in the design description.
@@ -52,7 +53,8 @@ Build parameters
    * - ``ENGINES``
      - 2
      - 1, 2
-     - Decode engines. A build with one engine decodes up to six passes and has two syndrome banks.
+     - Decode engines. One engine decodes, keeps and drops blocks as release 1.1 did, with two syndrome
+       banks and at most six passes, and a commit of more passes is refused.
 
 The rest of this document uses the default geometry in its figures. Every figure that depends on the
 geometry is given as a formula too. The small geometry (``ROWS`` = 24, ``COLS`` = 20, ``ROW_PARITY`` = 4,
@@ -307,8 +309,9 @@ decision looks at the last block, it means the last block that was kept, never a
 
 At a pass count that the build sustains (section Latency), a run of full-length blocks at the block period
 is never dropped for ``NO_BANK`` or ``ENGINE_BUSY``. In the default build it is not dropped for
-``NO_BUFFER`` either while the output keeps to the drain time of section Write order. Only a truncated block, a block that follows one, or a block that
-follows blocks at a pass count above the sustained one can be dropped for ``ENGINE_BUSY``.
+``NO_BUFFER`` either while the output keeps to the drain time of section Write order. Only a truncated
+block, a block that follows one, or a block that follows blocks at a pass count above the sustained one
+can be dropped for ``ENGINE_BUSY``.
 
 Engines and hand-off
 ~~~~~~~~~~~~~~~~~~~~
@@ -352,19 +355,22 @@ engine 0 to be free. A block is then kept exactly when the last kept block's dec
 that finds engine 0 free also ends after the last kept block's hand-off.
 
 The preferred engine makes the blocks of a back-to-back run alternate between the engines, so each
-engine has two block periods for its block. The second condition of rules 2 and 3 keeps a truncated block
-from taking the last free engine away from a full-length block behind it. A full-length block that starts
-after ``T`` ends in cycle ``T + ROWS * COLS`` at the earliest, and it needs the engine that this block
-leaves to be free by one cycle later. The hand-off check exists because the ingest holds the hand-off state of one block at a time.
-Only a block shorter than ``D0`` beats can fail it.
+engine has two block periods for its block. The second condition of rules 2 and 3 is the reserve. It keeps
+a truncated block from taking the last free engine away from a full-length block behind it. A full-length
+block that starts after ``T`` ends in cycle ``T + ROWS * COLS`` at the earliest, and it needs the engine
+that this block leaves to be free by one cycle later.
+
+The hand-off check keeps at most one kept block between its ``tlast`` and its hand-off at any time. Only
+a block shorter than ``D0`` beats can fail it, because a longer block that starts after the last kept
+block's ``tlast`` ends at or after that block's hand-off.
 
 Note that a kept block counts as the last block of its engine from its own ``tlast`` on, although its
 hand-off comes ``D0`` cycles later. A block whose ``tlast`` falls in the cycle of that hand-off passes the
 hand-off check and finds that engine busy.
 
 The table shows a truncated block at twelve passes in the default build, with engine 1 idle. Without
-the second condition of rule 2, block B would take engine 1, block C would find both engines busy, and
-block D would find all three banks held.
+the reserve, block B would take engine 1, block C would find both engines busy, and block D would find
+all three banks held.
 
 .. list-table::
    :header-rows: 1
@@ -848,8 +854,11 @@ first. Up to three blocks that hold a buffer can become ready in one cycle: a de
 engine and a block dropped for ``ENGINE_BUSY`` that reaches ``T + D0``. In the rule above, the block
 before a block is the one that arrived before it, whatever their ready cycles. A block that is ready
 before an older block therefore waits, and keeps its buffer, until the output has finished the older
-block. Its decode time stays ``T + L``, while its
-drain time and its producer index follow those of the older block.
+block. Its decode time stays ``T + L``. Its first buffer read comes only after the older block's record
+response, so its drain time and its producer index follow those of the older block. Counted from its
+decode-complete, its drain therefore takes the rest of the older block's decode and the older block's
+whole drain on top of its own, while the drain time of section Write order, counted from its first buffer
+read, is unchanged.
 
 A consumer write is ignored if its value is ``slots`` or more, and while the stream's ``RING_SWITCH`` bit
 is set.
@@ -2002,22 +2011,31 @@ Where a case is not listed, the two requests touch different state and their ord
        old configuration
    * - A block's ``tlast`` and the decode-complete of the last block of its preferred engine in cycle
        ``T`` or ``T + 1``
-     - The preferred engine is free, so the block takes it if the other engine is free soon. With one
-       engine the block is kept
-   * - A block's ``tlast`` and the decode-complete of the last block of the other engine in cycle ``T``
-       or ``T + 1``, while the preferred engine is busy
-     - The other engine is free, so the block takes it if the preferred engine's last block completes by
-       ``T + ROWS * COLS + 1``. Otherwise the block is dropped for ``ENGINE_BUSY``
+     - The preferred engine is free, so the block takes it if the other engine is free soon, and is
+       dropped for ``ENGINE_BUSY`` if not. With one engine the block is kept
+   * - A block's ``tlast`` and the decode-complete of the last block of the other engine, the one the
+       block does not prefer, in cycle ``T`` or ``T + 1``
+     - The other engine is free. The block still takes its preferred engine if that engine is free.
+       Otherwise it takes the other engine if the preferred engine's last block completes by
+       ``T + ROWS * COLS + 1``, and is dropped for ``ENGINE_BUSY`` if not
+   * - A block's ``tlast`` and the decode-complete of an engine's last block in cycle ``T + 2``
+     - That engine is not free for the block. It is free soon, so it does not keep the block from the
+       other engine. With one engine the block is dropped for ``ENGINE_BUSY``
    * - A block's ``tlast`` in the cycle of the last kept block's hand-off (``Tp + D0``)
      - The hand-off check holds. The engine of the last kept block is busy, so the block can take only
        the other engine
    * - Decode-completes of both engines in one cycle
-     - Both blocks are ready in that cycle, and both banks are free from the next cycle. The output
-       serves the two blocks in arrival order
+     - Both blocks are ready in that cycle, and both banks are free from the next cycle. A block whose
+       ``tlast`` is in that cycle or the one before finds both engines free and takes its preferred
+       engine. The output serves the two blocks in arrival order
    * - Decode-completes of both engines and a block dropped for ``ENGINE_BUSY`` reaching ``T + D0``, all
        in one cycle
      - All three blocks are ready in that cycle and none is lost. All three banks are free from the next
        cycle, and the output serves the three blocks in arrival order
+   * - A block's first beat in the last cycle that a bank is held (the decode-complete at ``T + L`` of a
+       kept block, or ``T + D0`` of a block dropped for ``ENGINE_BUSY``)
+     - The bank is still held in that cycle, so the block takes another free bank or is dropped for
+       ``NO_BANK``
    * - A block's first beat in the first free cycle of a bank (``T + L + 1`` after a kept block,
        ``T + D0 + 1`` after a block dropped for ``ENGINE_BUSY``)
      - The bank is free in that cycle. The block takes the lowest-numbered free bank, which may be this
