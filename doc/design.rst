@@ -117,22 +117,54 @@ The pool holds four buffers of 2,366 words of 16 bytes. Byte ``a`` of a block is
 words, and the top four bits of the word address select the macro.
 
 Each buffer has one ownership state (free, filling, decoding or draining) kept in the pool, and a
-decoding buffer also records its engine, taken from ``fill_engine_i`` with ``fill_done_i`` at the
-hand-off. The owner of a buffer is therefore the pool, the ingest, engine 0, engine 1 or the output. The
-ingest writes a filling buffer, the corrector of the buffer's engine reads and writes a decoding buffer,
-and the DMA reads a draining buffer. A buffer moves from filling to decoding at the hand-off, from
-decoding to draining at the decode-complete of its own engine, and from filling straight to draining
-when its block is dropped at ``tlast``. Both engines can complete in the same cycle, and their two
-buffers then move to draining together. When the DMA reports that it is done with a buffer, the pool
-writes zeros into all ten macros in parallel for 256 cycles and then frees the buffer. After reset each
-buffer starts in draining with a clear under way. The lowest free buffer is offered from a register, so a
-buffer whose clear ends in cycle ``t`` can be allocated from ``t + 1``.
+decoding buffer also records its engine in a flop of its own, loaded from ``fill_engine_i`` with
+``fill_done_i`` at the hand-off. A one-engine build loads zero. The state and the engine flop together
+name the owner:
+
+.. list-table:: Owner of a buffer
+   :header-rows: 1
+
+   * - State
+     - Engine flop
+     - Owner
+     - Port that reaches the macros
+   * - Free
+     - any
+     - Pool
+     - none
+   * - Filling
+     - any
+     - Ingest
+     - Ingest word writes
+   * - Decoding
+     - 0
+     - Engine 0
+     - Corrector 0, read-modify-write
+   * - Decoding
+     - 1
+     - Engine 1
+     - Corrector 1, read-modify-write
+   * - Draining, clear under way
+     - any
+     - Pool
+     - Clear
+   * - Draining, no clear
+     - any
+     - Output
+     - DMA reads
+
+A buffer moves from filling to decoding at the hand-off, from decoding to draining at the decode-complete of
+its own engine, and from filling straight to draining when its block is dropped at ``tlast``. Both engines
+can complete in the same cycle, and their two buffers then move to draining together. When the DMA reports
+that it is done with a buffer, the pool writes zeros into all ten macros in parallel for 256 cycles and then
+frees the buffer. After reset each buffer starts in draining with a clear under way. The lowest free buffer
+is offered from a register, so a buffer whose clear ends in cycle ``t`` can be allocated from ``t + 1``.
 
 The port selects of each buffer are decoded from its state and engine flops alone, so they settle early
 in the cycle, and the address and write data of the ingest, the two correctors and the DMA meet in one
-AND-OR level. The second corrector port therefore adds no mux level to the corrector's write-back into
-the macros. The pool alone synthesizes with +436 ps of setup slack
-(``make synth SYNTH_TOP=dnd_buffer_pool``).
+AND-OR level. The second corrector port widens that level by one input and adds no mux level to the
+corrector's write-back into the macros (section Timing budget at 360 MHz). The pool alone synthesizes
+with +436 ps of setup slack (``make synth SYNTH_TOP=dnd_buffer_pool``).
 
 Read data of each corrector and of the DMA is taken from the macro outputs through the buffer and macro
 select and registered in the pool, so reads have a latency of two cycles (``BUF_READ_LATENCY``). A
@@ -317,7 +349,7 @@ A block binds the lowest free bank at its first beat, and the binding clears all
 of that bank in one cycle. The lost bits are cleared at the same time. An entry that is not valid reads
 as zero, because the valid bit is registered alongside the RAM read and gates the returned word. Nothing
 in the store is ever swept, and the RAM contents after reset do not matter. The ingest chooses the bank
-and frees it again, in the cycle after the block's decode-complete or after ``T + D0`` for a block
+and frees it again, from the cycle after the block's decode-complete or after ``T + D0`` for a block
 dropped for ``ENGINE_BUSY``, so the store sees only the bind.
 
 Each bank has one owner at a time. Engine ``e`` owns the bank named by ``decode_bank_i[e]`` while
@@ -327,6 +359,35 @@ port, and the address and data of each port pass one three-way mux. The selects 
 ``decode_valid_i`` and ``decode_bank_i`` alone, which the schedulers drive from flops, so they settle
 early in the cycle. They are not registered again in the store, because the scheduler issues its first
 read in the cycle after the hand-off, and a second register would hand it the bank one cycle too late.
+
+.. list-table:: Port muxes of one bank
+   :header-rows: 1
+
+   * - Port
+     - While engine ``e`` owns the bank
+     - While the ingest owns the bank
+   * - Column read
+     - Scheduler ``e`` in a column pass, corrector ``e`` (cross read) in a row pass
+     - Column accumulator
+   * - Column write
+     - Corrector ``e`` (cross write, or the zero write of an accepted column)
+     - Column accumulator
+   * - Row read
+     - Scheduler ``e`` in a row pass, corrector ``e`` (cross read) in a column pass
+     - none
+   * - Row write
+     - Corrector ``e`` (cross write, or the zero write of an accepted row)
+     - First pass (row end or pass-1 result)
+   * - Info read
+     - Scheduler ``e``, at the address of its row read
+     - none
+   * - Info write
+     - none
+     - First pass, with the row write
+
+Each engine's read returns come from the bank that its read named. The bank code is registered with the
+read, beside the entry's valid bit, so the return passes a select on flops and the zero gate. A bank
+code past the last bank selects zero.
 
 The nonzero bit of an entry is rewritten with each write of that entry, so each scheduler reads the
 failure bitmaps of its bank directly. The bitmaps follow ``decode_bank_i[e]`` whether or not the engine
@@ -440,21 +501,22 @@ two flags every cycle:
    * - ``engine_release_soon_o``
      - No block is decoding, or its decode-complete is at most ``ROWS * COLS + 1`` cycles away
 
-The block prefers the engine that the last kept block did not take, and after reset engine 0. It takes
-the preferred engine if that engine is released and the other one is released soon, else the other
-engine if that one is released and the preferred one is released soon. The second flag keeps a short
-block from taking the last free engine while the other engine's block completes later than the earliest
-``tlast`` of a full block behind it, because that full block would then find both engines busy. A block
-is also refused while a kept block of another bank still waits for its hand-off, because the ingest
-keeps the hand-off state of one block only. A refused block is dropped for ``ENGINE_BUSY``: it is
-squashed, its entries still in the row FIFO are discarded, its pass-1 results are ignored and nothing
-more is written for it. In a one-engine build the choice reduces to engine 0 being released.
+The block prefers the engine that the last kept block did not take, and after reset engine 0. It takes the
+preferred engine if that engine is released and the other one is released soon, else the other engine if
+that one is released and the preferred one is released soon. The second flag keeps a short block from taking
+the last free engine while the other engine's block completes later than the earliest ``tlast`` of a full
+block behind it, because that full block would then find both engines busy. A block is also refused while a
+kept block of another bank still waits for its hand-off. The schedulers' flags cover a block only from its
+hand-off, so until then they would show the waiting block's engine as free and free soon. A refused block is
+dropped for ``ENGINE_BUSY``. It is squashed, its entries still in the row FIFO are discarded, its pass-1
+results are ignored and nothing more is written for it. In a one-engine build the choice reduces to engine 0
+being released.
 
 The timer fires at ``T + D0 - 1`` and the hand-off (``handoff_valid_o`` with ``fill_done_o`` or
 ``fill_drop_o``) is registered at ``T + D0``, with the chosen engine in ``handoff_o.engine``. A dropped
-block releases its bank there. A kept block holds its bank until its scheduler releases it in the cycle
-of decode-complete, and the bank is free from the next cycle. Both schedulers and the drop can release a
-bank in one cycle, each a different one.
+block holds its bank through that cycle, and the bank is free from the next. A kept block holds its bank
+until its scheduler releases it in the cycle of decode-complete, and the bank is free from the next cycle.
+Both schedulers and the drop can release a bank in one cycle, each a different one.
 
 Framer
 ~~~~~~
@@ -838,12 +900,36 @@ Output DMA
 ``dnd_dma`` serves blocks in arrival order from ``dnd_dma_queue``, a 16-entry queue with four places for
 blocks that hold a buffer and twelve for drop records. Decode-completes and drops at ``tlast`` are stored
 per buffer as ready marks, and the head is served once its buffer is marked, or at once for a drop
-record. Up to three marks arrive in one cycle, the completion of each engine (``completion_valid_i[e]``)
-and the drop of a block that reaches ``T + D0`` (``fill_drop_i``). Each names its own buffer, so every
-buffer takes at most one mark in a cycle and none is lost. Blocks of different pass counts complete out
-of arrival order, and a block that completes before an older one keeps its mark and its buffer until
-the head reaches it. Records, producer indices and the statistics therefore follow arrival order, and
-nothing after the queue sees the engines.
+record.
+
+Up to three marks arrive in one cycle:
+
+.. list-table:: Ready marks of the queue
+   :header-rows: 1
+
+   * - Mark
+     - Input
+     - Cycle
+   * - Decode-complete of engine 0
+     - ``completion_valid_i[0]`` with ``completion_i[0]``
+     - ``T + L``
+   * - Decode-complete of engine 1
+     - ``completion_valid_i[1]`` with ``completion_i[1]``
+     - ``T + L``
+   * - Drop at ``tlast`` for ``ENGINE_BUSY``
+     - ``fill_drop_i`` with ``fill_buffer_i``
+     - ``T + D0``
+
+Each mark names its own buffer, so every buffer takes at most one mark in a cycle and none is lost. Each
+buffer has a done flop and a dropped flop, set by the OR of the marks that name it, and a completion
+register loaded from the engine whose mark it is. A one-engine build decodes no mark from entry 1.
+``a_completions_apart`` and ``a_one_end_per_buffer`` check that no two marks name one buffer, and
+``a_mark_kept`` that every mark holds until the buffer is released.
+
+Blocks of different pass counts complete out of arrival order, and a block that completes before an
+older one keeps its mark and its buffer until the head reaches it. Records, producer indices and the
+statistics therefore follow arrival order, and nothing after the queue sees the engines.
+
 Room for a drop record is settled in the cycle of the block's first beat, one cycle before its context
 arrives. The queue adds a drop arriving in that cycle to the drop count and registers whether the sum
 is below twelve, so a drop record that leaves in the first-beat cycle still counts. The same bit, taken
@@ -1005,6 +1091,9 @@ structure was built around.
      - 16-bit group counts, then their sum, each registered
    * - Store reads
      - Valid bit registered with the read, zero gating after the RAM output
+   * - Owner selects of the pool and the store
+     - Decoded from flops alone (each buffer's state and engine, each scheduler's ``decode_valid_o`` and
+       ``decode_bank_o``), so the address and data of a second engine add one AND-OR input and no level
    * - DMA data
      - Buffer read, lane shift, packing and W each registered, AW from flops
    * - Statistics
@@ -1022,6 +1111,24 @@ the all-ones state of its low half one cycle ahead, so the high half increments 
 buffer word code the default build meets the clock with +3.8 ps before layout, again on statistics
 paths, and the longest path of the synthesis estimate of the layout is the corrector's write-back into a
 check-bit macro, through the word check, with 7 ps to spare.
+
+The second engine puts two correctors on each buffer's port and two engines on each bank's ports. The
+write-back now passes the wider AND-OR of the pool, and the store's read data passes a bank select
+driven by the engine's own decoding bank before it reaches the corrector. Synthesis of the default build
+with two engines (``make synth``), run on an earlier snapshot of the engine RTL, met the clock with a
+worst setup slack of about +166.5 ps before layout. The figures of that run are below.
+
+.. list-table:: Corrector paths with two engines, synthesis of an earlier snapshot
+   :header-rows: 1
+
+   * - Path
+     - Setup slack
+   * - Worst path of the build
+     - about +166.5 ps
+   * - Corrector write-back through the pool's port mux into the macros
+     - +516.3 ps
+   * - Store read into the corrector
+     - +2,191.7 ps
 
 Assertions
 ----------
@@ -1059,7 +1166,8 @@ Each module ends with concurrent assertions and elaboration checks of its parame
   bitmaps of a corrected or one-pass block equal the settle capture, those of a raw block contain it, and
   the counts are its populations.
 * DMA. Bursts stay inside a 4 KB page and are beat aligned, outstanding bursts stay within eight, responses
-  are expected and carry ID 0, each buffer has one queue entry, and the slot address equals
+  are expected and carry ID 0, each buffer has one queue entry, every ready mark names a buffer in service
+  that has no mark yet, no two marks of a cycle name one buffer, and the slot address equals
   ``base + producer * stride``.
 * Registers, timebase and statistics. APB phases follow the protocol, an address selects at most one
   writable register, the active configuration changes only by a commit between blocks, the interrupt
