@@ -451,7 +451,11 @@ counts were recomputed and hold. All three findings were taken into the plan.
        ``T + ROWS * COLS + 1``, the earliest ``tlast`` of a full block behind it. B is then dropped, and C
        and D are kept.
      - ``top_truncated_block_leaves_engine_for_full_blocks`` (the sequence at twelve and eight passes,
-       and at six passes, where B is kept), ``model``
+       and at six passes, where B is kept), ``ingest_engine_cases`` (the same sequence at 12, 8 and 6
+       passes, three banks held with both engines busy, and engines that complete at ``T``, ``T + 1`` and
+       ``T + 2``), ``ingest_one_engine_engine_cases``, ``top_block_takes_other_engine_completing_at_tlast``,
+       ``top_engine_busy_with_both_engines_busy``, the ``scheduler`` and ``scheduler_engine1`` proofs (both
+       release outputs against decode-complete at one to twelve passes), ``model``
    * - G2
      - A ends at 0 at twelve passes and completes at 63,834. After a commit of four passes, B ends at
        46,064 and completes at 63,834 too. C, cut short, ends at 63,533 with both engines busy and is
@@ -462,8 +466,10 @@ counts were recomputed and hold. All three findings were taken into the plan.
      - The output queue takes three ready marks in one cycle, one from each engine's decode-complete and
        one from a block dropped for ``ENGINE_BUSY`` at ``T + D0``, and three banks can be freed in one
        cycle. The specification lists the case among its meeting requests.
-     - ``top_three_blocks_ready_in_one_cycle``, the ``queue`` and ``pool`` proofs with both engines,
-       ``model``
+     - ``top_three_blocks_ready_in_one_cycle`` (the sequence above, with the marks of both engines and
+       the drop in one cycle), ``top_later_block_completes_first_waits_in_order``, ``dma_dvd_128``,
+       ``dma_dvd_256`` and ``dma_small_64`` (ready marks out of arrival order and three in one cycle),
+       the ``queue`` and ``pool`` proofs with both engines, ``model``
    * - G3
      - The pass count field CTRL.PASSES holds bits 6 to 4. Software writes 12, the field keeps 4, the
        commit is accepted and the block runs four passes while LATENCY reads 17,770.
@@ -471,4 +477,6 @@ counts were recomputed and hold. All three findings were taken into the plan.
      - The field is bits 7 to 4 in CTRL and ACTIVE_CTRL and as wide in every struct and record field that
        carries it. A commit refuses 0 and every count above 12, or above 6 with one engine.
      - ``top_commit_refuses_pass_counts_out_of_range`` in the default build and in ``top_p4_streams1``
-       (every value from 0 to 15, with LATENCY and the record's pass count), ``regs``, ``model``
+       (every value from 0 to 15, with LATENCY and the record's pass count), ``regs`` and
+       ``regs_one_engine`` (every pass count committed, LATENCY against its formula),
+       ``top_latency_every_pass_count``, ``model``
