@@ -1099,22 +1099,22 @@ structure was built around.
    * - Statistics
      - History read, sum update and threshold compare in separate stages
 
-Synthesis of the default build at the slow corner (``make synth``) meets the 2,778 ps clock with a worst
-setup slack of +292 ps before layout. The worst paths are in the statistics block, from the update counts
-into the totals, and no solver path is among the ten worst. The first runs failed in three places, which
-were fixed in the RTL: the output DMA selected the queue head, the stream's ring and the next slot address in one
-cycle, so the head, the ring state, the ring comparison and a one-hot stream select are now registered,
-and the 64-bit address sums are split into halves. The register read multiplexer is split by address
-area in the setup phase, the statistics start their sums from registered values and select the stream of a
-read from a register loaded in the setup phase, and the timebase flags
-the all-ones state of its low half one cycle ahead, so the high half increments from a flop. With the
-buffer word code the default build meets the clock with +3.8 ps before layout, again on statistics
-paths, and the longest path of the synthesis estimate of the layout is the corrector's write-back into a
-check-bit macro, through the word check, with 7 ps to spare.
+Synthesis of the default build of release 1.0 at the slow corner (``make synth``) met the 2,778 ps clock
+with a worst setup slack of +292 ps before layout. The worst paths are in the statistics block, from the
+update counts into the totals, and no solver path is among the ten worst. The first runs failed in three
+places, which were fixed in the RTL: the output DMA selected the queue head, the stream's ring and the next
+slot address in one cycle, so the head, the ring state, the ring comparison and a one-hot stream select are
+now registered, and the 64-bit address sums are split into halves. The register read multiplexer is split by
+address area in the setup phase, the statistics start their sums from registered values and select the
+stream of a read from a register loaded in the setup phase, and the timebase flags the all-ones state of its
+low half one cycle ahead, so the high half increments from a flop. With the buffer word code of release 1.1
+the default build met the clock with +3.8 ps before layout, again on statistics paths, and the longest path
+of the synthesis estimate of the layout was the corrector's write-back into a check-bit macro, through the
+word check, with 7 ps to spare.
 
 The second engine puts two correctors on each buffer's port and two engines on each bank's ports. The
-write-back now passes the wider AND-OR of the pool, and the store's read data passes a bank select
-driven by the engine's own decoding bank before it reaches the corrector. Synthesis of the default build
+write-back now passes the wider AND-OR of the pool, and the store's read data passes a select on the bank
+code registered with the read before it reaches the corrector. Synthesis of the default build
 with two engines (``make synth``), run on an earlier snapshot of the engine RTL, met the clock with a
 worst setup slack of about +166.5 ps before layout. The figures of that run are below.
 
