@@ -1,6 +1,7 @@
 // Memory macro shells for the proofs
 
-// The proofs never depend on stored data, so the macro stays a black box and its read data is free.
+// No proof depends on stored data, so a macro keeps nothing and its read data is left undriven,
+// which the proof flow turns into a free value in every cycle.
 module fakeram_256x128 (
     input  logic         clk,
     input  logic         ce_in,
@@ -9,6 +10,11 @@ module fakeram_256x128 (
     input  logic [127:0] wd_in,
     output logic [127:0] rd_out
 );
+
+  logic [127:0] free_word;
+
+  assign rd_out = free_word;
+
 endmodule
 
 module fakeram7_256x32 (
@@ -19,4 +25,9 @@ module fakeram7_256x32 (
     input  logic [31:0] wd_in,
     output logic [31:0] rd_out
 );
+
+  logic [31:0] free_word;
+
+  assign rd_out = free_word;
+
 endmodule

@@ -27,7 +27,13 @@ module dnd_formal_pool_dut (
     output logic [dnd_pkg::BUF_COUNT-1:0] ram_req_o,
     output logic [dnd_pkg::BUF_COUNT-1:0] ram_write_o,
     output logic [dnd_pkg::BUF_COUNT-1:0][7:0] ram_row_o,
-    output logic [dnd_pkg::BUF_COUNT-1:0][dnd_pkg::BUF_CODE_W-1:0] ram_wdata_o
+    output logic [dnd_pkg::BUF_COUNT-1:0][dnd_pkg::BUF_CODE_W-1:0] ram_wdata_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0][dnd_pkg::BUF_CODE_W-1:0] ram_rdata_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0] ingest_selected_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0][dnd_pkg::MAX_ENGINES-1:0] corr_selected_o,
+    output logic [dnd_pkg::BUF_COUNT-1:0] dma_selected_o,
+    output logic [dnd_pkg::MAX_ENGINES-1:0][dnd_pkg::BUF_CODE_W-1:0] corr_rdata_o,
+    output logic [dnd_pkg::BUF_CODE_W-1:0] dma_rdata_o
 );
 
   dnd_buffer_pool #(
@@ -51,10 +57,10 @@ module dnd_formal_pool_dut (
       .ingest_i       (ingest_i),
       .corr_valid_i   (corr_valid_i),
       .corr_i         (corr_i),
-      .corr_rdata_o   (),
+      .corr_rdata_o   (corr_rdata_o),
       .dma_valid_i    (dma_valid_i),
       .dma_i          (dma_i),
-      .dma_rdata_o    ()
+      .dma_rdata_o    (dma_rdata_o)
   );
 
   // Tap the clear and the memory port of each buffer
@@ -68,6 +74,14 @@ module dnd_formal_pool_dut (
     assign ram_write_o[buffer] = u_pool.g_buffer[buffer].g_macro[0].write;
     assign ram_row_o[buffer]   = u_pool.g_buffer[buffer].g_macro[0].row;
     assign ram_wdata_o[buffer] = u_pool.g_buffer[buffer].g_macro[0].wdata;
+    assign ram_rdata_o[buffer] = u_pool.macro_rdata[buffer][0];
+  end
+
+  // Tap the port that the pool selects for each buffer
+  for (genvar buffer = 0; buffer < dnd_pkg::BUF_COUNT; buffer++) begin : g_select
+    assign ingest_selected_o[buffer] = u_pool.g_buffer[buffer].ingest_selected;
+    assign corr_selected_o[buffer]   = u_pool.g_buffer[buffer].corr_selected;
+    assign dma_selected_o[buffer]    = u_pool.g_buffer[buffer].dma_selected;
   end
 
 endmodule
