@@ -147,21 +147,28 @@ module dnd_formal_queue (
     end
   end
 
-  // Shadow the kind and the decode time of each buffer's ready mark
-  // The queue keeps a completion per buffer as one word, so its decode time tells whether the word
-  // of the right engine reached the right buffer.
-  logic  [BUF_COUNT-1:0] mark_dropped_q;
-  time_t [BUF_COUNT-1:0] mark_tag_q;
+  // Shadow the kind and the whole completion of each buffer's ready mark
+  // The queue keeps only the rows and columns of the build in the failure bitmaps.
+  localparam bitmap_t ROW_MASK = {{(MAX_DIM - BUILD_SMALL.rows) {1'b0}}, {BUILD_SMALL.rows{1'b1}}};
+  localparam bitmap_t COL_MASK = {{(MAX_DIM - BUILD_SMALL.cols) {1'b0}}, {BUILD_SMALL.cols{1'b1}}};
+
+  logic        [BUF_COUNT-1:0] mark_dropped_q;
+  logic        [BUF_COUNT-1:0] mark_engine_q;
+  completion_t [BUF_COUNT-1:0] mark_completion_q;
 
   always_ff @(posedge clk_i) begin
     for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
       if (fill_drop_i && fill_buffer_i == BUF_ID_W'(buffer)) begin
         mark_dropped_q[buffer] <= 1'b1;
+        mark_engine_q[buffer]  <= 1'b0;
       end
       for (int engine = 0; engine < MAX_ENGINES; engine++) begin
         if (completion_valid_i[engine] && completion_i[engine].buffer == BUF_ID_W'(buffer)) begin
-          mark_dropped_q[buffer] <= completion_i[engine].dropped;
-          mark_tag_q[buffer]     <= completion_i[engine].decode_time;
+          mark_dropped_q[buffer]               <= completion_i[engine].dropped;
+          mark_engine_q[buffer]                <= 1'b1;
+          mark_completion_q[buffer]            <= completion_i[engine];
+          mark_completion_q[buffer].row_failed <= completion_i[engine].row_failed & ROW_MASK;
+          mark_completion_q[buffer].col_failed <= completion_i[engine].col_failed & COL_MASK;
         end
       end
     end
@@ -292,8 +299,8 @@ module dnd_formal_queue (
           || marked_q[head.buffer])));
       a_head_completion :
       assert (!head_valid || head.drop_reason != DROP_NONE
-          || (head_fill_dropped == mark_dropped_q[head.buffer] && (mark_dropped_q[head.buffer]
-              || head_completion.decode_time == mark_tag_q[head.buffer])));
+          || (head_fill_dropped == mark_dropped_q[head.buffer] && (!mark_engine_q[head.buffer]
+              || head_completion == mark_completion_q[head.buffer])));
 
     end
   end
@@ -312,8 +319,7 @@ module dnd_formal_queue (
         if (marked_q[buffer]) begin
           a_mark_stored :
           assert (fill_dropped[buffer] == mark_dropped_q[buffer]
-              && (mark_dropped_q[buffer]
-                  || completions[buffer].decode_time == mark_tag_q[buffer]));
+              && (!mark_engine_q[buffer] || completions[buffer] == mark_completion_q[buffer]));
         end
       end
     end
