@@ -28,10 +28,8 @@ module dnd_formal_wait_engine #(
   localparam int unsigned COL_WINDOW = 2 * BUILD.col_parity;
   localparam int unsigned KES_WAIT = BUILD.col_parity > BUILD.row_parity ?
       BUILD.col_parity : BUILD.row_parity;
-  localparam int unsigned ROW_GROUPS = (BUILD.cols + BUILD.chien_lanes - 1)
-      / BUILD.chien_lanes;
-  localparam int unsigned COL_GROUPS = (BUILD.rows + BUILD.chien_lanes - 1)
-      / BUILD.chien_lanes;
+  localparam int unsigned ROW_GROUPS = (BUILD.cols + BUILD.chien_lanes - 1) / BUILD.chien_lanes;
+  localparam int unsigned COL_GROUPS = (BUILD.rows + BUILD.chien_lanes - 1) / BUILD.chien_lanes;
   localparam int unsigned CHIEN_WAIT = COL_GROUPS > ROW_GROUPS ? COL_GROUPS : ROW_GROUPS;
 
   logic                 first_job_ready;
@@ -160,9 +158,11 @@ module dnd_formal_wait_engine #(
   end
 
   // Key the state as the table does
+  logic reach_ok;
+
   `include "dnd_formal_wait_reach.svh"
 
-  logic [REACH_W-1:0] reach_key;
+  assign reach_waited = waited;
 
   assign reach_key = {
     control,
@@ -186,7 +186,7 @@ module dnd_formal_wait_engine #(
 
       // Stay in a state of the table, with no more waits than it allows there
       a_engine_reachable :
-      assert (reachable(reach_key, waited) && control_fits && u_model.running_q == control[38]
+      assert (reach_ok && control_fits && u_model.running_q == control[38]
           && issued[INDEX_W:5] == '0 && accepted[INDEX_W:5] == '0 && !window_left[4]
           && u_model.since_offer_q[7:5] == '0);
 

@@ -206,6 +206,105 @@ def pack(key):
     return value
 
 
+class Diagram:
+    """Reduced decision diagram over the bits of the packed key, most significant bit on top.
+
+    A leaf holds the largest wait count of a state, and None stands for an unreachable key.
+    """
+
+    def __init__(self, width, table):
+        self.width = width
+        self.nodes = []
+        self.unique = {}
+        self.root = self.build(sorted(table.items()), width - 1)
+
+    def build(self, items, bit):
+        if not items:
+            return None
+        if bit < 0:
+            return ("leaf", items[0][1])
+        low = [item for item in items if not item[0] >> bit & 1]
+        high = [item for item in items if item[0] >> bit & 1]
+        low_child = self.build(low, bit - 1)
+        high_child = self.build(high, bit - 1)
+        if low_child == high_child:
+            return low_child
+        node = (bit, low_child, high_child)
+        if node not in self.unique:
+            self.unique[node] = ("node", len(self.nodes))
+            self.nodes.append(node)
+        return self.unique[node]
+
+    def bound(self, value):
+        reference = self.root
+        while reference is not None and reference[0] == "node":
+            bit, low_child, high_child = self.nodes[reference[1]]
+            reference = high_child if value >> bit & 1 else low_child
+        return None if reference is None else reference[1]
+
+
+def check_diagram(diagram, table, width):
+    # Compare every state and a sample of keys one bit away from a state
+    for value, waited in table.items():
+        assert diagram.bound(value) == waited, f"state {value:x} reads {diagram.bound(value)}"
+    neighbours = 0
+    for value in list(table)[::7]:
+        for bit in range(width):
+            other = value ^ 1 << bit
+            if other not in table:
+                assert diagram.bound(other) is None, f"key {other:x} reads as reachable"
+                neighbours += 1
+    print(f"[wait-reach] diagram agrees with the table on {len(table)} states "
+          f"and {neighbours} unreachable keys", flush=True)
+
+
+def write_diagram(diagram, most, width, path):
+    # Number the nodes bit by bit from the bottom, so each bit drives one slice
+    by_bit = {}
+    for node in diagram.nodes:
+        by_bit.setdefault(node[0], []).append(node)
+    position = {}
+    for bit in sorted(by_bit):
+        for node in by_bit[bit]:
+            position[diagram.unique[node]] = len(position)
+
+    def signal(reference):
+        if reference is None:
+            return "1'b0"
+        if reference[0] == "leaf":
+            return f"reach_allowed[{reference[1]}]"
+        return f"reach_node[{position[reference]}]"
+
+    lines = [
+        "// Reachable states of the engine lemma, written by wait_engine_reach.py",
+        "",
+        "// The harness drives reach_key and reach_waited and reads reach_ok. The states form a",
+        "// decision diagram over the key bits, which the solvers take far faster than one case per",
+        "// state.",
+        f"localparam int unsigned REACH_W = {width};",
+        "",
+        "logic [REACH_W-1:0] reach_key;",
+        "logic [9:0] reach_waited;",
+        f"logic [{most}:0] reach_allowed;",
+        f"logic [{len(diagram.nodes) - 1}:0] reach_node;",
+        "",
+        f"for (genvar count = 0; count <= {most}; count++) begin : g_reach_allowed",
+        "  assign reach_allowed[count] = reach_waited <= 10'(count);",
+        "end",
+        "",
+    ]
+    for bit in sorted(by_bit):
+        nodes = by_bit[bit]
+        first = position[diagram.unique[nodes[0]]]
+        last = position[diagram.unique[nodes[-1]]]
+        high = ", ".join(signal(node[2]) for node in reversed(nodes))
+        low = ", ".join(signal(node[1]) for node in reversed(nodes))
+        lines.append(f"assign reach_node[{last}:{first}] = reach_key[{bit}] ? {{{high}}} : {{{low}}};")
+    lines += ["", f"assign reach_ok = {signal(diagram.root)};", ""]
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, default=4)
@@ -221,22 +320,14 @@ def main():
                       if key[INDEX["pass"]] and key[INDEX["row_pass"]] == row)
         print(f"[wait-reach] {kind} pass: at most {largest} waits")
 
-    # Write the table as one function over the packed state key
+    # Write the table as a decision diagram over the packed state key
     width = sum(width for _, width in FIELDS)
-    lines = [
-        "// Reachable states of the engine lemma, written by wait_engine_reach.py",
-        "",
-        f"localparam int unsigned REACH_W = {width};",
-        "",
-        "function automatic logic reachable(input logic [REACH_W-1:0] key, input logic [9:0] waited);",
-        "  case (key)",
-    ]
-    for key in sorted(most_waited, key=pack):
-        lines.append(f"    {width}'h{pack(key):x}: return waited <= 10'd{most_waited[key]};")
-    lines += ["    default: return 1'b0;", "  endcase", "endfunction", ""]
-    with open(args.out, "w", encoding="ascii") as handle:
-        handle.write("\n".join(lines))
-    print(f"[wait-reach] wrote {len(most_waited)} states of {width} bits to {args.out}")
+    table = {pack(key): waited for key, waited in most_waited.items()}
+    diagram = Diagram(width, table)
+    check_diagram(diagram, table, width)
+    write_diagram(diagram, max(table.values()), width, args.out)
+    print(f"[wait-reach] wrote {len(table)} states of {width} bits as {len(diagram.nodes)} nodes "
+          f"to {args.out}")
 
 
 if __name__ == "__main__":
