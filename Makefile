@@ -142,14 +142,14 @@ checker-faults:
 # them. Each must end in PASS.
 PROOFS := pool queue dma scheduler scheduler_engine1 engine corrector bound bound_engine1 bound_bmc bound_bmc_engine1 \
 	pass_time pass_time_engine1 pass_time_deadline pass_time_deadline_engine1 wait_budget wait_budget_engine1 \
-	wait_engine_engine1 secded secded_read secded_linear secded_double
+	wait_engine wait_engine_engine1 secded secded_read secded_linear secded_double
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
-# Proofs that do not close yet, or not within their limit on a loaded machine. They run with the others
-# and are listed in dv/known_failures.txt, so they are reported but do not fail the target.
-OPEN_PROOFS := pass_time_wait pass_time_wait_engine1 wait_engine
-# The engine lemma closes close to its five-minute limit, so it starts first. In the job slots of make it
-# takes the slot that make formal itself holds, and does not wait for one that other work gives back.
-FORMAL_FIRST := wait_engine
+# Proofs that do not close yet. They run with the others and are listed in dv/known_failures.txt, so
+# they are reported but do not fail the target.
+OPEN_PROOFS := pass_time_wait pass_time_wait_engine1
+# The direct wait budget proofs run to their five-minute limit, so they start first and do not hold
+# the last slot at the end of the run.
+FORMAL_FIRST := $(OPEN_PROOFS)
 FORMAL_ORDER := $(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(PROOFS) $(OPEN_PROOFS))
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
