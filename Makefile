@@ -140,12 +140,12 @@ checker-faults:
 # Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
 # them. Each must end in PASS.
 PROOFS := pool queue dma scheduler engine corrector bound bound_bmc pass_time pass_time_deadline wait_budget \
-	secded secded_read secded_linear secded_double
+	wait_engine secded secded_read secded_linear secded_double
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # Proofs that do not close yet, or not within their limit on a loaded machine. They run with the others
 # and are listed in dv/known_failures.txt, so they are reported but do not fail the target.
-OPEN_PROOFS := pass_time_wait wait_engine
-# The engine lemma closes close to its five-minute limit, so it starts first. In the job slots of make it
+OPEN_PROOFS := pass_time_wait
+# The engine lemma is the longest proof that must close within its limit, so it starts first. In the job slots of make it
 # takes the slot that make formal itself holds, and does not wait for one that other work gives back.
 FORMAL_FIRST := wait_engine
 FORMAL_ORDER := $(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(PROOFS) $(OPEN_PROOFS))
