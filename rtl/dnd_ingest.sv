@@ -146,7 +146,9 @@ module dnd_ingest #(
   engine_t [BANKS-1:0] engine_q;
   logic [BANKS-1:0] squash_q;
   logic [BANKS-1:0] fire;
-  bank_t fire_bank;
+  logic [BANKS-1:0] admit_bank;
+  logic [BANKS-1:0] end_bank;
+  logic [BANKS-1:0] release_bank;
 
   // Pipeline links
   logic placed_valid;
@@ -282,12 +284,16 @@ module dnd_ingest #(
       inject_q   <= '0;
       passes_q   <= '0;
       policy_q   <= '0;
-    end else if (admit) begin
-      buffer_q[free_bank]   <= free_buffer_i;
-      raw_mode_q[free_bank] <= cfg_i.raw_mode;
-      inject_q[free_bank]   <= cfg_i.inject;
-      passes_q[free_bank]   <= cfg_i.passes;
-      policy_q[free_bank]   <= cfg_i.policy;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (admit_bank[bank]) begin
+          buffer_q[bank]   <= free_buffer_i;
+          raw_mode_q[bank] <= cfg_i.raw_mode;
+          inject_q[bank]   <= cfg_i.inject;
+          passes_q[bank]   <= cfg_i.passes;
+          policy_q[bank]   <= cfg_i.policy;
+        end
+      end
     end
   end
 
@@ -295,17 +301,23 @@ module dnd_ingest #(
     assign use_flags[bank] = policy_q[bank][0] == dnd_pkg::ERASE_FLAGS;
   end
 
+  // Decode the bank of each event
+  // Every per-bank array is reached through these decodes, so no index can name a bank past the last.
+  always_comb begin
+    release_bank = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      admit_bank[bank] = admit && free_bank == bank_t'(bank);
+      end_bank[bank]   = block_end && beat_store && beat_bank == bank_t'(bank);
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        release_bank[bank] |= bank_release_valid_i[engine]
+            && bank_release_i[engine] == bank_t'(bank);
+      end
+    end
+  end
+
   // Bind, hand-off timers, drops and bank ownership
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_fire
     assign fire[bank] = timer_active_q[bank] && timer_q[bank] == timer_t'(1);
-  end
-
-  // Tlasts are at least a cycle apart, so at most one timer fires
-  always_comb begin
-    fire_bank = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (fire[bank]) fire_bank = bank_t'(bank);
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,22 +339,20 @@ module dnd_ingest #(
             bank_busy_q[bank] <= 1'b0;
           end
         end
-      end
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        if (bank_release_valid_i[engine]) begin
-          bank_busy_q[bank_release_i[engine]] <= 1'b0;
+        if (release_bank[bank]) begin
+          bank_busy_q[bank] <= 1'b0;
         end
-      end
-      if (admit) begin
-        bank_busy_q[free_bank] <= 1'b1;
-        squash_q[free_bank]    <= 1'b0;
-      end
-      if (block_end && beat_store) begin
-        timer_active_q[beat_bank] <= 1'b1;
-        timer_q[beat_bank]        <= timer_t'(HANDOFF_DELAY - 1);
-        kept_q[beat_bank]         <= keep;
-        engine_q[beat_bank]       <= chosen;
-        squash_q[beat_bank]       <= !keep;
+        if (admit_bank[bank]) begin
+          bank_busy_q[bank] <= 1'b1;
+          squash_q[bank]    <= 1'b0;
+        end
+        if (end_bank[bank]) begin
+          timer_active_q[bank] <= 1'b1;
+          timer_q[bank]        <= timer_t'(HANDOFF_DELAY - 1);
+          kept_q[bank]         <= keep;
+          engine_q[bank]       <= chosen;
+          squash_q[bank]       <= !keep;
+        end
       end
     end
   end
@@ -566,23 +576,26 @@ module dnd_ingest #(
       handoff_valid_o <= |fire;
       fill_done_o     <= |(fire & kept_q);
       fill_drop_o     <= |(fire & ~kept_q);
-      if (|fire) begin
-        fill_buffer_o                    <= buffer_q[fire_bank];
-        handoff_o.buffer                 <= buffer_q[fire_bank];
-        handoff_o.bank                   <= fire_bank;
-        handoff_o.engine                 <= engine_q[fire_bank];
-        handoff_o.dropped                <= !kept_q[fire_bank];
-        handoff_o.raw_mode               <= raw_mode_q[fire_bank];
-        handoff_o.passes                 <= passes_q[fire_bank];
-        handoff_o.policy                 <= policy_q[fire_bank];
-        handoff_o.rows_received          <= rows_received[fire_bank];
-        handoff_o.over_length            <= block_over_length[fire_bank];
-        handoff_o.lost_rows              <= lost_rows[fire_bank];
-        handoff_o.rows_first_pass_errors <= first_errors[fire_bank];
-        handoff_o.symbols_corrected      <= symbols_corrected[fire_bank];
-        handoff_o.erasures_used          <= erasures_used[fire_bank];
-        handoff_o.fail_count             <= fail_count[fire_bank];
-        handoff_o.fail_rows              <= fail_rows[fire_bank];
+      // Tlasts are at least a cycle apart, so at most one timer fires
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (fire[bank]) begin
+          fill_buffer_o                    <= buffer_q[bank];
+          handoff_o.buffer                 <= buffer_q[bank];
+          handoff_o.bank                   <= bank_t'(bank);
+          handoff_o.engine                 <= engine_q[bank];
+          handoff_o.dropped                <= !kept_q[bank];
+          handoff_o.raw_mode               <= raw_mode_q[bank];
+          handoff_o.passes                 <= passes_q[bank];
+          handoff_o.policy                 <= policy_q[bank];
+          handoff_o.rows_received          <= rows_received[bank];
+          handoff_o.over_length            <= block_over_length[bank];
+          handoff_o.lost_rows              <= lost_rows[bank];
+          handoff_o.rows_first_pass_errors <= first_errors[bank];
+          handoff_o.symbols_corrected      <= symbols_corrected[bank];
+          handoff_o.erasures_used          <= erasures_used[bank];
+          handoff_o.fail_count             <= fail_count[bank];
+          handoff_o.fail_rows              <= fail_rows[bank];
+        end
       end
     end
   end
@@ -616,21 +629,23 @@ module dnd_ingest #(
   // Assertions
   a_one_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fire));
+  a_admit_bank_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> $onehot(admit_bank));
   a_all_landed_at_handoff :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      handoff_valid_o |-> !bank_busy_work[handoff_o.bank]);
+      handoff_valid_o |-> !bank_flag(bank_busy_work, handoff_o.bank));
   a_no_write_after_handoff :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_write_valid_o |-> |bank_busy_q);
   a_store_writes_bound_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (col_wr_valid_o |-> bank_busy_q[col_wr_bank_o])
-      and (row_wr_valid_o |-> bank_busy_q[row_wr_bank_o])
-      and (lost_valid_o |-> bank_busy_q[lost_bank_o]));
+      (col_wr_valid_o |-> bank_flag(bank_busy_q, col_wr_bank_o))
+      and (row_wr_valid_o |-> bank_flag(bank_busy_q, row_wr_bank_o))
+      and (lost_valid_o |-> bank_flag(bank_busy_q, lost_bank_o)));
   a_banks_built :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_busy_q & ~BUILT_BANKS) == '0);
   a_tlast_has_timer_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      block_end && beat_store |-> !timer_active_q[beat_bank]);
+      block_end && beat_store |-> end_bank != '0 && (end_bank & timer_active_q) == '0);
   a_handoff_with_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handoff_valid_o |-> fill_done_o != fill_drop_o && fill_buffer_o == handoff_o.buffer);
@@ -648,8 +663,7 @@ module dnd_ingest #(
       a_release_busy_bank :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           bank_release_valid_i[engine] |->
-          bank_busy_q[bank_release_i[engine]] && !timer_active_q[bank_release_i[engine]]
-          && !fire[bank_release_i[engine]]);
+          bank_flag(bank_busy_q & ~timer_active_q & ~fire, bank_release_i[engine]));
     end
   end
 

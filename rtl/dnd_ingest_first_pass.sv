@@ -88,10 +88,10 @@ module dnd_ingest_first_pass #(
 
   logic         [dnd_pkg::BANK_COUNT-1:0][PENDING_COUNT_W-1:0] pending_count_q;
 
-  assign live = event_valid_i && !squash_i[event_i.frame.bank];
+  assign live = event_valid_i && !dnd_ingest_pkg::bank_flag(squash_i, event_i.frame.bank);
   assign intact = !event_i.frame.lost;
   assign nonzero = event_i.syndrome != '0;
-  assign erasures = use_flags_i[event_i.frame.bank] && !event_i.info.overflow
+  assign erasures = dnd_ingest_pkg::bank_flag(use_flags_i, event_i.frame.bank) && !event_i.info.overflow
                   ? event_i.info.flag_count : '0;
   assign next_row = (INDEX_W + 1)'(event_i.frame.row) + 1'b1;
 
@@ -163,7 +163,7 @@ module dnd_ingest_first_pass #(
     end
   end
 
-  assign result_live = result_valid_q && !squash_i[pending_head.bank];
+  assign result_live = result_valid_q && !dnd_ingest_pkg::bank_flag(squash_i, pending_head.bank);
 
   // Count the nonzero fixes of an accepted word
   always_comb begin

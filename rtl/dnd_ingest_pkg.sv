@@ -89,4 +89,16 @@ package dnd_ingest_pkg;
     logic [COUNT_ROW_W-1:0] last;
   } lost_range_t;
 
+  // Read the flag of a bank, low for a code past the last bank
+  // Per-bank arrays are read through this and through compares with each bank, so that no index of
+  // BANK_W bits can reach past the BANK_COUNT entries.
+  function automatic logic bank_flag(logic [dnd_pkg::BANK_COUNT-1:0] flags,
+                                     logic [dnd_pkg::BANK_W-1:0] bank);
+    logic flag = 1'b0;
+    for (int index = 0; index < dnd_pkg::BANK_COUNT; index++) begin
+      flag |= flags[index] && bank == dnd_pkg::BANK_W'(index);
+    end
+    return flag;
+  endfunction
+
 endpackage

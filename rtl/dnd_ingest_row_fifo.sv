@@ -115,7 +115,7 @@ module dnd_ingest_row_fifo #(
   );
 
   // Release an intact row only once its fixes are back; drop rows of a dropped block
-  assign squashed = squash_i[head.bank];
+  assign squashed = dnd_ingest_pkg::bank_flag(squash_i, head.bank);
   assign fix_match = fix_valid_i && fix_i.bank == head.bank && fix_i.row == head.row;
   assign discard = head_valid && squashed;
   assign release_byte = head_valid && !squashed && (head.lost || fix_valid_i);

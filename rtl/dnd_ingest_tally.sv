@@ -74,7 +74,12 @@ module dnd_ingest_tally #(
   );
 
   // List a failed row, then its skipped rows one per cycle until the list is full
-  assign list_full = fail_count_o[head.bank] >= COUNT_W'(LIST);
+  always_comb begin
+    list_full = 1'b0;
+    for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
+      list_full |= head.bank == dnd_pkg::BANK_W'(bank) && fail_count_o[bank] >= COUNT_W'(LIST);
+    end
+  end
 
   always_comb begin
     append     = 1'b0;
@@ -127,35 +132,39 @@ module dnd_ingest_tally #(
       fail_count_o    <= '0;
       fail_rows_o     <= '0;
     end else begin
-      if (row_valid_i) begin
-        first_errors_o[row_bank_i] <= first_errors_o[row_bank_i] + STAT_W'(row_first_errors_i);
-        erasures_o[row_bank_i]     <= erasures_o[row_bank_i] + STAT_W'(row_erasures_i);
-        if (row_lost_i) begin
-          lost_rows_o[row_bank_i] <= 1'b1;
+      for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
+        if (row_valid_i && row_bank_i == dnd_pkg::BANK_W'(bank)) begin
+          first_errors_o[bank] <= first_errors_o[bank] + STAT_W'(row_first_errors_i);
+          erasures_o[bank]     <= erasures_o[bank] + STAT_W'(row_erasures_i);
+          if (row_lost_i) begin
+            lost_rows_o[bank] <= 1'b1;
+          end
+          if (row_last_i) begin
+            rows_received_o[bank] <= row_received_i;
+          end
         end
-        if (row_last_i) begin
-          rows_received_o[row_bank_i] <= row_received_i;
+        if (symbols_valid_i && symbols_bank_i == dnd_pkg::BANK_W'(bank)) begin
+          symbols_o[bank] <= symbols_o[bank] + STAT_W'(symbols_i);
         end
-      end
-      if (symbols_valid_i) begin
-        symbols_o[symbols_bank_i] <= symbols_o[symbols_bank_i] + STAT_W'(symbols_i);
-      end
-      if (over_length_i) begin
-        over_length_o[over_length_bank_i] <= 1'b1;
-      end
-      if (append && !list_full) begin
-        fail_rows_o[head.bank][fail_count_o[head.bank][$clog2(LIST)-1:0]] <= append_row;
-      end
-      fail_count_o[head.bank] <= fail_count_o[head.bank] + count_add;
-      if (bind_i) begin
-        first_errors_o[bind_bank_i]  <= '0;
-        symbols_o[bind_bank_i]       <= '0;
-        erasures_o[bind_bank_i]      <= '0;
-        lost_rows_o[bind_bank_i]     <= 1'b0;
-        over_length_o[bind_bank_i]   <= 1'b0;
-        rows_received_o[bind_bank_i] <= '0;
-        fail_count_o[bind_bank_i]    <= '0;
-        fail_rows_o[bind_bank_i]     <= '0;
+        if (over_length_i && over_length_bank_i == dnd_pkg::BANK_W'(bank)) begin
+          over_length_o[bank] <= 1'b1;
+        end
+        if (head.bank == dnd_pkg::BANK_W'(bank)) begin
+          if (append && !list_full) begin
+            fail_rows_o[bank][fail_count_o[bank][$clog2(LIST)-1:0]] <= append_row;
+          end
+          fail_count_o[bank] <= fail_count_o[bank] + count_add;
+        end
+        if (bind_i && bind_bank_i == dnd_pkg::BANK_W'(bank)) begin
+          first_errors_o[bank]  <= '0;
+          symbols_o[bank]       <= '0;
+          erasures_o[bank]      <= '0;
+          lost_rows_o[bank]     <= 1'b0;
+          over_length_o[bank]   <= 1'b0;
+          rows_received_o[bank] <= '0;
+          fail_count_o[bank]    <= '0;
+          fail_rows_o[bank]     <= '0;
+        end
       end
     end
   end
@@ -182,7 +191,8 @@ module dnd_ingest_tally #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) outcome_valid_i |-> push_ready);
   a_no_bind_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bind_i |-> !busy_o[bind_bank_i] && !(row_valid_i && row_bank_i == bind_bank_i)
+      bind_i |-> !dnd_ingest_pkg::bank_flag(busy_o, bind_bank_i)
+                 && !(row_valid_i && row_bank_i == bind_bank_i)
                  && !(symbols_valid_i && symbols_bank_i == bind_bank_i));
   for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_bounded
     a_fail_count_bounded :

@@ -49,7 +49,7 @@ module dnd_ingest_writer #(
   assign has_byte = in_valid_i && in_i.has_byte;
   assign addr = in_i.addr[ADDR_W-1:LANE_W];
   assign lane = in_i.addr[LANE_W-1:0];
-  assign value = raw_mode_i[in_i.bank] ? in_data_i : in_data_i ^ in_i.fix;
+  assign value = dnd_ingest_pkg::bank_flag(raw_mode_i, in_i.bank) ? in_data_i : in_data_i ^ in_i.fix;
 
   // Write the word once the address moves on or its block ends
   assign emit = word_valid_q
@@ -92,8 +92,16 @@ module dnd_ingest_writer #(
   );
 
   // Look up the context of the word's bank
-  assign buffer = buffer_i[word_bank_q];
-  assign inject = inject_i[word_bank_q];
+  always_comb begin
+    buffer = '0;
+    inject = '0;
+    for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
+      if (word_bank_q == dnd_pkg::BANK_W'(bank)) begin
+        buffer = buffer_i[bank];
+        inject = inject_i[bank];
+      end
+    end
+  end
 
   // Flip the test bits of the named word
   // A position is compared with each bit index, so equal positions flip one bit and a position of
