@@ -221,6 +221,7 @@ module dnd_formal_ingest_miter_dut (
 
   // Compare the block state of the front end
   assign control_match_o = u_reference.bank_busy_q == u_mutant.bank_busy_q
+      && u_reference.drop_release_q == u_mutant.drop_release_q
       && u_reference.bank_q == u_mutant.bank_q
       && u_reference.buffer_q == u_mutant.buffer_q
       && u_reference.in_block_q == u_mutant.in_block_q

@@ -146,6 +146,7 @@ module dnd_ingest #(
   engine_t [BANKS-1:0] engine_q;
   logic [BANKS-1:0] squash_q;
   logic [BANKS-1:0] fire;
+  logic [BANKS-1:0] drop_release_q;
   logic [BANKS-1:0] admit_bank;
   logic [BANKS-1:0] end_bank;
   logic [BANKS-1:0] release_bank;
@@ -323,21 +324,24 @@ module dnd_ingest #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_busy_q    <= '0;
+      drop_release_q <= '0;
       timer_active_q <= '0;
       timer_q        <= '0;
       kept_q         <= '0;
       engine_q       <= '0;
       squash_q       <= '0;
     end else begin
+      // Free a dropped block's bank in its hand-off cycle, so it is held through T + D0
+      drop_release_q <= fire & ~kept_q;
       for (int bank = 0; bank < BANKS; bank++) begin
         if (timer_active_q[bank]) begin
           timer_q[bank] <= timer_q[bank] - 1'b1;
         end
         if (fire[bank]) begin
           timer_active_q[bank] <= 1'b0;
-          if (!kept_q[bank]) begin
-            bank_busy_q[bank] <= 1'b0;
-          end
+        end
+        if (drop_release_q[bank]) begin
+          bank_busy_q[bank] <= 1'b0;
         end
         if (release_bank[bank]) begin
           bank_busy_q[bank] <= 1'b0;
@@ -646,6 +650,10 @@ module dnd_ingest #(
   a_tlast_has_timer_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       block_end && beat_store |-> end_bank != '0 && (end_bank & timer_active_q) == '0);
+  a_drop_frees_bank_at_handoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_release_q != '0 |-> handoff_valid_o && fill_drop_o
+      && bank_flag(drop_release_q, handoff_o.bank));
   a_handoff_with_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handoff_valid_o |-> fill_done_o != fill_drop_o && fill_buffer_o == handoff_o.buffer);
@@ -663,7 +671,8 @@ module dnd_ingest #(
       a_release_busy_bank :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           bank_release_valid_i[engine] |->
-          bank_flag(bank_busy_q & ~timer_active_q & ~fire, bank_release_i[engine]));
+          bank_flag(bank_busy_q & ~timer_active_q & ~fire & ~drop_release_q,
+                    bank_release_i[engine]));
     end
   end
 
