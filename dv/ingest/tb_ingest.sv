@@ -770,7 +770,7 @@ module tb_ingest #(
           blocks[current].expect_engine = ingest_ref_choose(waiting, cycle, done[0], done[1]);
           blocks[current].expect_keep = blocks[current].expect_engine >= 0;
           if (!blocks[current].expect_keep) begin
-            blocks[current].free_from = cycle + longint'(HANDOFF_DELAY);
+            blocks[current].free_from = cycle + longint'(HANDOFF_DELAY) + 1;
           end
           bank_span_q[block.expect_bank] <= block.span;
         end
@@ -1397,6 +1397,53 @@ module tb_ingest #(
     wait_engines_idle();
   endtask
 
+  // Full blocks keep every engine busy, and a short block behind them is dropped for a busy engine.
+  // Its bank is held through its hand-off at T + D0 and free from T + D0 + 1, so a one-beat block
+  // that starts in the hand-off cycle finds no bank and one that starts a cycle later takes it.
+  task automatic dropped_block_bank_free_after_handoff(input bit first_free);
+    int first = block_count;
+    int short_block;
+    int tiny_block;
+    longint short_tlast = -1;
+    longint tiny_first = -1;
+    int short_bank = -1;
+    int tiny_bank = -2;
+    $display("[ingest] engine choice: a first beat %0s the hand-off of a block dropped for a busy engine",
+             first_free ? "one cycle after" : "in the cycle of");
+    for (int index = 0; index < ENGINES; index++) begin
+      next_span = span_of(max_passes(BUILD));
+      send_block(KIND_CLEAN, 64, 1, 0, 0, 0);
+    end
+    short_block = block_count;
+    send_block(KIND_SHORT, 64, 1, 0, 0, 0);
+    tiny_block = block_count;
+    send_block(KIND_TINY, HANDOFF_DELAY - 1 + int'(first_free), 1, 0, 1, 0);
+    drain();
+    foreach (blocks[index]) begin
+      if (blocks[index].number == short_block) begin
+        short_tlast = blocks[index].tlast_cycle;
+        short_bank  = blocks[index].expect_bank;
+      end
+      if (blocks[index].number == tiny_block) begin
+        tiny_first = blocks[index].first_cycle;
+        tiny_bank  = blocks[index].expect_bank;
+      end
+    end
+    $display("[ingest]   short block dropped with reason %0d in bank %0d, one-beat block starts at T + %0d",
+             reason_of(short_block), short_bank, tiny_first - short_tlast);
+    check(outcome_of(first) >= 0 && outcome_of(short_block) == -1 && reason_of(short_block) == DROP_NONE
+            && tiny_first - short_tlast == longint'(HANDOFF_DELAY) + longint'(first_free),
+          "the full blocks keep every engine busy and the short block is dropped at its tlast");
+    if (first_free) begin
+      check(reason_of(tiny_block) == DROP_NONE && tiny_bank == short_bank,
+            "the one-beat block takes the dropped block's bank at T + D0 + 1");
+    end else begin
+      check(reason_of(tiny_block) == DROP_NO_BANK,
+            "the one-beat block finds every bank held at T + D0");
+    end
+    wait_engines_idle();
+  endtask
+
   // Blocks Y1 and Y2 take one engine each, then block X prefers Y1's engine. One cycle before X's
   // tlast the engines are moved to complete late_first and late_second cycles after it (-1 leaves an
   // engine as it is). A completion at T or T + 1 frees an engine, one at T + 2 does not.
@@ -1483,6 +1530,8 @@ module tb_ingest #(
       $display("[ingest] engine choice cases with %0d engines", ENGINES);
       for (int index = 0; index < 3; index++) full_block_after_short(CASE_PASSES[index]);
       three_banks_held();
+      dropped_block_bank_free_after_handoff(1'b0);
+      dropped_block_bank_free_after_handoff(1'b1);
       if (ENGINES > 1) begin
         for (int late = 0; late <= 2; late++) completion_at_tlast(3000, 3000, 100, late);
         for (int late = 0; late <= 1; late++) completion_at_tlast(100, 3000, -1, late);
