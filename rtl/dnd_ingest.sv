@@ -631,6 +631,7 @@ module dnd_ingest #(
   end
 
   // Assertions
+  // verilog_format: off
   a_one_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fire));
   a_admit_bank_built :
@@ -665,14 +666,20 @@ module dnd_ingest #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handoff_valid_o && !handoff_o.dropped |-> int'(handoff_o.engine) < ENGINES);
 
+  // verilog_format: on
+
   // Bank releases, from each engine and from a drop at tlast
   for (genvar engine = 0; engine < dnd_pkg::MAX_ENGINES; engine++) begin : g_release_checks
     if (engine < ENGINES) begin : g_built
+      logic [BANKS-1:0] releasable;
+      logic             release_bank_held;
+
+      assign releasable = bank_busy_q & ~timer_active_q & ~fire & ~drop_release_q;
+      assign release_bank_held = bank_flag(releasable, bank_release_i[engine]);
+
       a_release_busy_bank :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          bank_release_valid_i[engine] |->
-          bank_flag(bank_busy_q & ~timer_active_q & ~fire & ~drop_release_q,
-                    bank_release_i[engine]));
+          bank_release_valid_i[engine] |-> release_bank_held);
     end
   end
 

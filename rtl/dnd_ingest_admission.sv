@@ -140,10 +140,13 @@ module dnd_ingest_admission #(
   // Assertions
   a_alloc_needs_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> free_valid_i);
+  logic free_bank_busy;
+
+  assign free_bank_busy = dnd_ingest_pkg::bank_flag(bank_busy_i, free_bank);
+
   a_bind_free_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      admit |-> int'(free_bank) < dnd_pkg::BANK_COUNT
-      && !dnd_ingest_pkg::bank_flag(bank_busy_i, free_bank));
+      admit |-> int'(free_bank) < dnd_pkg::BANK_COUNT && !free_bank_busy);
   a_capture_with_arrival :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_capture_o != '0 |=> arrival_valid_o && arrival_o.ring_change);

@@ -87,12 +87,16 @@ module dnd_ingest_first_pass #(
   pending_row_t                                                hold_q;
 
   logic         [dnd_pkg::BANK_COUNT-1:0][PENDING_COUNT_W-1:0] pending_count_q;
+  logic                                                        event_squashed;
+  logic                                                        event_flags;
+  logic                                                        result_squashed;
 
-  assign live = event_valid_i && !dnd_ingest_pkg::bank_flag(squash_i, event_i.frame.bank);
+  assign event_squashed = dnd_ingest_pkg::bank_flag(squash_i, event_i.frame.bank);
+  assign event_flags = dnd_ingest_pkg::bank_flag(use_flags_i, event_i.frame.bank);
+  assign live = event_valid_i && !event_squashed;
   assign intact = !event_i.frame.lost;
   assign nonzero = event_i.syndrome != '0;
-  assign erasures = dnd_ingest_pkg::bank_flag(use_flags_i, event_i.frame.bank) && !event_i.info.overflow
-                  ? event_i.info.flag_count : '0;
+  assign erasures = event_flags && !event_i.info.overflow ? event_i.info.flag_count : '0;
   assign next_row = (INDEX_W + 1)'(event_i.frame.row) + 1'b1;
 
   // Build the pass-1 job of an intact row
@@ -163,7 +167,8 @@ module dnd_ingest_first_pass #(
     end
   end
 
-  assign result_live = result_valid_q && !dnd_ingest_pkg::bank_flag(squash_i, pending_head.bank);
+  assign result_squashed = dnd_ingest_pkg::bank_flag(squash_i, pending_head.bank);
+  assign result_live = result_valid_q && !result_squashed;
 
   // Count the nonzero fixes of an accepted word
   always_comb begin

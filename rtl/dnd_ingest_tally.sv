@@ -189,10 +189,13 @@ module dnd_ingest_tally #(
   // Assertions
   a_outcome_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) outcome_valid_i |-> push_ready);
+  logic bind_bank_busy;
+
+  assign bind_bank_busy = dnd_ingest_pkg::bank_flag(busy_o, bind_bank_i);
+
   a_no_bind_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bind_i |-> !dnd_ingest_pkg::bank_flag(busy_o, bind_bank_i)
-                 && !(row_valid_i && row_bank_i == bind_bank_i)
+      bind_i |-> !bind_bank_busy && !(row_valid_i && row_bank_i == bind_bank_i)
                  && !(symbols_valid_i && symbols_bank_i == bind_bank_i));
   for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_bounded
     a_fail_count_bounded :

@@ -38,6 +38,7 @@ module dnd_ingest_writer #(
   logic        [         WORD_ADDR_W-1:0]            addr;
   logic        [              LANE_W-1:0]            lane;
   logic        [               SYM_W-1:0]            value;
+  logic                                              raw_mode;
   logic                                              emit;
   logic        [     dnd_pkg::BANK_W-1:0]            write_bank_q;
   logic        [   dnd_pkg::BUF_ID_W-1:0]            buffer;
@@ -49,7 +50,8 @@ module dnd_ingest_writer #(
   assign has_byte = in_valid_i && in_i.has_byte;
   assign addr = in_i.addr[ADDR_W-1:LANE_W];
   assign lane = in_i.addr[LANE_W-1:0];
-  assign value = dnd_ingest_pkg::bank_flag(raw_mode_i, in_i.bank) ? in_data_i : in_data_i ^ in_i.fix;
+  assign raw_mode = dnd_ingest_pkg::bank_flag(raw_mode_i, in_i.bank);
+  assign value = raw_mode ? in_data_i : in_data_i ^ in_i.fix;
 
   // Write the word once the address moves on or its block ends
   assign emit = word_valid_q
