@@ -39,6 +39,8 @@ module dnd_formal_ingest_miter (
   dnd_pkg::inject_cfg_t [dnd_pkg::BANK_COUNT-1:0] reference_inject;
   dnd_pkg::inject_cfg_t [dnd_pkg::BANK_COUNT-1:0] mutant_inject;
   logic [dnd_pkg::BANK_COUNT-1:0] loaded_q;
+  logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::ENGINE_W-1:0] reference_engine;
+  logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::ENGINE_W-1:0] mutant_engine;
 
   dnd_formal_ingest_miter_dut u_dut (
       .clk_i                (clk_i),
@@ -75,7 +77,10 @@ module dnd_formal_ingest_miter (
       .admit_o              (admit),
       .free_bank_o          (free_bank),
       .reference_inject_o   (reference_inject),
-      .mutant_inject_o      (mutant_inject)
+      .mutant_inject_o      (mutant_inject),
+      .timer_active_o       (),
+      .reference_engine_o   (reference_engine),
+      .mutant_engine_o      (mutant_engine)
   );
 
   // Start in reset
@@ -109,6 +114,7 @@ module dnd_formal_ingest_miter (
     a_out_match : assert (out_match);
     a_storage_match : assert (storage_match);
     a_control_match : assert (control_match);
+    a_engine_match : assert (reference_engine == mutant_engine);
     a_admission_match : assert (admission_match);
     a_framer_match : assert (framer_match);
     a_row_syndrome_match : assert (row_syndrome_match);

@@ -35,7 +35,10 @@ module dnd_formal_ingest_miter_dut (
     output logic admit_o,
     output logic [dnd_pkg::BANK_W-1:0] free_bank_o,
     output dnd_pkg::inject_cfg_t [dnd_pkg::BANK_COUNT-1:0] reference_inject_o,
-    output dnd_pkg::inject_cfg_t [dnd_pkg::BANK_COUNT-1:0] mutant_inject_o
+    output dnd_pkg::inject_cfg_t [dnd_pkg::BANK_COUNT-1:0] mutant_inject_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0] timer_active_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::ENGINE_W-1:0] reference_engine_o,
+    output logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::ENGINE_W-1:0] mutant_engine_o
 );
 
   typedef struct packed {
@@ -225,7 +228,6 @@ module dnd_formal_ingest_miter_dut (
       && u_reference.buffer_q == u_mutant.buffer_q
       && u_reference.in_block_q == u_mutant.in_block_q
       && u_reference.kept_q == u_mutant.kept_q
-      && u_reference.engine_q == u_mutant.engine_q
       && u_reference.last_engine_q == u_mutant.last_engine_q
       && u_reference.passes_q == u_mutant.passes_q
       && u_reference.policy_q == u_mutant.policy_q
@@ -385,5 +387,10 @@ module dnd_formal_ingest_miter_dut (
   assign free_bank_o = u_reference.free_bank;
   assign reference_inject_o = u_reference.inject_q;
   assign mutant_inject_o = u_mutant.inject_q;
+
+  // Tap the engine choice of each bank and its load
+  assign timer_active_o = u_reference.timer_active_q;
+  assign reference_engine_o = u_reference.engine_q;
+  assign mutant_engine_o = u_mutant.engine_q;
 
 endmodule
