@@ -16,6 +16,19 @@ test-sim_engine_p%:
 	$(SIM_RUN) -Irtl -f dv/engine/engine.f dv/engine/engine_dpi.c $(CODEC_C) --top tb_engine \
 	  -G CHIEN_LANES=$* $(SIM_START)
 
+# Output DMA testbench at 128 bits in the simulator, where an unknown value stays unknown. The compile
+# check lets a planted fault that does not compile be told from one that the testbench catches.
+SIM_DMA_ARGS = -Irtl -f dv/dma/dma.f --top tb_dma -G GEOMETRY=0 -G AXI_DATA_WIDTH=128
+.PHONY: build-sim_dma_dvd_128 run-sim_dma_dvd_128 test-sim_dma_dvd_128
+build-sim_dma_dvd_128:
+	@echo "[sim] output DMA, 128 bits, compile check"
+	$(SIM_RUN) --lint-only $(SIM_DMA_ARGS)
+run-sim_dma_dvd_128:
+	@echo "[sim] output DMA, 128 bits"
+	$(SIM_RUN) $(SIM_DMA_ARGS) $(SIM_START)
+test-sim_dma_dvd_128: build-sim_dma_dvd_128
+	@$(MAKE) --no-print-directory run-sim_dma_dvd_128
+
 # Buffer word code properties in the simulator, as test-sim_secded
 test-sim_secded:
 	@echo "[sim] buffer word code properties"
