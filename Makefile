@@ -54,7 +54,7 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 UNIT_TESTS = codec model model_framing_gaps engine_p4 engine_p8 engine_p16 storage_pool storage_store storage_store_small \
 	storage_store_one_engine storage_parts secded ingest ingest_one_engine framing_sweep framing_sweep_stray corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep scheduler_engine1 dma_dvd_128 \
 	dma_dvd_256 dma_small_64 regs regs_one_engine
-SIM_TESTS = sim_engine_p8 sim_secded sim_top_smoke sim_top_errors sim_top_syndrome_bank_handover sim_top_zero_lost_rows \
+SIM_TESTS = sim_engine_p8 sim_dma_dvd_128 sim_secded sim_top_smoke sim_top_errors sim_top_syndrome_bank_handover sim_top_zero_lost_rows \
 	sim_top_reset_busy sim_top_sync
 TESTS ?= $(TOP_VARIANT_RUNS) $(UNIT_TESTS) $(SIM_TESTS) $(addprefix top_,$(TOP_RUNS))
 
@@ -108,7 +108,7 @@ coverage: | $(filter test,$(MAKECMDGOALS))
 MUTANT_WAIVE := M05,M26
 
 # Survivors proved equivalent to the design by a miter each in formal/, rerun with every mutant run
-MUTANT_PROVED := M07,M12,M34,M36,M38
+MUTANT_PROVED := M07,M12,M34,M36,M38,M46,M50,M51,M53
 # With the regression on the same command line, each fault waits for the product build of its test, and
 # then compiles only the files that its change reaches. The run name keeps it from taking the marks of
 # an earlier regression for those of this one.
