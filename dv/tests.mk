@@ -193,7 +193,8 @@ TOP_RUNS += $(TOP_RUNS_MEMORY)
 # Two decode engines: engine choice, banks, completions out of order, pass counts to twelve, and long runs at
 # twelve passes at two fixed seeds and at eight passes
 TOP_RUNS_ENGINES := truncated_block_leaves_engine_for_full_blocks three_blocks_ready_in_one_cycle \
-	commit_refuses_pass_counts_out_of_range block_takes_other_engine_completing_at_tlast block_ends_in_previous_handoff \
+	commit_refuses_pass_counts_out_of_range block_takes_other_engine_completing_at_tlast \
+	block_takes_preferred_engine_completing_at_tlast block_ends_in_previous_handoff \
 	no_bank_with_three_banks_held bank_taken_in_its_first_free_cycle later_block_completes_first_waits_in_order \
 	engine_busy_with_both_engines_busy reset_with_both_engines_decoding corner_cases_on_engine_1 \
 	memory_flips_on_both_engines latency_every_pass_count long_b2b12 long_b2b12_seed2 long_b2b8

@@ -1399,10 +1399,12 @@ module tb #(
     CASE_CORNER_ENGINE_1,
     CASE_MEMORY_ENGINE_1,
     CASE_LATENCY_MOST_PASSES,
-    CASE_SUSTAINED_MOST_PASSES
+    CASE_SUSTAINED_MOST_PASSES,
+    CASE_PREFERRED_ENGINE_AT_TLAST,
+    CASE_SUSTAINED_EIGHT_PASSES
   } engine_case_e;
 
-  localparam int ENGINE_CASES = 16;
+  localparam int ENGINE_CASES = 18;
 
   int engine_case_count[ENGINE_CASES] = '{default: 0};
   int engine_case_seen[ENGINE_CASES] = '{default: 0};
@@ -1818,6 +1820,8 @@ module tb #(
   cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_PASSES_REFUSED]);
   c_other_engine_at_tlast :
   cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_OTHER_ENGINE_AT_TLAST]);
+  c_preferred_engine_at_tlast :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_PREFERRED_ENGINE_AT_TLAST]);
   c_tlast_before_handoff :
   cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_TLAST_BEFORE_HANDOFF]);
   c_tlast_at_handoff :
@@ -1840,6 +1844,8 @@ module tb #(
   cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_LATENCY_MOST_PASSES]);
   c_sustained_most_passes :
   cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_SUSTAINED_MOST_PASSES]);
+  c_sustained_eight_passes :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_SUSTAINED_EIGHT_PASSES]);
 `endif
 
 endmodule

@@ -409,6 +409,79 @@ task automatic test_block_takes_other_engine_completing_at_tlast();
   check_producers(TRAFFIC_STREAMS);
 endtask
 
+// A decode-complete at T or T + 1 on the engine that the block prefers
+
+task automatic test_block_takes_preferred_engine_completing_at_tlast();
+  int offsets[5] = '{0, 1, 0, 1, 2};
+  int first_engines[5] = '{0, 0, 1, 1, 0};
+  int most;
+  int fewer;
+  $display("[test] a block whose tlast meets the decode-complete of the engine it prefers");
+  most = int'(max_passes(BUILD));
+  fewer = 8;
+  default_config(TRAFFIC_STREAMS, most);
+  foreach (offsets[round]) begin
+    int ids[3];
+    string names[3] = '{"X, the most passes", "Y, eight passes", "Z, truncated"};
+    longint base;
+    longint complete;
+    longint other_complete;
+    int preferred;
+    tb_cfg_passes(most);
+    commit_config();
+    steer_engine(first_engines[round]);
+    timed_commits = 1'b1;
+    foreach (ids[index]) begin
+      ids[index] = tb_block_new();
+      tb_block_errors(ids[index], scaled(200), 10);
+    end
+    tb_block_truncate(ids[2], scaled(3_000));
+
+    // X completes at Z's tlast plus the offset, while Y still decodes but completes within a block's beats
+    plan_clear();
+    plan_add(ids[0], 0, 0);
+    plan_add(ids[1], 1, 64);
+    plan_add(ids[2], 2, gap_to(longint'(BLOCK_PERIOD), longint'(latency_of(most) - offsets[round]),
+                               tb_block_beats(ids[2])));
+    fork
+      plan_send();
+      commit_passes_in_block(0, fewer);
+    join
+    timed_commits = 1'b0;
+
+    base = plan_tlast[0];
+    foreach (ids[index]) show_block(names[index], ids[index], base);
+    complete = tb_block_cycle(ids[0], CYCLE_READY);
+    other_complete = tb_block_cycle(ids[1], CYCLE_READY);
+    preferred = tb_block_model(ids[0], MODEL_ENGINE);
+    $display("[case] X completes %0d cycles after Z's tlast on engine %0d, which Z prefers, and Y at %0d", complete -
+             plan_tlast[2], preferred, other_complete - base);
+    tb_check(complete - plan_tlast[2] == longint'(offsets[round]), "X completes at the planned offset from Z's tlast");
+    tb_check(preferred == first_engines[round], "X takes the engine it was steered to");
+    tb_check(tb_block_model(ids[1], MODEL_ENGINE) == 1 - preferred, "Y takes the other engine");
+    tb_check(other_complete > plan_tlast[2] + 1 && other_complete <= plan_tlast[2] + longint'(BLOCK_BYTES) + 1,
+             "Y's engine is busy at Z's tlast and free soon");
+    if (offsets[round] <= 1) begin
+      tb_check(tb_block_model(ids[2], MODEL_ENGINE) == preferred, "Z takes the engine of X, which is free");
+    end else begin
+      tb_check(tb_block_model(ids[2], MODEL_BUSY) == BUSY_ENGINES, "Z is dropped, as neither engine is free");
+    end
+
+    wait_records(longint'(latency_of(fewer)) + 2 * BLOCK_PERIOD);
+    if (offsets[round] <= 1) begin
+      tb_check(record_decoded(ids[2]), "the design keeps Z");
+      if (record_decoded(ids[2]) && tb_block_record(ids[0], RECORD_DECODE_TIME) - plan_tlast[2] == offsets[round]) begin
+        note_case(CASE_PREFERRED_ENGINE_AT_TLAST, $sformatf("Z kept with X's decode-complete at T + %0d",
+                                                            offsets[round]));
+      end
+    end else begin
+      tb_check(record_dropped(ids[2], int'(DROP_ENGINE_BUSY)), "the design drops Z for ENGINE_BUSY");
+    end
+    check_counters();
+  end
+  check_producers(TRAFFIC_STREAMS);
+endtask
+
 // A tlast one cycle before the last kept block's hand-off, and in its cycle
 
 task automatic test_block_ends_in_previous_handoff();
@@ -883,6 +956,7 @@ task automatic run_engines_test(input string test, output bit found);
     "three_blocks_ready_in_one_cycle": test_three_blocks_ready_in_one_cycle();
     "commit_refuses_pass_counts_out_of_range": test_commit_refuses_pass_counts_out_of_range();
     "block_takes_other_engine_completing_at_tlast": test_block_takes_other_engine_completing_at_tlast();
+    "block_takes_preferred_engine_completing_at_tlast": test_block_takes_preferred_engine_completing_at_tlast();
     "block_ends_in_previous_handoff": test_block_ends_in_previous_handoff();
     "no_bank_with_three_banks_held": test_no_bank_with_three_banks_held();
     "bank_taken_in_its_first_free_cycle": test_bank_taken_in_its_first_free_cycle();

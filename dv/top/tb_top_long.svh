@@ -156,6 +156,10 @@ task automatic test_long_b2b(input int passes, input int blocks = LONG_BLOCKS, i
   if (passes == int'(max_passes(BUILD)) && tb_drops() == 0 && tb_records() + tb_discards() == blocks) begin
     note_case(CASE_SUSTAINED_MOST_PASSES, $sformatf("%0d blocks kept back to back at %0d passes", blocks, passes));
   end
+  if (passes == 8 && tb_drops() == 0 && tb_records() + tb_discards() == blocks && uncorrected > 0) begin
+    note_case(CASE_SUSTAINED_EIGHT_PASSES, $sformatf("%0d blocks kept back to back at eight passes, %0d rows left failed",
+                                                     blocks, uncorrected));
+  end
 endtask
 
 task automatic run_long_test(input string test, output bit found);
