@@ -465,6 +465,10 @@ that no test checks is marked none, with the reason.
        that engine, and at ``T + 2`` the block is dropped
      - Engines and hand-off, Meeting requests
      - ``top_block_takes_other_engine_completing_at_tlast``
+   * - A decode-complete of the engine that a block prefers, at ``T`` or ``T + 1``, gives the block that
+       engine while the other engine is free soon, and at ``T + 2`` the block is dropped
+     - Engines and hand-off, Meeting requests
+     - ``top_block_takes_preferred_engine_completing_at_tlast``
    * - A block that ends before the last kept block's hand-off is dropped, and one that ends in the cycle
        of that hand-off takes the other engine
      - Engines and hand-off, Meeting requests
@@ -1209,6 +1213,12 @@ it, which takes the other engine.
      - X at twelve passes, Y at two passes 64 idle cycles behind it, and Z of 3,000 beats ending 0, 1 and
        2 cycles before Y's decode-complete, while X holds the engine that Z prefers.
      - Z kept on Y's engine with the decode-complete at ``T`` and ``T + 1``, dropped with it at ``T + 2``
+   * - ``top_block_takes_preferred_engine_completing_at_tlast``
+     - X at twelve passes, Y at eight passes 64 idle cycles behind it, and Z of 3,000 beats ending 0, 1 and
+       2 cycles before X's decode-complete, while Y decodes on the other engine and completes within
+       ``ROWS * COLS + 1`` cycles of Z's ``tlast``. Each engine takes X in turn.
+     - Z kept on X's engine, which it prefers, with the decode-complete at ``T`` and ``T + 1``, dropped with
+       it at ``T + 2``
    * - ``top_block_ends_in_previous_handoff``
      - A block P of 1,000 beats at four passes and a block Q of ``D0 / 2`` beats ending one cycle before
        and in the cycle of P's hand-off.
@@ -1221,8 +1231,9 @@ it, which takes the other engine.
    * - ``top_later_block_completes_first_waits_in_order``
      - Eight blocks back to back at 12, 4, 12, 12, 1, 12, 4 and 4 passes, each count committed while the
        block before is open, AW and W stalled half the time.
-     - Three later blocks complete first in the design's records, every record and drain time in arrival
-       order and equal to the model, no drop
+     - Three later blocks complete first in the design's records, and every record lands in arrival order
+       and equal to the model, no drop. The drain times rise in arrival order, and each equals the cycle of
+       the block's last data response.
    * - ``top_engine_busy_with_both_engines_busy``
      - Two full blocks at twelve passes, a block of 1,000 beats, and a full block sent once the short
        block has freed its bank. The short block keeps its buffer until the output has passed the two
@@ -1240,7 +1251,7 @@ it, which takes the other engine.
        ``top_col_2e_f_17``, ``top_lost_row_third_pass`` (four-pass part), ``top_parity_errors``,
        ``top_shortened_root`` and ``top_17_failed_rows`` at twelve passes, twice, each block on engine 0 in
        one round and on engine 1 in the other.
-     - The traces of the corner tests, the engine of each block, and at least twelve pass boundaries
+     - The traces of the corner tests, the engine of each block, and exactly twelve pass boundaries
        checked by the invariant checker for every decoded block
    * - ``top_memory_flips_on_both_engines``
      - Four blocks back to back at twelve passes in corrected mode with INJECT on one data bit, then four
@@ -1257,6 +1268,11 @@ it, which takes the other engine.
        uncorrectable. With eight streams few rings would be adopted early enough for the random consumer
        writes to fill one, and the first block of a stream is never discarded for a full ring.
      - No drop, every record, byte and time against the model
+
+``top_no_bank_with_three_banks_held`` is a known failure. In its second sequence the design admits D in
+cycle ``T + D0`` of the dropped block C, which is the last cycle in which C holds its bank under section
+Syndrome banks of the interface specification, and decodes D instead of dropping it for ``NO_BANK``. The
+sequence with a decoding block's bank passes.
 
 The ``top_p4_streams1`` variant is built with one engine, so it also runs
 ``top_engine_busy_truncated_block`` and ``top_engine_busy_at_tlast_boundary``, whose cases need one
@@ -1316,6 +1332,9 @@ the model has shown that the stimulus made the case. Each fires for one cycle wh
    * - ``c_other_engine_at_tlast``
      - a block is kept with the other engine's decode-complete at its ``tlast`` or one cycle later
      - ``top_block_takes_other_engine_completing_at_tlast``
+   * - ``c_preferred_engine_at_tlast``
+     - a block is kept with its preferred engine's decode-complete at its ``tlast`` or one cycle later
+     - ``top_block_takes_preferred_engine_completing_at_tlast``
    * - ``c_tlast_before_handoff``, ``c_tlast_at_handoff``
      - a block ending before the last kept block's hand-off is dropped, and one ending in its cycle is
        kept
@@ -1347,6 +1366,9 @@ the model has shown that the stimulus made the case. Each fires for one cycle wh
    * - ``c_sustained_most_passes``
      - a long run at the most passes keeps every block
      - ``top_long_b2b12``
+   * - ``c_sustained_eight_passes``
+     - a long run at eight passes keeps every block and leaves some rows failed
+     - ``top_long_b2b8``
 
 The four cover points of memory protection classify every buffer read at the ports of the buffer pool,
 two cycles after its request, with a syndrome that the testbench computes from the columns of the
