@@ -631,6 +631,71 @@ task automatic test_bank_taken_in_its_first_free_cycle();
   check_producers(TRAFFIC_STREAMS);
 endtask
 
+// Address and response cycles of the output's write bursts, and whether each burst is a record
+bit burst_watch = 1'b0;
+longint burst_address_cycle[$];
+bit burst_is_record[$];
+longint burst_response_cycle[$];
+
+always @(posedge clk) begin
+  if (rst_n && burst_watch) begin
+    if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      longint offset;
+      offset = longint'((longint'(axi_req.aw.addr) - longint'(RING_REGION)) % longint'(RING_SPACING))
+          % longint'(RING_STRIDE);
+      burst_address_cycle.push_back(now);
+      burst_is_record.push_back(offset >= tb_record_offset());
+    end
+    if (axi_rsp.b_valid && axi_req.b_ready) burst_response_cycle.push_back(now);
+  end
+end
+
+task automatic burst_watch_start();
+  burst_address_cycle.delete();
+  burst_is_record.delete();
+  burst_response_cycle.delete();
+  burst_watch = 1'b1;
+endtask
+
+// Each block's first burst comes no earlier than the model's cycle for the block to reach the output, and
+// after the response to the record of the block before it. The blocks must leave one record each, in order.
+task automatic check_drain_order(input int ids[8]);
+  int block;
+  int record_burst;
+  bit first;
+  burst_watch = 1'b0;
+  block = 0;
+  record_burst = -1;
+  first = 1'b1;
+  foreach (burst_address_cycle[index]) begin
+    if (block >= 8) begin
+      tb_check(0, "no burst after the last block's record");
+      break;
+    end
+    if (first) begin
+      $display("[case] block %0d: ready %0d, reaches the output at %0d in the model, first burst at %0d%s", ids[block],
+               tb_block_cycle(ids[block], CYCLE_READY), tb_block_check_cycle(ids[block]), burst_address_cycle[index],
+               record_burst >= 0 ? $sformatf(", previous record's response at %0d",
+                                             burst_response_cycle[record_burst]) : "");
+      tb_check(tb_block_check_cycle(ids[block]) >= 0 && burst_address_cycle[index] >= tb_block_check_cycle(ids[block]),
+               "a block's first burst comes once it has reached the output in the model");
+      if (record_burst >= 0) begin
+        tb_check(record_burst < burst_response_cycle.size() &&
+                 burst_address_cycle[index] > burst_response_cycle[record_burst],
+                 "a block's first burst comes after the response to the previous block's record");
+      end
+      first = 1'b0;
+    end
+    if (burst_is_record[index]) begin
+      record_burst = index;
+      block++;
+      first = 1'b1;
+    end
+  end
+  tb_check(block == 8 && burst_response_cycle.size() == burst_address_cycle.size(),
+           "every block drained, one record each, and every burst answered");
+endtask
+
 // Pass-count changes under back-to-back traffic, so that later blocks complete first
 
 task automatic test_later_block_completes_first_waits_in_order();
@@ -649,6 +714,7 @@ task automatic test_later_block_completes_first_waits_in_order();
     tb_block_errors(ids[index], scaled($urandom_range(600)), 20);
   end
   started = demod.blocks_started;
+  burst_watch_start();
   fork
     foreach (ids[index]) send(ids[index], index % TRAFFIC_STREAMS, 62);
     for (int index = 1; index < 8; index++) begin
@@ -688,6 +754,7 @@ task automatic test_later_block_completes_first_waits_in_order();
       end
     end
   end
+  check_drain_order(ids);
   tb_check(out_of_order == 3, "three later blocks complete first and drain after the block ahead");
   if (out_of_order == 3) note_case(CASE_OUT_OF_ORDER, "later blocks completed first and waited for the older ones");
   check_producers(TRAFFIC_STREAMS);
