@@ -1233,7 +1233,8 @@ it, which takes the other engine.
        block before is open, AW and W stalled half the time.
      - Three later blocks complete first in the design's records, and every record lands in arrival order
        and equal to the model, no drop. The drain times rise in arrival order, and each equals the cycle of
-       the block's last data response.
+       the block's last data response. Each block's first write burst comes no earlier than the cycle in
+       which the model has the block reach the output, and after the response to the previous record.
    * - ``top_engine_busy_with_both_engines_busy``
      - Two full blocks at twelve passes, a block of 1,000 beats, and a full block sent once the short
        block has freed its bank. The short block keeps its buffer until the output has passed the two
