@@ -157,8 +157,8 @@ task automatic test_long_b2b(input int passes, input int blocks = LONG_BLOCKS, i
     note_case(CASE_SUSTAINED_MOST_PASSES, $sformatf("%0d blocks kept back to back at %0d passes", blocks, passes));
   end
   if (passes == 8 && tb_drops() == 0 && tb_records() + tb_discards() == blocks && uncorrected > 0) begin
-    note_case(CASE_SUSTAINED_EIGHT_PASSES, $sformatf("%0d blocks kept back to back at eight passes, %0d rows left failed",
-                                                     blocks, uncorrected));
+    note_case(CASE_SUSTAINED_EIGHT_PASSES,
+              $sformatf("%0d blocks kept back to back at eight passes, %0d rows left failed", blocks, uncorrected));
   end
 endtask
 
