@@ -1270,11 +1270,6 @@ it, which takes the other engine.
        writes to fill one, and the first block of a stream is never discarded for a full ring.
      - No drop, every record, byte and time against the model
 
-``top_no_bank_with_three_banks_held`` is a known failure. In its second sequence the design admits D in
-cycle ``T + D0`` of the dropped block C, which is the last cycle in which C holds its bank under section
-Syndrome banks of the interface specification, and decodes D instead of dropping it for ``NO_BANK``. The
-sequence with a decoding block's bank passes.
-
 The ``top_p4_streams1`` variant is built with one engine, so it also runs
 ``top_engine_busy_truncated_block`` and ``top_engine_busy_at_tlast_boundary``, whose cases need one
 engine. In the default build the truncated block of the first test takes the idle second engine, and the
