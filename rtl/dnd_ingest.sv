@@ -323,10 +323,12 @@ module dnd_ingest #(
         end
         if (fire[bank]) begin
           timer_active_q[bank] <= 1'b0;
-          if (!kept_q[bank]) begin
-            bank_busy_q[bank] <= 1'b0;
-          end
         end
+      end
+
+      // Free a dropped block's bank after its hand-off cycle, so that it is held through T + D0
+      if (handoff_valid_o && handoff_o.dropped) begin
+        bank_busy_q[handoff_o.bank] <= 1'b0;
       end
       for (int engine = 0; engine < ENGINES; engine++) begin
         if (bank_release_valid_i[engine]) begin

@@ -770,7 +770,7 @@ module tb_ingest #(
           blocks[current].expect_engine = ingest_ref_choose(waiting, cycle, done[0], done[1]);
           blocks[current].expect_keep = blocks[current].expect_engine >= 0;
           if (!blocks[current].expect_keep) begin
-            blocks[current].free_from = cycle + longint'(HANDOFF_DELAY);
+            blocks[current].free_from = cycle + longint'(HANDOFF_DELAY) + 1;
           end
           bank_span_q[block.expect_bank] <= block.span;
         end
@@ -1431,6 +1431,77 @@ module tb_ingest #(
     wait_engines_idle();
   endtask
 
+  // Send a one-beat block whose first beat falls in the given cycle
+  task automatic send_tiny_at(input longint beat_cycle);
+    while (cycle < beat_cycle - 1) @(posedge clk);
+    send_block(KIND_TINY, 0, 1, 0, 1, 0);
+  endtask
+
+  // Expect a one-beat block dropped for want of a bank, or holding the given bank
+  task automatic expect_bank_of(input int number, input int bank, input longint beat_cycle,
+                                input string label);
+    drop_reason_e reason = reason_of(number);
+    int got = -1;
+    longint first_cycle = -1;
+    foreach (blocks[index]) begin
+      if (blocks[index].number == number) begin
+        got = blocks[index].expect_bank;
+        first_cycle = blocks[index].first_cycle;
+      end
+    end
+    $display("[ingest]   %s: block %0d first beat in cycle %0d, drop reason %0d, bank %0d", label,
+             number, first_cycle, reason, got);
+    check(first_cycle == beat_cycle, $sformatf("%s: block %0d first beat in cycle %0d, wanted %0d",
+                                               label, number, first_cycle, beat_cycle));
+    if (bank < 0) begin
+      check(reason == DROP_NO_BANK, $sformatf(
+            "%s: the reference gives block %0d reason %0d, expected NO_BANK", label, number, reason));
+    end else begin
+      check(reason == DROP_NONE && got == bank, $sformatf(
+            "%s: the reference gives block %0d reason %0d and bank %0d, expected bank %0d", label,
+            number, reason, got, bank));
+    end
+  endtask
+
+  // Blocks A and, with two engines, B hold every engine. A short block C behind them is dropped
+  // for ENGINE_BUSY and holds the last bank. One-beat blocks then start in the last held cycle of a
+  // bank and in its first free cycle: at T + D0 and T + D0 + 1 of C, or, with A moved to complete
+  // 100 cycles after C's tlast, in the cycle of A's decode-complete and the cycle after.
+  task automatic bank_release_meets_first_beat(input bit at_decode_complete);
+    int first = block_count;
+    int freed_bank;
+    longint short_tlast;
+    longint release_cycle;
+    string label = at_decode_complete ? "bank freed by a decode-complete"
+                                      : "bank freed by an ENGINE_BUSY drop";
+    $display("[ingest] %s, meeting first beats", label);
+    for (int index = 0; index < int'(ENGINES); index++) begin
+      next_span = span_of(max_passes(BUILD));
+      send_block(KIND_CLEAN, 64, 1, 0, 0, 0);
+    end
+    @(posedge clk);
+    if (at_decode_complete && outcome_of(first) >= 0) next_tune[outcome_of(first)] = 100;
+    send_block(KIND_SHORT, 64, 1, 0, 0, 0);
+    repeat (2) @(posedge clk);
+    foreach (blocks[index]) begin
+      if (blocks[index].number == first + int'(ENGINES)) short_tlast = blocks[index].tlast_cycle;
+    end
+    check(outcome_of(first) >= 0 && outcome_of(first + int'(ENGINES)) == -1
+            && reason_of(first + int'(ENGINES)) == DROP_NONE,
+          $sformatf("%s: the reference keeps block %0d and drops the short block %0d at its tlast",
+                    label, first, first + int'(ENGINES)));
+    release_cycle = at_decode_complete ? short_tlast + 100 : short_tlast + longint'(HANDOFF_DELAY);
+    freed_bank = at_decode_complete ? 0 : int'(BANKS) - 1;
+
+    send_tiny_at(release_cycle);
+    send_tiny_at(release_cycle + 1);
+    drain();
+    expect_bank_of(first + int'(ENGINES) + 1, -1, release_cycle, {label, ", last held cycle"});
+    expect_bank_of(first + int'(ENGINES) + 2, freed_bank, release_cycle + 1,
+                   {label, ", first free cycle"});
+    wait_engines_idle();
+  endtask
+
   // Check the run's totals and end it
   task automatic finish_run(input int flips_expected);
     repeat (50) @(posedge clk);
@@ -1483,6 +1554,8 @@ module tb_ingest #(
       $display("[ingest] engine choice cases with %0d engines", ENGINES);
       for (int index = 0; index < 3; index++) full_block_after_short(CASE_PASSES[index]);
       three_banks_held();
+      bank_release_meets_first_beat(1'b0);
+      bank_release_meets_first_beat(1'b1);
       if (ENGINES > 1) begin
         for (int late = 0; late <= 2; late++) completion_at_tlast(3000, 3000, 100, late);
         for (int late = 0; late <= 1; late++) completion_at_tlast(100, 3000, -1, late);
@@ -1636,5 +1709,21 @@ module tb_ingest #(
 
     finish_run(10);
   end
+
+  // Bank cover points
+  c_first_beat_meets_bank_release :
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.first && |bank_release_valid);
+  c_first_beat_at_drop_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.first && handoff_valid && handoff.dropped);
+  c_first_beat_after_drop_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.first && u_dut.admit && $past(handoff_valid && handoff.dropped)
+      && u_dut.free_bank == $past(handoff.bank));
+  c_bank_taken_first_free_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.first && u_dut.admit
+      && ($past(bank_release_valid[0]) && u_dut.free_bank == $past(bank_release[0])
+          || $past(bank_release_valid[1]) && u_dut.free_bank == $past(bank_release[1])));
 
 endmodule
