@@ -525,6 +525,15 @@ int sched_ref_model_agrees(void) {
   return model_agrees;
 }
 
+/* Hand-off delay and decode latency of the default geometry, by the model's formula */
+int sched_ref_handoff_delay(int lanes) {
+  return (int)dnd_handoff_delay(&dnd_geometry_default, lanes);
+}
+
+int sched_ref_decode_latency(int lanes, int passes) {
+  return (int)dnd_decode_latency(&dnd_geometry_default, lanes, passes);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -54,6 +54,8 @@ module tb_scheduler;
   import "DPI-C" function int sched_ref_cleared_cols();
   import "DPI-C" function int sched_ref_pass_failures(int pass);
   import "DPI-C" function int sched_ref_model_agrees();
+  import "DPI-C" function int sched_ref_handoff_delay(int lanes);
+  import "DPI-C" function int sched_ref_decode_latency(int lanes, int passes);
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -298,6 +300,7 @@ module tb_scheduler;
   int  first_phase = -1;
   int  first_offered = 0;
   int  first_returned = 0;
+  int  first_ready_cycles = 0;
 
   always @(posedge clk) begin
     if (first_job_valid && first_job_ready) first_job_valid <= 1'b0;
@@ -311,7 +314,7 @@ module tb_scheduler;
       for (int entry = 0; entry < int'(next.erasure_count); entry++) begin
         next.erasure_pos[entry] = INDEX_W'(entry * 17 + 3);
       end
-      if (first_job_valid && !first_job_ready) begin
+      if (ENGINE == 0 && first_job_valid && !first_job_ready) begin
         check(1'b0, "a pass-1 row waited a whole row time");
       end
       first_job_valid <= 1'b1;
@@ -319,6 +322,7 @@ module tb_scheduler;
       first_offered++;
     end
     if (rst_n && first_result_valid) first_returned++;
+    if (rst_n && first_job_ready) first_ready_cycles++;
   end
 
   // Hand-offs that this scheduler takes
@@ -336,6 +340,7 @@ module tb_scheduler;
   bit     block_raw = 1'b0;
   int     block_lost_rows = 0;
   int     completions = 0;
+  int     completions_by_passes[MAX_PASSES+1] = '{default: 0};
   int     timing_faults = 0;
   int     soon_at_start[MAX_PASSES+1] = '{default: -1};
 
@@ -356,6 +361,7 @@ module tb_scheduler;
         automatic int margin = int'(longint'(cycle) - ready_cycle);
         if (margin < worst_margin[block_passes]) worst_margin[block_passes] = margin;
         completions++;
+        completions_by_passes[block_passes]++;
         due_cycle = -1;
       end
     end
@@ -381,7 +387,8 @@ module tb_scheduler;
     automatic handoff_t value = '0;
     automatic int fail_total = sched_ref_block(int'(SEED) + index, scenario, passes, raw,
                                                policy_bits);
-    first_phase = ENGINE == 0 ? phase : -1;
+    // Engine 1 has no pass-1 port, so the rows it is offered must stay untaken
+    first_phase = phase;
 
     for (int word = 0; word < WORDS; word++) memory[word] = '0;
     for (int row = 0; row < ROWS; row++) begin
@@ -457,7 +464,8 @@ module tb_scheduler;
     handoff_valid = 1'b1;
     handoff = value;
     handoff_cycle = longint'(cycle);
-    due_cycle = handoff_cycle + longint'(decode_latency(BUILD, passes)) - D0;
+    due_cycle = handoff_cycle + longint'(sched_ref_decode_latency(CHIEN_LANES, passes))
+        - longint'(sched_ref_handoff_delay(CHIEN_LANES));
     ready_cycle = -1;
     block_passes = passes;
     block_raw = raw;
@@ -647,7 +655,7 @@ module tb_scheduler;
     $display("engine %0d, decode latency for P = %0d at 1 to %0d passes:", ENGINE, CHIEN_LANES,
              BUILD_PASSES);
     for (int passes = 1; passes <= BUILD_PASSES; passes++) begin
-      $display("  %0d passes: %0d cycles", passes, decode_latency(BUILD, passes));
+      $display("  %0d passes: %0d cycles", passes, sched_ref_decode_latency(CHIEN_LANES, passes));
     end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -787,8 +795,21 @@ module tb_scheduler;
     check(buffer_faults == 0, $sformatf("%0d buffer accesses to another buffer", buffer_faults));
     check(store_faults == 0, $sformatf("%0d store accesses in conflict or to another bank",
                                        store_faults));
-    check(first_returned == first_offered, $sformatf("%0d pass-1 rows offered, %0d returned",
-                                                     first_offered, first_returned));
+    if (ENGINE == 0) begin
+      check(first_returned == first_offered, $sformatf("%0d pass-1 rows offered, %0d returned",
+                                                       first_offered, first_returned));
+    end else begin
+      $display("%0d pass-1 rows offered to engine 1", first_offered);
+      check(first_offered > 0 && first_ready_cycles == 0 && first_returned == 0, $sformatf(
+            "engine 1 took pass-1 rows in %0d cycles and returned %0d of %0d offered",
+            first_ready_cycles, first_returned, first_offered));
+    end
+    if (sweep_step == 0) begin
+      for (int passes = 1; passes <= BUILD_PASSES; passes++) begin
+        check(completions_by_passes[passes] > 0, $sformatf("no block of %0d passes completed",
+                                                           passes));
+      end
+    end
     $display("%0d raw blocks with bitmaps beyond the final flags", raw_marked_blocks);
     $display("%0d corrected and %0d uncorrectable buffer reads", total_corrected,
              total_uncorrectable);
@@ -809,5 +830,19 @@ module tb_scheduler;
     if (failed != 0) $fatal(1);
     $finish;
   end
+
+  // Pass count and engine cover points
+  c_twelve_passes_engine0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ENGINE == 0 && decode_done && block_passes == MAX_PASSES);
+  c_twelve_passes_engine1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ENGINE == 1 && decode_done && block_passes == MAX_PASSES);
+  c_other_engine_handoff_in_decode :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      handoff_valid && !handoff.dropped && int'(handoff.engine) != ENGINE && decode_valid);
+  c_engine1_pass1_rows_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ENGINE == 1 && first_job_valid && decode_valid);
 
 endmodule
