@@ -901,4 +901,25 @@ module tb_syndrome_store #(
     $finish;
   end
 
+  // Bank ownership cover points
+  logic [MAX_ENGINES-1:0] decode_valid_q;
+  logic [MAX_ENGINES-1:0] decode_ended;
+
+  always @(posedge clk) decode_valid_q <= decode_valid;
+  assign decode_ended = decode_valid_q & ~decode_valid;
+
+  c_three_banks_written_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ENGINES > 1 && fill_col_wr_valid && decode_valid == '1 && corr_col_wr_valid == '1
+      && fill_col_wr_bank != decode_bank[0] && fill_col_wr_bank != decode_bank[1]
+      && decode_bank[0] != decode_bank[1]);
+  c_freed_bank_bound_at_decode_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bind_valid && (decode_ended[0] && bind_bank == decode_bank[0]
+                     || ENGINES > 1 && decode_ended[1] && bind_bank == decode_bank[1]));
+  c_other_bank_bound_at_decode_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bind_valid && (decode_ended[0] && bind_bank != decode_bank[0]
+                     || ENGINES > 1 && decode_ended[1] && bind_bank != decode_bank[1]));
+
 endmodule
