@@ -652,6 +652,9 @@ module tb_dma #(
     records_written = records_seen;
   endfunction
 
+  // Completion of a block while an older one still decodes
+  bit completion_early = 1'b0;
+
   // Memory, buffers, completions and monitors, in one clocked process
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -940,8 +943,10 @@ module tb_dma #(
       begin
         bit [MAX_ENGINES-1:0] completed;
         bit dropped;
+        bit early;
         completed = '0;
         dropped   = 1'b0;
+        early     = 1'b0;
         for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
           if (buffer_state[buffer] == BUFFER_FILLED && cycle >= buffer_due[buffer]) begin
             block_t block;
@@ -960,6 +965,7 @@ module tb_dma #(
                 if (buffer_state[older] == BUFFER_FILLED
                     && buffer_block[older] < buffer_block[buffer]) begin
                   early_completions++;
+                  early = 1'b1;
                   break;
                 end
               end
@@ -968,6 +974,7 @@ module tb_dma #(
         end
         if (completed == '1) paired_completions++;
         if (completed == '1 && dropped) three_marks++;
+        completion_early <= early;
       end
 
       // Software writes to the ring registers. The reference sets RING_SWITCH at the arrival and
@@ -1855,6 +1862,14 @@ module tb_dma #(
     if (failed != 0) $fatal(1, "tb_dma: FAILED");
     $finish;
   end
+
+  // Ready mark cover points
+  c_two_completions_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_valid == '1);
+  c_three_ready_marks_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_valid == '1 && fill_drop);
+  c_completion_ahead_of_older_block :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_valid != '0 && completion_early);
 
 endmodule
 
