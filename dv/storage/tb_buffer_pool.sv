@@ -176,16 +176,69 @@ module tb_buffer_pool;
     };
   endtask
 
+  // Owners of a buffer
+  typedef enum int {
+    OWNER_POOL,
+    OWNER_INGEST,
+    OWNER_ENGINE_0,
+    OWNER_ENGINE_1,
+    OWNER_OUTPUT
+  } owner_e;
+
+  function automatic owner_e model_owner(int buffer);
+    case (model_state[buffer])
+      BUF_FILLING: return OWNER_INGEST;
+      BUF_DECODING: return model_engine[buffer] == 0 ? OWNER_ENGINE_0 : OWNER_ENGINE_1;
+      BUF_DRAINING: return model_clear[buffer] != 0 ? OWNER_POOL : OWNER_OUTPUT;
+      default: return OWNER_POOL;
+    endcase
+  endfunction
+
+  function automatic string owner_name(int owner);
+    owner_e value = owner_e'(owner);
+    return value.name();
+  endfunction
+
+  // Read the owner from the pool's state, engine and clear flops
+  function automatic owner_e pool_owner(int buffer);
+    case (state[buffer])
+      BUF_FILLING: return OWNER_INGEST;
+      BUF_DECODING: return dut.engine_q[buffer] == engine_t'(0) ? OWNER_ENGINE_0 : OWNER_ENGINE_1;
+      BUF_DRAINING: return dut.clearing_q[buffer] ? OWNER_POOL : OWNER_OUTPUT;
+      default: return OWNER_POOL;
+    endcase
+  endfunction
+
+  // Cycles in which owners held buffers side by side
+  int unsigned owner_cycles          [OWNER_OUTPUT+1] = '{default: 0};
+  int unsigned four_owner_cycles = 0;
+  bit          four_owners = 1'b0;
+
   // Compare the outputs of this cycle
   task automatic check_outputs();
     int buffer;
     bit any_free;
+    bit [OWNER_OUTPUT:0] owners_seen;
+    owner_e expected_owner;
+    owner_e found_owner;
+    owners_seen = '0;
     for (int index = 0; index < BUF_COUNT; index++) begin
       check(
           state[index] == model_state[index], $sformatf(
           "buffer %0d state %s, expected %s", index, state[index].name(), model_state[index].name()
           ));
+      expected_owner = model_owner(index);
+      found_owner = pool_owner(index);
+      check(found_owner == expected_owner, $sformatf(
+            "buffer %0d owned by %s, expected %s", index, found_owner.name(), expected_owner.name()
+            ));
+      check(!dut.clearing_q[index] || state[index] == BUF_DRAINING, $sformatf(
+            "buffer %0d clears while %s", index, state[index].name()));
+      owners_seen[expected_owner] = 1'b1;
     end
+    for (int owner = 0; owner <= OWNER_OUTPUT; owner++) owner_cycles[owner] += owners_seen[owner];
+    four_owners = owners_seen[OWNER_OUTPUT:OWNER_INGEST] == '1;
+    if (four_owners) four_owner_cycles++;
     any_free = model_free(buffer);
     check(free_valid == any_free, $sformatf("free_valid %0b, expected %0b", free_valid, any_free));
     if (any_free) begin
@@ -829,6 +882,12 @@ module tb_buffer_pool;
     end
     check(drops > 5, $sformatf("%0d drops at tlast", drops));
     check(zero_reads > 100, $sformatf("%0d reads of cleared words", zero_reads));
+    for (int owner = 0; owner <= OWNER_OUTPUT; owner++) begin
+      check(owner_cycles[owner] > 1000, $sformatf(
+            "%0d cycles with a buffer owned by %s", owner_cycles[owner], owner_name(owner)));
+    end
+    check(four_owner_cycles > 100, $sformatf(
+          "%0d cycles with buffers of the ingest, both engines and the output", four_owner_cycles));
     check(corr_expect[0].size() == 0 && corr_expect[1].size() == 0 && dma_expect.size() == 0,
           "every read returned");
 
@@ -836,5 +895,15 @@ module tb_buffer_pool;
     if (failed != 0) $fatal(1);
     $finish;
   end
+
+  // Two-engine cover points
+  c_two_decoding_to_draining :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_done == '1 && decode_buffer[0] != decode_buffer[1]
+      && state[decode_buffer[0]] == BUF_DECODING && state[decode_buffer[1]] == BUF_DECODING);
+  c_both_correctors_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) corr_valid == '1);
+  c_ingest_engines_and_output_own_buffers :
+  cover property (@(posedge clk) disable iff (!rst_n) four_owners);
 
 endmodule
