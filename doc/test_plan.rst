@@ -473,11 +473,14 @@ that no test checks is marked none, with the reason.
    * - A block takes the lowest free bank at its first beat, a bank is free from ``T + L + 1`` or
        ``T + D0 + 1``, and a block that finds all three held is dropped for ``NO_BANK``
      - Syndrome banks, Meeting requests
-     - ``top_no_bank_with_three_banks_held``, ``top_bank_taken_in_its_first_free_cycle``
+     - ``top_no_bank_with_three_banks_held``, ``top_bank_taken_in_its_first_free_cycle``, ``ingest`` and
+       ``ingest_one_engine`` (one-beat blocks in the last held and the first free cycle of a bank, after a
+       decode-complete and after a drop for ``ENGINE_BUSY``)
    * - Blocks that complete out of arrival order wait for the older blocks, and two decode-completes and
        a drop reaching ``T + D0`` in one cycle are all served in arrival order
      - Indices, Meeting requests
-     - ``top_later_block_completes_first_waits_in_order``, ``top_three_blocks_ready_in_one_cycle``
+     - ``top_later_block_completes_first_waits_in_order``, ``top_three_blocks_ready_in_one_cycle``,
+       ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``
    * - A commit refuses 0 and every pass count above 12, or above 6 with one engine, and keeps the active
        count
      - Configuration and commit
@@ -1416,3 +1419,51 @@ The hits below were counted by ``scripts/coverage.py`` over the runs of the memo
      - 2
      - 16
      - 2
+
+The unit testbenches of the scheduler, the pool, the store, the ingest and the output DMA have cover points
+of their own for the cases of the second engine. Each is set from the signals of the unit, or from the
+testbench's record of its blocks where the signals do not show the case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Shown when
+     - Tests that must hit it
+   * - ``c_twelve_passes_engine0``, ``c_twelve_passes_engine1``
+     - a block of twelve passes completes on the scheduler of that engine
+     - ``scheduler_p8`` and the other lane counts, ``scheduler_engine1``
+   * - ``c_other_engine_handoff_in_decode``
+     - a hand-off to the other engine arrives while the scheduler decodes
+     - ``scheduler_p8``, ``scheduler_engine1``
+   * - ``c_engine1_pass1_rows_ignored``
+     - pass-1 rows are offered to engine 1, which is built without the pass-1 port, while it decodes
+     - ``scheduler_engine1``
+   * - ``c_two_decoding_to_draining``
+     - the decode-completes of both engines move two buffers to draining in one cycle
+     - ``storage_pool``
+   * - ``c_both_correctors_one_cycle``
+     - both corrector ports access the pool in one cycle
+     - ``storage_pool``
+   * - ``c_ingest_engines_and_output_own_buffers``
+     - the ingest, engine 0, engine 1 and the output each own a buffer
+     - ``storage_pool``
+   * - ``c_three_banks_written_one_cycle``
+     - the ingest and the correctors of both engines write three different banks in one cycle
+     - ``storage_store``
+   * - ``c_freed_bank_bound_at_decode_end``, ``c_other_bank_bound_at_decode_end``
+     - the ingest binds the bank that a decode frees, or another bank, in the cycle in which the decode ends
+     - ``storage_store``, ``storage_store_one_engine``
+   * - ``c_first_beat_meets_bank_release``, ``c_bank_taken_first_free_cycle``
+     - a first beat falls in the cycle of a decode-complete, and the next block takes the freed bank
+     - ``ingest``, ``ingest_one_engine``
+   * - ``c_first_beat_at_drop_handoff``, ``c_first_beat_after_drop_handoff``
+     - a first beat falls at ``T + D0`` of a block dropped for ``ENGINE_BUSY``, and the next block takes its
+       bank at ``T + D0 + 1``
+     - ``ingest``, ``ingest_one_engine``
+   * - ``c_two_completions_one_cycle``, ``c_three_ready_marks_one_cycle``
+     - both engines complete in one cycle, alone and with a drop that reaches ``T + D0``
+     - ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``
+   * - ``c_completion_ahead_of_older_block``
+     - a block completes while an older block still decodes
+     - ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``
