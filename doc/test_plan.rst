@@ -1446,8 +1446,8 @@ testbench's record of its blocks where the signals do not show the case.
      - both corrector ports access the pool in one cycle
      - ``storage_pool``
    * - ``c_ingest_engines_and_output_own_buffers``
-     - the ingest, engine 0, engine 1 and the output each own a buffer
-     - ``storage_pool``
+     - the ingest, every engine of the build and the output each own a buffer
+     - ``storage_pool``, ``storage_pool_one_engine``
    * - ``c_three_banks_written_one_cycle``
      - the ingest and the correctors of both engines write three different banks in one cycle
      - ``storage_store``

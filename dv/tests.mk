@@ -85,9 +85,11 @@ test-codec:
 	$(PYTHON) dv/scripts/check_codec.py
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,engine_p$(lanes),tb_engine,dv/engine/engine.f,dv/engine/engine_dpi.c $(CODEC_C),-GCHIEN_LANES=$(lanes),+seed=$(SEED))))
 
-# Storage: the pool, the store at both geometries and with one engine, and the memory parts
+# Storage: the pool and the store, each also with one engine, the store at both geometries, and the memory
+# parts
 STORAGE_F := dv/storage/storage.f
-STORAGE_TESTS := storage_pool storage_store storage_store_small storage_store_one_engine storage_parts
+STORAGE_TESTS := storage_pool storage_pool_one_engine storage_store storage_store_small storage_store_one_engine \
+	storage_parts
 
 # Illegal ownership actions of the pool and the assertion that must stop each
 STORAGE_ILLEGAL := alloc_clearing:a_alloc_free fill_done_free:a_fill_done_filling \
@@ -96,6 +98,7 @@ STORAGE_ILLEGAL := alloc_clearing:a_alloc_free fill_done_free:a_fill_done_fillin
 STORAGE_ILLEGAL_RUNS := $(foreach case,$(STORAGE_ILLEGAL),run-storage_illegal_$(firstword $(subst :, ,$(case))))
 
 $(eval $(call VL_TEST,storage_pool,tb_buffer_pool,$(STORAGE_F),dv/storage/tb_buffer_pool.sv,,+seed=1,3,$(STORAGE_ILLEGAL_RUNS)))
+$(eval $(call VL_TEST,storage_pool_one_engine,tb_buffer_pool,$(STORAGE_F),dv/storage/tb_buffer_pool.sv,-GENGINES=1,+seed=2))
 $(eval $(call VL_TEST,storage_store,tb_syndrome_store,$(STORAGE_F),dv/storage/tb_syndrome_store.sv,,+seed=1,7))
 $(eval $(call VL_TEST,storage_store_small,tb_syndrome_store,$(STORAGE_F),dv/storage/tb_syndrome_store.sv,-GSMALL=1,+seed=3))
 $(eval $(call VL_TEST,storage_store_one_engine,tb_syndrome_store,$(STORAGE_F),dv/storage/tb_syndrome_store.sv,-GENGINES=1,+seed=5))

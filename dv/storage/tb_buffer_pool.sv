@@ -1,10 +1,21 @@
 // Buffer pool testbench
 
-module tb_buffer_pool;
+module tb_buffer_pool #(
+    parameter int unsigned ENGINES = 2
+);
 
   import dnd_pkg::*;
 
-  localparam build_t BUILD = BUILD_DEFAULT;
+  localparam build_t BUILD = '{
+      rows: BUILD_DEFAULT.rows,
+      cols: BUILD_DEFAULT.cols,
+      row_parity: BUILD_DEFAULT.row_parity,
+      col_parity: BUILD_DEFAULT.col_parity,
+      chien_lanes: BUILD_DEFAULT.chien_lanes,
+      streams: BUILD_DEFAULT.streams,
+      engines: ENGINES
+  };
+  localparam logic [MAX_ENGINES-1:0] BUILT = MAX_ENGINES'((1 << ENGINES) - 1);
   localparam int unsigned WORDS = buffer_words(BUILD);
   localparam int unsigned MACROS = buffer_macros(BUILD);
   localparam int unsigned RANDOM_CYCLES = 200_000;
@@ -167,6 +178,12 @@ module tb_buffer_pool;
           addr: BUF_ADDR_W'($urandom()),
           data: random_word()
       };
+
+      // Drive the ports of an engine that the build leaves out, which the pool must ignore
+      if (engine >= ENGINES) begin
+        corr_valid[engine]  = 1'($urandom());
+        decode_done[engine] = 1'($urandom());
+      end
     end
     dma = '{
         buffer: buffer_id_t'($urandom()),
@@ -175,6 +192,9 @@ module tb_buffer_pool;
         data: random_word()
     };
   endtask
+
+  // Accesses and decode-completes of an engine that the build leaves out
+  int unsigned ignored_accesses = 0;
 
   // Owners of a buffer
   typedef enum int {
@@ -210,9 +230,9 @@ module tb_buffer_pool;
   endfunction
 
   // Cycles in which owners held buffers side by side
-  int unsigned owner_cycles          [OWNER_OUTPUT+1] = '{default: 0};
-  int unsigned four_owner_cycles = 0;
-  bit          four_owners = 1'b0;
+  int unsigned owner_cycles            [OWNER_OUTPUT+1] = '{default: 0};
+  int unsigned client_owner_cycles = 0;
+  bit          client_owners = 1'b0;
 
   // Compare the outputs of this cycle
   task automatic check_outputs();
@@ -237,13 +257,18 @@ module tb_buffer_pool;
       owners_seen[expected_owner] = 1'b1;
     end
     for (int owner = 0; owner <= OWNER_OUTPUT; owner++) owner_cycles[owner] += owners_seen[owner];
-    four_owners = owners_seen[OWNER_OUTPUT:OWNER_INGEST] == '1;
-    if (four_owners) four_owner_cycles++;
+    client_owners = owners_seen[OWNER_INGEST] && owners_seen[OWNER_ENGINE_0]
+        && (ENGINES == 1 || owners_seen[OWNER_ENGINE_1]) && owners_seen[OWNER_OUTPUT];
+    if (client_owners) client_owner_cycles++;
     any_free = model_free(buffer);
     check(free_valid == any_free, $sformatf("free_valid %0b, expected %0b", free_valid, any_free));
     if (any_free) begin
       check(free_buffer == buffer_id_t'(buffer), $sformatf(
             "free_buffer %0d, expected %0d", free_buffer, buffer));
+    end
+    for (int engine = ENGINES; engine < MAX_ENGINES; engine++) begin
+      check(corr_rdata[engine] == '0, $sformatf(
+            "absent corrector %0d reads %h", engine, corr_rdata[engine]));
     end
     for (int engine = 0; engine < MAX_ENGINES; engine++) begin
       if (corr_expect[engine].exists(cycle)) begin
@@ -266,7 +291,7 @@ module tb_buffer_pool;
   // Apply the inputs of this cycle to the model
   task automatic update_model();
     int buffer;
-    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
       if (corr_valid[engine] && !corr[engine].write) begin
         corr_expect[engine][cycle+BUF_READ_LATENCY] =
             model_read(corr[engine].buffer, corr[engine].addr);
@@ -279,15 +304,16 @@ module tb_buffer_pool;
     if (ingest_valid) begin
       model_memory[ingest.buffer][ingest.addr] = ingest.data;
     end
-    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
       if (corr_valid[engine] && corr[engine].write) begin
         model_memory[corr[engine].buffer][corr[engine].addr] = corr[engine].data;
       end
     end
-    if (ingest_valid && corr_valid != '0 && dma_valid) begin
+    if ((corr_valid | decode_done) & ~BUILT) ignored_accesses++;
+    if (ingest_valid && (corr_valid & BUILT) != '0 && dma_valid) begin
       triple_cycles++;
     end
-    if (ingest_valid && corr_valid == '1 && dma_valid) begin
+    if (ingest_valid && (corr_valid & BUILT) == BUILT && dma_valid) begin
       all_port_cycles++;
     end
 
@@ -315,13 +341,13 @@ module tb_buffer_pool;
       model_state[fill_buffer] = BUF_DRAINING;
       drops++;
     end
-    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
       if (decode_done[engine]) begin
         model_state[decode_buffer[engine]] = BUF_DRAINING;
         engine_lifecycles[engine]++;
       end
     end
-    if (decode_done == '1) begin
+    if (ENGINES > 1 && decode_done == '1) begin
       double_done++;
     end
     if (drain_done) begin
@@ -429,13 +455,14 @@ module tb_buffer_pool;
       ingest.addr   = BUF_ADDR_W'($urandom_range(WORDS - 1));
       if ($urandom_range(399) == 0) begin
         fill_buffer = buffer_id_t'(buffer);
+        fill_engine = engine_t'($urandom_range(ENGINES - 1));
         if ($urandom_range(4) == 0) fill_drop = 1'b1;
         else fill_done = 1'b1;
       end
     end
 
     // Each engine works on a decoding buffer of its own, and the two finish together now and then
-    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
       buffer = pick(BUF_DECODING, 1'b0, engine);
       if (buffer >= 0) begin
         corr_valid[engine] = $urandom_range(3) != 0;
@@ -798,8 +825,8 @@ module tb_buffer_pool;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("illegal=%s", illegal));
     void'($urandom(seed));
-    $display("[tb_buffer_pool] seed %0d, %0d words per buffer, %0d macros", seed, WORDS,
-             buffer_macros(BUILD));
+    $display("[tb_buffer_pool] seed %0d, %0d words per buffer, %0d macros, %0d engines", seed,
+             WORDS, buffer_macros(BUILD), ENGINES);
 
     // Hold reset with noise on the inputs
     for (int index = 0; index < BUF_COUNT; index++) begin
@@ -826,7 +853,7 @@ module tb_buffer_pool;
 
     // Every word of every buffer reads zero after the reset clear, through both correctors
     for (int index = 0; index < BUF_COUNT; index++) begin
-      read_back_all($sformatf("after reset, pass %0d", index), index % MAX_ENGINES);
+      read_back_all($sformatf("after reset, pass %0d", index), index % ENGINES);
     end
 
     // Dirty each buffer, release it and read it back as zero
@@ -839,7 +866,7 @@ module tb_buffer_pool;
       check_stored(index, 1'b1, "after drain, macros");
     end
     for (int index = 0; index < BUF_COUNT; index++) begin
-      read_back_all($sformatf("after drain, pass %0d", index), (index + 1) % MAX_ENGINES);
+      read_back_all($sformatf("after drain, pass %0d", index), (index + 1) % ENGINES);
     end
 
     $display("[tb_buffer_pool] alloc beside a finishing clear");
@@ -853,8 +880,10 @@ module tb_buffer_pool;
       end
     end
 
-    $display("[tb_buffer_pool] both engines at once");
-    both_engines_at_once();
+    if (ENGINES > 1) begin
+      $display("[tb_buffer_pool] both engines at once");
+      both_engines_at_once();
+    end
 
     // Random ownership and traffic on all ports
     $display("[tb_buffer_pool] random traffic, %0d cycles", RANDOM_CYCLES);
@@ -874,20 +903,27 @@ module tb_buffer_pool;
           "all three kinds of port in one cycle %0d times", triple_cycles));
     check(all_port_cycles > 100, $sformatf("all four ports in one cycle %0d times", all_port_cycles
           ));
-    check(double_done > 10, $sformatf("%0d cycles with two decode-completes", double_done));
+    if (ENGINES > 1) begin
+      check(double_done > 10, $sformatf("%0d cycles with two decode-completes", double_done));
+    end else begin
+      check(ignored_accesses > 1000, $sformatf(
+            "%0d accesses and decode-completes of the absent engine ignored", ignored_accesses));
+    end
     check(lifecycles > 50, $sformatf("%0d buffer lifecycles", lifecycles));
-    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
       check(engine_lifecycles[engine] > 20, $sformatf(
             "%0d decodes on engine %0d", engine_lifecycles[engine], engine));
     end
     check(drops > 5, $sformatf("%0d drops at tlast", drops));
     check(zero_reads > 100, $sformatf("%0d reads of cleared words", zero_reads));
     for (int owner = 0; owner <= OWNER_OUTPUT; owner++) begin
+      if (owner == OWNER_ENGINE_1 && ENGINES == 1) continue;
       check(owner_cycles[owner] > 1000, $sformatf(
             "%0d cycles with a buffer owned by %s", owner_cycles[owner], owner_name(owner)));
     end
-    check(four_owner_cycles > 100, $sformatf(
-          "%0d cycles with buffers of the ingest, both engines and the output", four_owner_cycles));
+    check(client_owner_cycles > 100, $sformatf(
+          "%0d cycles with buffers of the ingest, every engine and the output", client_owner_cycles
+          ));
     check(corr_expect[0].size() == 0 && corr_expect[1].size() == 0 && dma_expect.size() == 0,
           "every read returned");
 
@@ -899,11 +935,11 @@ module tb_buffer_pool;
   // Two-engine cover points
   c_two_decoding_to_draining :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decode_done == '1 && decode_buffer[0] != decode_buffer[1]
+      ENGINES > 1 && decode_done == '1 && decode_buffer[0] != decode_buffer[1]
       && state[decode_buffer[0]] == BUF_DECODING && state[decode_buffer[1]] == BUF_DECODING);
   c_both_correctors_one_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n) corr_valid == '1);
+  cover property (@(posedge clk) disable iff (!rst_n) ENGINES > 1 && corr_valid == '1);
   c_ingest_engines_and_output_own_buffers :
-  cover property (@(posedge clk) disable iff (!rst_n) four_owners);
+  cover property (@(posedge clk) disable iff (!rst_n) client_owners);
 
 endmodule
