@@ -1421,7 +1421,7 @@ The hits below were counted by ``scripts/coverage.py`` over the runs of the memo
      - 2
 
 The unit testbenches of the scheduler, the pool, the store, the ingest and the output DMA have cover points
-of their own for the cases of the second engine. Each is set from the signals of the unit, or from the
+of their own, mostly for the cases of the second engine. Each is set from the signals of the unit, or from the
 testbench's record of its blocks where the signals do not show the case.
 
 .. list-table::
@@ -1466,4 +1466,7 @@ testbench's record of its blocks where the signals do not show the case.
      - ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``
    * - ``c_completion_ahead_of_older_block``
      - a block completes while an older block still decodes
+     - ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``
+   * - ``c_arrival_as_only_record_leaves``
+     - a record arrives in the cycle in which the only record in the output queue leaves it
      - ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``

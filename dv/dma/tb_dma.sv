@@ -653,7 +653,15 @@ module tb_dma #(
   endfunction
 
   // Completion of a block while an older one still decodes
-  bit completion_early = 1'b0;
+  bit   completion_early = 1'b0;
+
+  // Arrivals in the cycle in which the only queued record leaves
+  int   arrivals_at_pop = 0;
+  logic arrival_at_pop;
+
+  assign arrival_at_pop = dut.u_queue.pop_i && dut.u_queue.push && dut.u_queue.level_q == 1;
+
+  always @(posedge clk) if (rst_n && arrival_at_pop) arrivals_at_pop++;
 
   // Memory, buffers, completions and monitors, in one clocked process
   always @(posedge clk) begin
@@ -1815,6 +1823,20 @@ module tb_dma #(
     check(three_marks >= 3, $sformatf(
           "%0d cycles with three ready marks, expected at least 3", three_marks));
 
+    // Send pairs of drop records 2 to 49 cycles apart, so that the second arrives in the cycle in
+    // which the first leaves the queue. Responses come without delay, so that the first record
+    // leaves at the same distance from its arrival in every pair.
+    $display("[%0d] phase arrival as the only record leaves", cycle);
+    knobs(0, 0, 0, 0, 20);
+    for (int gap = 0; gap < 48; gap++) begin
+      request(0, gap % STREAMS, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+      request(gap, gap % STREAMS, 1'b0, DROP_NO_BANK, END_COMPLETION, 1'b0, 1'b0, 1'b0);
+      settle($sformatf("arrival as the only record leaves, gap %0d", gap));
+    end
+    $display("[%0d] %0d arrivals in the cycle in which the only record left", cycle,
+             arrivals_at_pop);
+    check(arrivals_at_pop > 0, "no arrival in the cycle in which the only record left");
+
     // Hold every buffer's completion so that the drops pile up behind them
     $display("[%0d] phase queue full", cycle);
     knobs(0, 0, 8, 0, 20);
@@ -1868,6 +1890,8 @@ module tb_dma #(
   cover property (@(posedge clk) disable iff (!rst_n) completion_valid == '1);
   c_three_ready_marks_one_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) completion_valid == '1 && fill_drop);
+  c_arrival_as_only_record_leaves :
+  cover property (@(posedge clk) disable iff (!rst_n) arrival_at_pop);
   c_completion_ahead_of_older_block :
   cover property (@(posedge clk) disable iff (!rst_n) completion_valid != '0 && completion_early);
 
