@@ -368,11 +368,33 @@ module tb #(
   function automatic int sustained_passes();
     int passes;
     passes = 0;
-    for (int count = 1; count <= int'(max_passes(BUILD)); count++) begin
+    for (int count = 1; count <= specified_most_passes(); count++) begin
       if (longint'(latency_of(count)) <= sustained_bound()) passes = count;
     end
     return passes;
   endfunction
+
+  // Take the pass limit from the engine count, not from the design's package
+  function automatic int specified_most_passes();
+    return BUILD.engines > 1 ? 12 : 6;
+  endfunction
+
+  // Twelve blocks back to back at the count the latency table gives this build
+  task automatic test_sustained(input int blocks);
+    int table_passes;
+    if (!$value$plusargs("sustained=%d", table_passes)) table_passes = 0;
+    $display("[test] sustained: %0d passes in the latency table, %0d by the rule, L %0d within %0d cycles, block period %0d",
+             table_passes, sustained_passes(), latency_of(sustained_passes()), sustained_bound(), BLOCK_PERIOD);
+    tb_check(table_passes > 0, "the run names the build's sustained count (+sustained)");
+    tb_check(sustained_passes() == table_passes, "the rule for back-to-back blocks gives the table's sustained count");
+    if (table_passes < 1) table_passes = 1;
+    test_throughput(blocks, table_passes);
+    if (tb_drops() == 0 && tb_records() == blocks) begin
+      $display("[case] %0d blocks kept back to back at %0d passes, the most this build sustains", blocks,
+               table_passes);
+    end
+    tb_check(tb_records() == blocks, "a record for every block sent");
+  endtask
 
   task automatic check_counter(input reg_select_e which, input string name);
     int value;
@@ -1484,12 +1506,7 @@ module tb #(
       "smoke": test_smoke();
       "errors": test_errors(blocks);
       "throughput": test_throughput(blocks * 2);
-      "sustained": begin
-        $display("[test] L %0d at %0d passes is the most within %0d cycles, with a block period of %0d cycles",
-                 latency_of(sustained_passes()), sustained_passes(), sustained_bound(), BLOCK_PERIOD);
-        tb_check(sustained_passes() > 0, "one pass or more sustained back to back");
-        test_throughput(blocks * 2, sustained_passes() > 0 ? sustained_passes() : 1);
-      end
+      "sustained": test_sustained(blocks * 2);
       "throughput_three_passes": test_throughput(blocks, 3);
       "enable_mid_traffic": test_enable_mid_traffic();
       "fixes_sharing_buffer_word": test_fixes_sharing_buffer_word();

@@ -837,7 +837,7 @@ endtask
 
 task automatic test_latency_every_pass_count();
   int most;
-  most = int'(max_passes(BUILD));
+  most = specified_most_passes();
   $display("[test] L at 1 to %0d passes, two blocks each", most);
   default_config(TRAFFIC_STREAMS, 1);
   for (int passes = 1; passes <= most; passes++) begin
