@@ -215,21 +215,30 @@ $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 
 # Top-level build variants, each built once and run on its own tests. Together they take every parameter
-# to both of its ends, several parameters a build. Four Chien lanes sustain only three passes back to back
-# (interface specification, section Latency), so the four-lane build keeps the default AXI width and
-# runs no four-pass throughput test, and each AXI width has a build of the default geometry of its own.
-# The four-lane build has one engine, the low end of the engine count.
+# to both of its ends, several parameters a build. The one-engine build is the 64-bit AXI variant, which
+# decodes as release 1.1 at the default lanes, and the four-lane build keeps two engines. Each variant runs
+# 12 blocks back to back at the count that the latency table of the interface specification gives it as
+# sustained (section Latency), and its L at every pass count that it takes.
 TOP_VARIANTS := top_p4_streams1 top_p16_axi256 top_axi64 top_small
-TOP_PARAMS_top_p4_streams1 := -GCHIEN_LANES=4 -GSTREAMS=1 -GENGINES=1
+TOP_PARAMS_top_p4_streams1 := -GCHIEN_LANES=4 -GSTREAMS=1
 TOP_PARAMS_top_p16_axi256 := -GCHIEN_LANES=16 -GAXI_DATA_WIDTH=256
-TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64
+TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64 -GENGINES=1
 TOP_PARAMS_top_small := $(PARAMS_small)
-TOP_TESTS_top_p4_streams1 := smoke throughput_three_passes sustained latency register_access_refused memory_flip_smoke \
-	commit_refuses_pass_counts_out_of_range latency_every_pass_count engine_busy_truncated_block \
+
+# Sustained pass counts of the latency table
+TOP_SUSTAINED_top_p4_streams1 := 6
+TOP_SUSTAINED_top_p16_axi256 := 12
+TOP_SUSTAINED_top_axi64 := 6
+TOP_SUSTAINED_top_small := 4
+
+TOP_TESTS_top_p4_streams1 := smoke throughput_three_passes throughput sustained latency register_access_refused \
+	memory_flip_smoke commit_refuses_pass_counts_out_of_range latency_every_pass_count engine_busy_truncated_block \
 	engine_busy_at_tlast_boundary
-TOP_TESTS_top_p16_axi256 := smoke errors latency sustained short_row_then_failed_last_row throughput memory_flip_smoke
-TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke sustained latency
-TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke
+TOP_TESTS_top_p16_axi256 := smoke errors latency sustained short_row_then_failed_last_row throughput memory_flip_smoke \
+	latency_every_pass_count
+TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke sustained latency latency_every_pass_count \
+	commit_refuses_pass_counts_out_of_range engine_busy_truncated_block engine_busy_at_tlast_boundary
+TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke latency_every_pass_count
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
 # The default build shares the variants' rule, with no parameters
@@ -242,24 +251,20 @@ build-top $(addprefix build-,$(TOP_VARIANTS)): build-%:
 	  || { tail -40 $(BUILD_DIR)/test/$*.build.log; exit 1; }
 
 $(addprefix run-,$(TOP_VARIANTS)): run-%:
-	@mkdir -p $(COVERAGE_DATA)
-	@set -e; for test in $(TOP_TESTS_$*); do \
-	  echo "[run] $* $$test"; \
-	  $(BUILD_DIR)/test/$*/sim $(VL_RUN_ARGS) +verilator+coverage+file+$(COVERAGE_DATA)/$*_$$test.dat \
-	    +seed=$(SEED) +test=$$test; \
-	done
+	@$(MAKE) --no-print-directory $(addprefix run-$*_,$(TOP_TESTS_$*))
 
 $(addprefix test-,$(TOP_VARIANTS)): test-%: build-%
 	@$(MAKE) --no-print-directory run-$*
 
-# One run of a built variant, so that the test command can run a variant's tests side by side
+# One run of a built variant, so that the test command can run a variant's tests side by side. The
+# sustained test is told the build's count from the table.
 define TOP_VARIANT_RUN
 .PHONY: run-$(1)_$(2) test-$(1)_$(2)
 run-$(1)_$(2):
 	@echo "[run] $(1) $(2)"
 	@mkdir -p $$(COVERAGE_DATA)
 	$$(BUILD_DIR)/test/$(1)/sim $$(VL_RUN_ARGS) +verilator+coverage+file+$$(COVERAGE_DATA)/$(1)_$(2).dat \
-	  +seed=$$(SEED) +test=$(2)
+	  +seed=$$(SEED) +test=$(2)$(if $(filter sustained,$(2)), +sustained=$(TOP_SUSTAINED_$(1)))
 test-$(1)_$(2): run-$(1)_$(2)
 endef
 $(foreach variant,$(TOP_VARIANTS),$(foreach test,$(TOP_TESTS_$(variant)),$(eval $(call TOP_VARIANT_RUN,$(variant),$(test)))))
