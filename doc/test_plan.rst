@@ -24,12 +24,55 @@ You build the top-level testbench once and run a test named ``top_NAME`` below w
     make JOBS=2 build-top
     make run-top_NAME
 
-You run a build variant (``top_p4_streams1`` and the others) with ``make JOBS=2 test-top_p4_streams1``.
-The ``top_p4_streams1`` variant is also the build with one engine, so it runs the decoder of release 1.1
-at its low ends. Every top-level test prints its progress and the model's view of each case, in lines
+You run a build variant (``top_p4_streams1`` and the others) with ``make JOBS=2 test-top_p4_streams1``,
+or one of its tests with ``make run-top_p4_streams1_NAME`` once it is built. The variants are listed
+below. The ``top_axi64`` variant is the build with one engine, so it runs the decoder of release 1.1 at
+the default number of Chien lanes. Every top-level test prints its progress and the model's view of each case, in lines
 that start with ``[case]``, and ends with a line of the form ``N passed, N failed``. ``make coverage``
 reports every cover point as hit or missed. The corner tests place their errors by row and column of the
 default geometry, so you should not run them in the small-geometry build.
+
+Build variants
+~~~~~~~~~~~~~~
+
+Each variant is built once with the parameters below and the defaults elsewhere. It runs 12 blocks back
+to back at the pass count that the latency table of the interface specification (section Latency) gives
+as sustained for the build, and it checks ``L`` at every pass count that the build takes, 1 to 12 with two
+engines and 1 to 6 with one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 12 40
+
+   * - Variant
+     - Parameters
+     - Sustained passes
+     - Tests
+   * - ``top_p4_streams1``
+     - ``CHIEN_LANES`` = 4, ``STREAMS`` = 1
+     - 6
+     - ``smoke``, ``throughput_three_passes``, ``throughput``, ``sustained``, ``latency``,
+       ``register_access_refused``, ``memory_flip_smoke``, ``commit_refuses_pass_counts_out_of_range``,
+       ``latency_every_pass_count``, ``engine_busy_truncated_block``, ``engine_busy_at_tlast_boundary``
+   * - ``top_p16_axi256``
+     - ``CHIEN_LANES`` = 16, ``AXI_DATA_WIDTH`` = 256
+     - 12
+     - ``smoke``, ``errors``, ``latency``, ``sustained``, ``short_row_then_failed_last_row``,
+       ``throughput``, ``memory_flip_smoke``, ``latency_every_pass_count``
+   * - ``top_axi64``
+     - ``AXI_DATA_WIDTH`` = 64, ``ENGINES`` = 1
+     - 6
+     - ``smoke``, ``throughput``, ``errors``, ``memory_flip_smoke``, ``sustained``, ``latency``,
+       ``latency_every_pass_count``, ``commit_refuses_pass_counts_out_of_range``,
+       ``engine_busy_truncated_block``, ``engine_busy_at_tlast_boundary``
+   * - ``top_small``
+     - the small geometry
+     - 4
+     - ``smoke``, ``errors``, ``latency``, ``sustained``, ``memory_flip_smoke``,
+       ``latency_every_pass_count``
+
+The ``sustained`` test is given the table's count and fails unless the rule of section Latency, applied
+to the model's ``L``, gives the same count. It then expects a record for every block and no drop.
 
 Corner cases of the requirements
 --------------------------------
@@ -83,10 +126,11 @@ Corner cases of the requirements
      - ``top_stream_without_ring``
      - ``c_drop_stream_without_ring``, ``c_drop_bad_stream``
    * - Parameter ends: four and sixteen Chien lanes, one stream, 64 and 256-bit AXI, the small
-       geometry and one engine. Each variant runs 12 blocks back to back at the most passes it sustains
-       and checks ``L`` at every pass count.
-     - ``top_p4_streams1`` (four lanes, one stream, one engine), ``top_p16_axi256`` (sixteen lanes,
-       256-bit AXI), ``top_axi64``, ``top_small``
+       geometry, and one and two engines. Sixteen lanes sustain twelve passes and four lanes six with
+       two engines, the one-engine build sustains six at eight lanes, and the small geometry four.
+     - ``top_p4_streams1`` (four lanes, one stream), ``top_p16_axi256`` (sixteen lanes, 256-bit AXI),
+       ``top_axi64`` (64-bit AXI, one engine), ``top_small``, each with ``sustained`` and
+       ``latency_every_pass_count``
      - the variant's own tests
    * - Long back-to-back runs at four, six, eight and twelve passes.
      - ``top_long_b2b4``, ``top_long_b2b6``, ``top_long_b2b8``, ``top_long_b2b12``
@@ -225,7 +269,7 @@ unit tests named in that table are not repeated here.
      - ``top_syndrome_bank_handover``
      - records compared with the model
    * - R3, a truncated block dropped for ``ENGINE_BUSY``
-     - ``top_engine_busy_truncated_block`` in ``top_p4_streams1``,
+     - ``top_engine_busy_truncated_block`` in ``top_axi64``,
        ``top_engine_busy_with_both_engines_busy``
      - ``c_drop_engine_busy``, ``c_engine_busy_both_busy``
    * - R4, four Chien lanes
@@ -313,7 +357,7 @@ unit tests named in that table are not repeated here.
      - ``top_three_blocks_ready_in_one_cycle``
      - ``c_three_ready_one_cycle``, ``c_engines_complete_together``
    * - G3, the pass count field holds only 0 to 7
-     - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4_streams1``
+     - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4_streams1`` and ``top_axi64``
      - ``c_commit_passes_above_most``, LATENCY and the record's pass count
 
 Commits, ring changes and the end of a block
@@ -452,10 +496,10 @@ that no test checks is marked none, with the reason.
        comes after ``T + 1``
      - Admission and drops
      - ``top_engine_busy_truncated_block`` and ``top_engine_busy_at_tlast_boundary`` in
-       ``top_p4_streams1``
+       ``top_axi64``
    * - With one engine, a decode-complete at ``T`` or ``T + 1`` keeps the block
      - Meeting requests
-     - ``top_engine_busy_at_tlast_boundary`` in ``top_p4_streams1``, ``ingest``
+     - ``top_engine_busy_at_tlast_boundary`` in ``top_axi64``, ``ingest``
    * - A block takes its preferred engine if it is free and the other is free soon, else the other engine
        under the same conditions, else it is dropped for ``ENGINE_BUSY``
      - Engines and hand-off
@@ -481,7 +525,8 @@ that no test checks is marked none, with the reason.
    * - A commit refuses 0 and every pass count above 12, or above 6 with one engine, and keeps the active
        count
      - Configuration and commit
-     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build and in ``top_p4_streams1``,
+     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build, ``top_p4_streams1`` and
+       ``top_axi64``,
        ``top_irq``
    * - A buffer whose clear ends in a first-beat cycle is free only from the next cycle
      - Meeting requests
@@ -838,7 +883,7 @@ default build, and ``top_register_access_refused`` also runs in the one-stream b
    * - A short block ends two cycles, one cycle and no cycle before the decode-complete of the block ahead
        of it. With one engine it is dropped for ``ENGINE_BUSY`` in the first case and kept in the other
        two. With two engines it prefers the idle engine and is kept in all three.
-     - ``top_engine_busy_at_tlast_boundary``, also in ``top_p4_streams1``
+     - ``top_engine_busy_at_tlast_boundary``, also in ``top_p4_streams1`` and ``top_axi64``
      - ``c_drop_engine_busy``, records and counters compared with the model
    * - A block sent to an enabled decoder about 100 cycles after reset, while the buffers are cleared, is
        dropped for ``NO_BUFFER``. A block sent after the clear is decoded.
@@ -1201,7 +1246,7 @@ it, which takes the other engine.
        at ``L(12) - D0``, then two full blocks D and E. D starts once C has freed its bank.
      - A, B and C ready in one cycle in the model, A and B with equal decode times in their records, C's
        drop record, every record in arrival order and D and E decoded
-   * - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4_streams1``
+   * - ``top_commit_refuses_pass_counts_out_of_range``, also in ``top_p4_streams1`` and ``top_axi64``
      - Commits of every pass count from 0 to 15, each from an active count of four, and a block of 2,000
        beats after each.
      - COMMIT_STATUS, ACTIVE_CTRL, CTRL read back, LATENCY, the record's pass count and its decode time
@@ -1247,7 +1292,7 @@ it, which takes the other engine.
        in raw mode with INJECT on two data bits of word 11, each block with the fix pattern of the
        injection tests and upsets of one bit, two data bits and one check bit.
      - Flips of both classes read on both engines, records, counters and causes against the model
-   * - ``top_latency_every_pass_count``, also in ``top_p4_streams1``
+   * - ``top_latency_every_pass_count``, also in every variant
      - Two blocks at every pass count from 1 to 12, or 1 to 6 with one engine, back to back with two
        engines.
      - LATENCY against the model's ``L``, and every record's decode time ``L`` after its ``tlast``
@@ -1258,10 +1303,10 @@ it, which takes the other engine.
        writes to fill one, and the first block of a stream is never discarded for a full ring.
      - No drop, every record, byte and time against the model
 
-The ``top_p4_streams1`` variant is built with one engine, so it also runs
+The ``top_axi64`` variant is built with one engine, so it also runs
 ``top_engine_busy_truncated_block`` and ``top_engine_busy_at_tlast_boundary``, whose cases need one
-engine. In the default build the truncated block of the first test takes the idle second engine, and the
-second test expects every block kept.
+engine. In the default build and in ``top_p4_streams1`` the truncated block of the first test takes the
+idle second engine, and the second test expects every block kept.
 
 Cover points
 ------------
