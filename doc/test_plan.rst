@@ -1293,8 +1293,10 @@ it, which takes the other engine.
        injection tests and upsets of one bit, two data bits and one check bit.
      - Flips of both classes read on both engines, records, counters and causes against the model
    * - ``top_latency_every_pass_count``, also in every variant
-     - Two blocks at every pass count from 1 to 12, or 1 to 6 with one engine, back to back with two
-       engines.
+     - Two blocks at every pass count from 1 to 12, or 1 to 6 with one engine. With two engines they
+       are sent back to back at the counts the build sustains, and above them the second block ends
+       ``R * C`` cycles or less before the first one's decode-complete, so that it is kept on the other
+       engine.
      - LATENCY against the model's ``L``, and every record's decode time ``L`` after its ``tlast``
    * - ``top_long_b2b12`` (seeds 1 and 2), ``top_long_b2b8``
      - As ``top_long_b2b4``, at twelve passes with 40 blocks over eight streams, and at eight passes

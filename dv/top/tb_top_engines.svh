@@ -851,11 +851,19 @@ task automatic test_latency_every_pass_count();
                                               latency_of(passes));
     tb_check(value == latency_of(passes), "LATENCY reads L of the active count");
 
-    // Back to back on both engines, or apart enough for one engine
+    // Send back to back on both engines where the build sustains the count
+    // Above that count the second block would find the first one's engine not free soon and be dropped
+    // for ENGINE_BUSY, so it starts late enough to end within R * C cycles of the first one's completion.
     foreach (ids[index]) begin
+      int gap;
+      gap = 62;
+      if (index > 0 && BUILD.engines == 1) gap = latency_of(passes);
+      if (index > 0 && BUILD.engines > 1 && passes > sustained_passes()) begin
+        gap = latency_of(passes) - 2 * int'(BLOCK_BYTES) + 64;
+      end
       ids[index] = tb_block_new();
       tb_block_errors(ids[index], scaled(400), 20);
-      send(ids[index], index % TRAFFIC_STREAMS, index == 0 || BUILD.engines > 1 ? 62 : latency_of(passes));
+      send(ids[index], index % TRAFFIC_STREAMS, gap);
     end
     wait_records(longint'(latency_of(passes)) + 2 * BLOCK_PERIOD);
     exact = 1'b1;
