@@ -72,7 +72,8 @@ engines and 1 to 6 with one.
        ``latency_every_pass_count``
 
 The ``sustained`` test is given the table's count and fails unless the rule of section Latency, applied
-to the model's ``L``, gives the same count. It then expects a record for every block and no drop.
+to the model's ``L``, gives the same count. It then expects a record for every block and no drop. The
+default build runs it as ``top_sustained`` at twelve passes.
 
 Corner cases of the requirements
 --------------------------------

@@ -206,6 +206,10 @@ TOP_SEED_long_b2b12_seed2 := 2
 TOP_TEST_long_b2b12_seed2 := long_b2b12
 TOP_SEED_long_b2b8 := 1
 TOP_RUNS += $(TOP_RUNS_ENGINES)
+
+# Twelve back-to-back blocks at the default build's sustained count of the latency table
+TOP_RUNS += sustained
+TOP_ARGS_sustained := +sustained=12
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
 
@@ -214,7 +218,7 @@ $(addprefix run-top_,$(TOP_RUNS)): run-top_%:
 	@echo "[run] top $*"
 	@mkdir -p $(COVERAGE_DATA)
 	$(BUILD_DIR)/test/top/sim $(VL_RUN_ARGS) +verilator+coverage+file+$(COVERAGE_DATA)/top_$*.dat \
-	  +seed=$(or $(TOP_SEED_$*),$(SEED)) +test=$(or $(TOP_TEST_$*),$*)
+	  +seed=$(or $(TOP_SEED_$*),$(SEED)) +test=$(or $(TOP_TEST_$*),$*) $(TOP_ARGS_$*)
 
 $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 
