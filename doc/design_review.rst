@@ -49,7 +49,8 @@ test`` (for example ``top_header_pairing`` is the top-level test
      - high for P = 4
      - None to the engine. The latency and throughput targets belong to the default build. The
        specification gives ``L`` and the largest sustained pass count for every build.
-     - ``top_p4_streams1`` (back-to-back blocks at three passes with exact ``L``), ``scheduler_p4``,
+     - ``top_p4_streams1`` (back-to-back blocks at six passes with two engines, exact ``L`` at every
+       pass count), ``scheduler_p4``,
        ``engine_p4``
    * - R5
      - Bitmaps taken from each dimension's last pass report 12 rows uncorrectable for a block that a
@@ -476,7 +477,7 @@ counts were recomputed and hold. All three findings were taken into the plan.
      - low
      - The field is bits 7 to 4 in CTRL and ACTIVE_CTRL and as wide in every struct and record field that
        carries it. A commit refuses 0 and every count above 12, or above 6 with one engine.
-     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build and in ``top_p4_streams1``
-       (every value from 0 to 15, with LATENCY and the record's pass count), ``regs`` and
+     - ``top_commit_refuses_pass_counts_out_of_range`` in the default build, in ``top_p4_streams1`` and in
+       the one-engine ``top_axi64`` (every value from 0 to 15, with LATENCY and the record's pass count), ``regs`` and
        ``regs_one_engine`` (every pass count committed, LATENCY against its formula),
        ``top_latency_every_pass_count``, ``model``
