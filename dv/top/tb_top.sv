@@ -1467,6 +1467,9 @@ module tb #(
 
   task automatic finish_test();
     int failed;
+
+    // Give the cover points two edges to sample the cases noted last
+    repeat (2) @(posedge clk);
     tb_check(memory.protocol_errors == 0, "write master kept the AXI burst rules");
 `ifndef DND_GATE_LEVEL
     invariants.report();
