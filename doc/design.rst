@@ -1114,21 +1114,22 @@ word check, with 7 ps to spare.
 
 The second engine puts two correctors on each buffer's port and two engines on each bank's ports. The
 write-back now passes the wider AND-OR of the pool, and the store's read data passes a select on the bank
-code registered with the read before it reaches the corrector. Synthesis of the default build
-with two engines (``make synth``), run on an earlier snapshot of the engine RTL, met the clock with a
-worst setup slack of about +166.5 ps before layout. The figures of that run are below.
+code registered with the read before it reaches the corrector. Synthesis of the default build of release
+1.2 with two engines (``make synth``) meets the clock with a worst setup slack of +238.5 ps before layout,
+on statistics paths again, in 283,864 cells. The synthesis estimate of the layout leaves 15 ps, on the
+corrector's write-back into a buffer macro.
 
-.. list-table:: Corrector paths with two engines, synthesis of an earlier snapshot
+.. list-table:: Corrector paths with two engines, synthesis of the default build
    :header-rows: 1
 
    * - Path
      - Setup slack
    * - Worst path of the build
-     - about +166.5 ps
+     - +238.5 ps
    * - Corrector write-back through the pool's port mux into the macros
-     - +516.3 ps
-   * - Store read into the corrector
-     - +2,191.7 ps
+     - +551.3 ps
+   * - Store read through the bank select into the corrector
+     - +2,196.2 ps
 
 Assertions
 ----------
