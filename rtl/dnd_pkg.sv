@@ -19,6 +19,13 @@ package dnd_pkg;
   localparam int unsigned STAT_COUNT = 5;
   localparam int unsigned THRESHOLD_W = 20;
 
+  // Byte confidence: rank 0 is a flagged byte, rank 1 + r a byte of reliability r
+  localparam int unsigned RELIABILITY_W = 3;
+  localparam int unsigned BYTE_RANK_W = 4;
+  localparam int unsigned MAX_RANK = 8;
+  localparam int unsigned SCORE_W = 11;
+  localparam int unsigned LIMIT_W = 5;
+
   // Block buffers
   localparam int unsigned BUF_COUNT = 4;
   localparam int unsigned BUF_ID_W = 2;
@@ -131,8 +138,22 @@ package dnd_pkg;
   typedef enum logic [1:0] {
     ERASE_NONE   = 2'd0,
     ERASE_FLAGS  = 2'd1,
-    ERASE_FAILED = 2'd2
+    ERASE_FAILED = 2'd2,
+    ERASE_WEIGHTED = 2'd3
   } erasure_policy_e;
+
+  // Erasure selection by confidence: candidate cutoff and the weighted limits for rows and columns
+  typedef struct packed {
+    logic [LIMIT_W-1:0] col_limit;
+    logic [LIMIT_W-1:0] row_limit;
+    logic [BYTE_RANK_W-1:0]  cutoff;
+  } confidence_cfg_t;
+
+  // Failed-row rank key: lost and missing rows above every intact row, then the row score
+  typedef struct packed {
+    logic               lost;
+    logic [SCORE_W-1:0] score;
+  } fail_key_t;
 
   // Drop reasons that leave a record
   typedef enum logic [2:0] {
@@ -164,6 +185,7 @@ package dnd_pkg;
     logic                                   raw_mode;
     logic [PASS_W-1:0]                      passes;
     erasure_policy_e [MAX_PASSES-1:0]       policy;
+    confidence_cfg_t                        confidence;
     ring_cfg_t [MAX_STREAMS-1:0]            ring;
     logic [STAT_COUNT-1:0][THRESHOLD_W-1:0] threshold;
   } cfg_t;
@@ -198,7 +220,9 @@ package dnd_pkg;
 
   // Status record, byte k of the record is bits [8k+7:8k]
   typedef struct packed {
-    logic [95:0]         reserved;
+    logic [31:0]         reserved;
+    logic [31:0]         confidence;
+    logic [31:0]         policy;
     memory_counts_t      memory;
     logic [7:0]          rows_received;
     logic [7:0]          stream;
@@ -268,8 +292,9 @@ package dnd_pkg;
     logic [COUNT_W-1:0] memory_uncorrectable;
   } cw_done_t;
 
-  // Demodulator flags of one row
+  // Erasure candidates of one row, lowest rank first, and the row score
   typedef struct packed {
+    logic [SCORE_W-1:0] score;
     logic               overflow;
     logic [COUNT_W-1:0] flag_count;
     positions_t         flag_pos;
@@ -285,6 +310,7 @@ package dnd_pkg;
     logic                             raw_mode;
     logic [PASS_W-1:0]                passes;
     erasure_policy_e [MAX_PASSES-1:0] policy;
+    confidence_cfg_t                  confidence;
     ring_cfg_t                        ring;
     logic                             ring_change;
     logic                             ring_epoch;
@@ -301,6 +327,7 @@ package dnd_pkg;
     logic                             raw_mode;
     logic [PASS_W-1:0]                passes;
     erasure_policy_e [MAX_PASSES-1:0] policy;
+    confidence_cfg_t                  confidence;
     logic [INDEX_W:0]                 rows_received;
     logic                             over_length;
     logic                             lost_rows;
@@ -370,12 +397,13 @@ package dnd_pkg;
   typedef struct packed {
     logic       tvalid;
     logic [7:0] tdata;
-    logic [1:0] tuser;
+    logic [4:0] tuser;
     logic       tlast;
   } data_req_t;
 
   localparam int unsigned TUSER_ERASURE = 0;
   localparam int unsigned TUSER_ROW_START = 1;
+  localparam int unsigned TUSER_RELIABILITY = 2;
 
   typedef struct packed {logic tready;} stream_rsp_t;
 
