@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions --empty-blackboxes dnd_pkg.sv dnd_formal_macros.sv dnd_ingest_pkg.sv dnd_regs_pkg.sv dnd_fakeram.sv dnd_fakeregfile.sv dnd_ram_1rw.sv dnd_ram_1r1w.sv dnd_sync.sv dnd_reset_sync.sv dnd_fifo.sv dnd_secded_encode.sv dnd_secded_check.sv dnd_buffer_pool.sv dnd_syndrome_store.sv dnd_kes.sv dnd_chien_forney.sv dnd_engine.sv dnd_ingest_header.sv dnd_ingest_admission.sv dnd_ingest_framer.sv dnd_ingest_row_syndrome.sv dnd_ingest_first_pass.sv dnd_ingest_row_fifo.sv dnd_ingest_writer.sv dnd_ingest_col_accum.sv dnd_ingest_lost_walker.sv dnd_ingest_tally.sv dnd_ingest.sv dnd_corrector.sv dnd_pass_scheduler.sv dnd_dma_skid.sv dnd_dma_queue.sv dnd_dma_ring.sv dnd_dma_fetch.sv dnd_dma_packer.sv dnd_dma_writer.sv dnd_dma.sv dnd_timebase.sv dnd_stats.sv dnd_regs_config.sv dnd_regs_decode.sv dnd_regs_read.sv dnd_regs.sv dnd_top.sv dnd_top_mutant.sv dnd_formal_top_tie_miter_dut.sv --top dnd_formal_top_tie_miter_dut
+read_slang --ignore-assertions --empty-blackboxes dnd_pkg.sv dnd_formal_macros.sv dnd_ingest_pkg.sv dnd_regs_pkg.sv dnd_fakeram.sv dnd_fakeregfile.sv dnd_ram_1rw.sv dnd_ram_1r1w.sv dnd_sync.sv dnd_reset_sync.sv dnd_fifo.sv dnd_ranked_list.sv dnd_secded_encode.sv dnd_secded_check.sv dnd_buffer_pool.sv dnd_syndrome_store.sv dnd_kes.sv dnd_chien_forney.sv dnd_engine.sv dnd_ingest_header.sv dnd_ingest_admission.sv dnd_ingest_framer.sv dnd_ingest_row_syndrome.sv dnd_ingest_first_pass.sv dnd_ingest_row_fifo.sv dnd_ingest_writer.sv dnd_ingest_col_accum.sv dnd_ingest_lost_walker.sv dnd_ingest_tally.sv dnd_ingest.sv dnd_corrector.sv dnd_pass_scheduler.sv dnd_dma_skid.sv dnd_dma_queue.sv dnd_dma_ring.sv dnd_dma_fetch.sv dnd_dma_packer.sv dnd_dma_writer.sv dnd_dma.sv dnd_timebase.sv dnd_stats.sv dnd_regs_config.sv dnd_regs_decode.sv dnd_regs_read.sv dnd_regs.sv dnd_top.sv dnd_top_mutant.sv dnd_formal_top_tie_miter_dut.sv --top dnd_formal_top_tie_miter_dut
 read_slang dnd_pkg.sv dnd_formal_top_tie_miter.sv --top dnd_formal_top_tie_miter
 prep -top dnd_formal_top_tie_miter
 # Drop the two top levels, of which only the tie-offs are read, before the memories are mapped
@@ -28,6 +28,7 @@ opt_clean
 ../rtl/dnd_sync.sv
 ../rtl/dnd_reset_sync.sv
 ../rtl/dnd_fifo.sv
+../rtl/dnd_ranked_list.sv
 ../rtl/dnd_secded_encode.sv
 ../rtl/dnd_secded_check.sv
 ../rtl/dnd_buffer_pool.sv

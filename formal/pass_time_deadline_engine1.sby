@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions dnd_pkg.sv dnd_fifo.sv dnd_kes.sv dnd_chien_forney.sv dnd_engine.sv dnd_secded_encode.sv dnd_secded_check.sv dnd_corrector.sv dnd_pass_scheduler.sv dnd_formal_pass_time_dut.sv --top dnd_formal_pass_time_dut -G ENGINE=1
+read_slang --ignore-assertions dnd_pkg.sv dnd_fifo.sv dnd_ranked_list.sv dnd_kes.sv dnd_chien_forney.sv dnd_engine.sv dnd_secded_encode.sv dnd_secded_check.sv dnd_corrector.sv dnd_pass_scheduler.sv dnd_formal_pass_time_dut.sv --top dnd_formal_pass_time_dut -G ENGINE=1
 read_slang dnd_pkg.sv dnd_formal_deadline.sv dnd_formal_pass_time.sv --top dnd_formal_pass_time
 prep -top dnd_formal_pass_time
 chformal -assert2assume c:a_* c:a_done_by_deadline c:a_credit_follows_waits c:a_credit_covers_dones %u %u %d
@@ -23,6 +23,7 @@ cutpoint w:u_dut.u_engine.u_chien_forney.root_q w:u_dut.u_engine.u_chien_forney.
 ../rtl/dnd_pkg.sv
 ../rtl/dnd_gf_tables.svh
 ../rtl/dnd_fifo.sv
+../rtl/dnd_ranked_list.sv
 ../rtl/dnd_kes.sv
 ../rtl/dnd_chien_forney.sv
 ../rtl/dnd_engine.sv

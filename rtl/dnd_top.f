@@ -9,6 +9,7 @@ rtl/dnd_ram_1r1w.sv
 rtl/dnd_sync.sv
 rtl/dnd_reset_sync.sv
 rtl/dnd_fifo.sv
+rtl/dnd_ranked_list.sv
 rtl/dnd_secded_encode.sv
 rtl/dnd_secded_check.sv
 rtl/dnd_buffer_pool.sv

@@ -2,6 +2,7 @@
 rtl/dnd_pkg.sv
 rtl/dnd_ingest_pkg.sv
 rtl/dnd_fifo.sv
+rtl/dnd_ranked_list.sv
 rtl/dnd_fakeregfile.sv
 rtl/dnd_ram_1r1w.sv
 rtl/dnd_ingest_header.sv

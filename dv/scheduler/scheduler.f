@@ -1,5 +1,6 @@
 rtl/dnd_pkg.sv
 rtl/dnd_fifo.sv
+rtl/dnd_ranked_list.sv
 rtl/dnd_kes.sv
 rtl/dnd_chien_forney.sv
 rtl/dnd_engine.sv
