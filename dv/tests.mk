@@ -116,6 +116,12 @@ test-storage: build-storage
 # Buffer word code: check bits against the reference, every single and double flip of ten words
 $(eval $(call VL_TEST,secded,tb_secded,dv/secded/secded.f,dv/secded/tb_secded.sv,,+seed=$(SEED)))
 
+# Ranked list at the row-list, failed-row and a small size, each on three fixed seeds
+RANKED_LIST_F := dv/ranked_list/ranked_list.f
+$(eval $(call VL_TEST,ranked_list_row,tb_ranked_list,$(RANKED_LIST_F),,-GDEPTH=10 -GKEY_W=4 -GVALUE_W=8,+seed=1,2 3))
+$(eval $(call VL_TEST,ranked_list_failed_rows,tb_ranked_list,$(RANKED_LIST_F),,-GDEPTH=16 -GKEY_W=12 -GVALUE_W=8,+seed=1,2 3))
+$(eval $(call VL_TEST,ranked_list_small,tb_ranked_list,$(RANKED_LIST_F),,-GDEPTH=4 -GKEY_W=4 -GVALUE_W=5,+seed=1,2 3))
+
 MODEL_C := dv/model/dnd_model.c $(CODEC_C)
 $(eval $(call VL_TEST,corrector,tb_corrector,dv/scheduler/corrector.f,,,))
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,scheduler_p$(lanes),tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GCHIEN_LANES=$(lanes),)))
