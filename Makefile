@@ -142,7 +142,7 @@ checker-faults:
 # them. Each must end in PASS.
 PROOFS := pool queue dma scheduler scheduler_engine1 engine corrector bound bound_engine1 bound_bmc bound_bmc_engine1 \
 	pass_time pass_time_engine1 pass_time_deadline pass_time_deadline_engine1 wait_budget wait_budget_engine1 \
-	wait_engine wait_engine_engine1 secded secded_read secded_linear secded_double
+	wait_engine wait_engine_engine1 secded secded_read secded_linear secded_double ranked_list
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # Proofs that do not close yet. They run with the others and are listed in dv/known_failures.txt, so
 # they are reported but do not fail the target.
