@@ -89,6 +89,7 @@ module dnd_regs #(
   logic        [     STREAM_W-1:0]                 stats_stream;
   logic                                            target_ctrl;
   logic                                            target_policy;
+  logic                                            target_confidence;
   logic                                            target_commit;
   logic                                            target_int_status;
   logic                                            target_int_enable;
@@ -117,6 +118,7 @@ module dnd_regs #(
   logic                                            commit_error;
   logic                                            reason_passes;
   logic                                            reason_policy;
+  logic                                            reason_confidence;
   logic        [  MAX_STREAMS-1:0]                 reason_layout;
   logic        [  MAX_STREAMS-1:0]                 reason_switch;
   logic        [  MAX_STREAMS-1:0]                 ring_pending;
@@ -171,6 +173,7 @@ module dnd_regs #(
       .stats_stream_o      (stats_stream),
       .target_ctrl_o       (target_ctrl),
       .target_policy_o     (target_policy),
+      .target_confidence_o (target_confidence),
       .target_commit_o     (target_commit),
       .target_int_status_o (target_int_status),
       .target_int_enable_o (target_int_enable),
@@ -194,44 +197,45 @@ module dnd_regs #(
       .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
       .cfg_t         (cfg_t)
   ) u_read (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .setup_i         (setup),
-      .write_i         (apb_req_i.pwrite),
-      .word_index_i    (address[STATS_INDEX_W+1:2]),
-      .hit_i           (hit),
-      .read_only_i     (read_only),
-      .read_area_i     (read_area),
-      .stats_read_i    (stats_read),
-      .stats_kind_i    (stats_kind),
-      .stats_index_i   (stats_index),
-      .stats_stream_i  (stats_stream),
-      .time_lo_select_i(target_time_lo),
-      .shadow_i        (shadow),
-      .active_i        (active),
-      .commit_pending_i(commit_pending),
-      .reason_passes_i (reason_passes),
-      .reason_policy_i (reason_policy),
-      .reason_layout_i (reason_layout),
-      .reason_switch_i (reason_switch),
-      .latency_i       (LATENCY_TABLE[active.passes]),
-      .int_status_i    (int_status_q),
-      .int_enable_i    (int_enable_q),
-      .now_i           (now_i),
-      .load_value_i    (load_value_q),
-      .counters_i      (counter_q),
-      .producer_i      (producer_i),
-      .consumer_i      (consumer_i),
-      .old_producer_i  (old_producer_i),
-      .ring_switch_i   (ring_switch_i),
-      .ring_pending_i  (ring_pending),
-      .stats_stream_o  (stats_stream_o),
-      .stats_total_i   (stats_total_i),
-      .stats_window_i  (stats_window_i),
-      .stats_fill_i    (stats_fill_i),
-      .stats_crossed_i (stats_crossed_i),
-      .read_data_o     (read_data),
-      .error_o         (error)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .setup_i            (setup),
+      .write_i            (apb_req_i.pwrite),
+      .word_index_i       (address[STATS_INDEX_W+1:2]),
+      .hit_i              (hit),
+      .read_only_i        (read_only),
+      .read_area_i        (read_area),
+      .stats_read_i       (stats_read),
+      .stats_kind_i       (stats_kind),
+      .stats_index_i      (stats_index),
+      .stats_stream_i     (stats_stream),
+      .time_lo_select_i   (target_time_lo),
+      .shadow_i           (shadow),
+      .active_i           (active),
+      .commit_pending_i   (commit_pending),
+      .reason_passes_i    (reason_passes),
+      .reason_policy_i    (reason_policy),
+      .reason_confidence_i(reason_confidence),
+      .reason_layout_i    (reason_layout),
+      .reason_switch_i    (reason_switch),
+      .latency_i          (LATENCY_TABLE[active.passes]),
+      .int_status_i       (int_status_q),
+      .int_enable_i       (int_enable_q),
+      .now_i              (now_i),
+      .load_value_i       (load_value_q),
+      .counters_i         (counter_q),
+      .producer_i         (producer_i),
+      .consumer_i         (consumer_i),
+      .old_producer_i     (old_producer_i),
+      .ring_switch_i      (ring_switch_i),
+      .ring_pending_i     (ring_pending),
+      .stats_stream_o     (stats_stream_o),
+      .stats_total_i      (stats_total_i),
+      .stats_window_i     (stats_window_i),
+      .stats_fill_i       (stats_fill_i),
+      .stats_crossed_i    (stats_crossed_i),
+      .read_data_o        (read_data),
+      .error_o            (error)
   );
 
   // Drive the response
@@ -253,6 +257,7 @@ module dnd_regs #(
       .write_data_i        (apb_req_i.pwdata),
       .ctrl_select_i       (target_ctrl),
       .policy_select_i     (target_policy),
+      .confidence_select_i (target_confidence),
       .inject_select_i     (target_inject),
       .commit_select_i     (target_commit),
       .threshold_select_i  (target_threshold),
@@ -275,6 +280,7 @@ module dnd_regs #(
       .error_o             (commit_error),
       .reason_passes_o     (reason_passes),
       .reason_policy_o     (reason_policy),
+      .reason_confidence_o (reason_confidence),
       .reason_layout_o     (reason_layout),
       .reason_switch_o     (reason_switch)
   );

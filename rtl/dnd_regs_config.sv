@@ -13,6 +13,7 @@ module dnd_regs_config #(
     input logic [dnd_pkg::APB_DATA_W-1:0] write_data_i,
     input logic ctrl_select_i,
     input logic policy_select_i,
+    input logic confidence_select_i,
     input logic inject_select_i,
     input logic commit_select_i,
     input logic [dnd_pkg::STAT_COUNT-1:0] threshold_select_i,
@@ -35,6 +36,7 @@ module dnd_regs_config #(
     output logic error_o,
     output logic reason_passes_o,
     output logic reason_policy_o,
+    output logic reason_confidence_o,
     output logic [dnd_pkg::MAX_STREAMS-1:0] reason_layout_o,
     output logic [dnd_pkg::MAX_STREAMS-1:0] reason_switch_o
 );
@@ -51,6 +53,8 @@ module dnd_regs_config #(
   localparam int unsigned MIN_STRIDE = min_slot_stride(BUILD);
   localparam int unsigned SLOT_ALIGN_BITS = 8;
   localparam int unsigned PASSES_LIMIT = max_passes(BUILD);
+  localparam int unsigned ROW_LIMIT_MAX = BUILD.row_parity;
+  localparam int unsigned COL_LIMIT_MAX = BUILD.col_parity;
 
   // Reset configuration
   function automatic cfg_t reset_cfg();
@@ -63,8 +67,17 @@ module dnd_regs_config #(
     for (int pass = 1; pass < MAX_PASSES; pass++) begin
       value.policy[pass] = ERASE_FAILED;
     end
+    value.confidence.cutoff = '0;
+    value.confidence.row_limit = LIMIT_W'(ROW_LIMIT_MAX);
+    value.confidence.col_limit = LIMIT_W'(COL_LIMIT_MAX);
     value.threshold = '1;
     return value;
+  endfunction
+
+  // Cutoff and limits outside their ranges
+  function automatic logic confidence_bad(confidence_cfg_t confidence);
+    return 32'(confidence.cutoff) > MAX_RANK || 32'(confidence.row_limit) > ROW_LIMIT_MAX
+        || 32'(confidence.col_limit) > COL_LIMIT_MAX;
   endfunction
 
   cfg_t                   shadow_q;
@@ -78,6 +91,7 @@ module dnd_regs_config #(
   logic                   refuse;
   logic                   passes_bad_q;
   logic                   policy_bad_q;
+  logic                   confidence_bad_q;
   logic [MAX_STREAMS-1:0] layout_bad_q;
   logic [MAX_STREAMS-1:0] ring_changed_q;
   logic [MAX_STREAMS-1:0] ring_slotted_q;
@@ -88,13 +102,14 @@ module dnd_regs_config #(
   logic [MAX_STREAMS-1:0] ring_reached;
   logic                   reason_passes_q;
   logic                   reason_policy_q;
+  logic                   reason_confidence_q;
   logic [MAX_STREAMS-1:0] reason_layout_q;
   logic [MAX_STREAMS-1:0] reason_switch_q;
 
   // Write the shadow copy
-  assign shadow_write = write_i && (ctrl_select_i || policy_select_i || inject_select_i
-      || |threshold_select_i || |base_lo_select_i || |base_hi_select_i || |slots_select_i
-      || |stride_select_i);
+  assign shadow_write = write_i && (ctrl_select_i || policy_select_i || confidence_select_i
+      || inject_select_i || |threshold_select_i || |base_lo_select_i || |base_hi_select_i
+      || |slots_select_i || |stride_select_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,6 +125,13 @@ module dnd_regs_config #(
           shadow_q.policy[pass] <= erasure_policy_e'(
               write_data_i[POLICY_PASS1_LSB+pass*POLICY_PASS1_WIDTH+:POLICY_PASS1_WIDTH]);
         end
+      end
+      if (confidence_select_i) begin
+        shadow_q.confidence.cutoff <= write_data_i[CONFIDENCE_CUTOFF_LSB+:CONFIDENCE_CUTOFF_WIDTH];
+        shadow_q.confidence.row_limit <=
+            write_data_i[CONFIDENCE_ROW_LIMIT_LSB+:CONFIDENCE_ROW_LIMIT_WIDTH];
+        shadow_q.confidence.col_limit <=
+            write_data_i[CONFIDENCE_COL_LIMIT_LSB+:CONFIDENCE_COL_LIMIT_WIDTH];
       end
       if (inject_select_i) begin
         shadow_q.inject.enable <= write_data_i[INJECT_ENABLE_LSB];
@@ -139,6 +161,7 @@ module dnd_regs_config #(
       shadow_written_q <= 1'b0;
       passes_bad_q     <= 1'b0;
       policy_bad_q     <= 1'b0;
+      confidence_bad_q <= 1'b0;
       layout_bad_q     <= '0;
       ring_changed_q   <= '0;
       ring_slotted_q   <= '0;
@@ -148,15 +171,12 @@ module dnd_regs_config #(
       policy_bad_q <= 1'b0;
       for (int pass = 0; pass < MAX_PASSES; pass++) begin
         if (pass == 0) begin
-          if (!(shadow_q.policy[pass] inside {ERASE_NONE, ERASE_FLAGS})) policy_bad_q <= 1'b1;
+          if (shadow_q.policy[pass] == ERASE_FAILED) policy_bad_q <= 1'b1;
         end else if (pass % 2 == 1) begin
-          if (!(shadow_q.policy[pass] inside {ERASE_NONE, ERASE_FAILED})) policy_bad_q <= 1'b1;
-        end else begin
-          if (!(shadow_q.policy[pass] inside {ERASE_NONE, ERASE_FLAGS, ERASE_FAILED})) begin
-            policy_bad_q <= 1'b1;
-          end
+          if (shadow_q.policy[pass] == ERASE_FLAGS) policy_bad_q <= 1'b1;
         end
       end
+      confidence_bad_q <= confidence_bad(shadow_q.confidence);
       for (int s = 0; s < MAX_STREAMS; s++) begin
         layout_bad_q[s] <= shadow_q.ring[s].slots != '0
             && (shadow_q.ring[s].base[SLOT_ALIGN_BITS-1:0] != '0
@@ -173,22 +193,25 @@ module dnd_regs_config #(
   assign boundary = !block_open_i || block_end_i;
   assign apply = (pending_q || request) && boundary && !shadow_written_q;
   assign switch_conflict = ring_changed_q & (ring_switch_i | ring_captured_q | ring_capture_i);
-  assign refuse = passes_bad_q || policy_bad_q || |layout_bad_q || |switch_conflict;
+  assign refuse = passes_bad_q || policy_bad_q || confidence_bad_q || |layout_bad_q
+      || |switch_conflict;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q        <= reset_cfg();
-      pending_q       <= 1'b0;
-      reason_passes_q <= 1'b0;
-      reason_policy_q <= 1'b0;
-      reason_layout_q <= '0;
-      reason_switch_q <= '0;
+      active_q            <= reset_cfg();
+      pending_q           <= 1'b0;
+      reason_passes_q     <= 1'b0;
+      reason_policy_q     <= 1'b0;
+      reason_confidence_q <= 1'b0;
+      reason_layout_q     <= '0;
+      reason_switch_q     <= '0;
     end else if (apply) begin
-      pending_q       <= 1'b0;
-      reason_passes_q <= passes_bad_q;
-      reason_policy_q <= policy_bad_q;
-      reason_layout_q <= layout_bad_q;
-      reason_switch_q <= switch_conflict;
+      pending_q           <= 1'b0;
+      reason_passes_q     <= passes_bad_q;
+      reason_policy_q     <= policy_bad_q;
+      reason_confidence_q <= confidence_bad_q;
+      reason_layout_q     <= layout_bad_q;
+      reason_switch_q     <= switch_conflict;
       if (!refuse) begin
         active_q <= shadow_q;
       end
@@ -227,17 +250,18 @@ module dnd_regs_config #(
     end
   end
 
-  assign ring_pending_o  = ring_pending_q;
-  assign ring_epoch_o    = ring_epoch_q;
-  assign shadow_o        = shadow_q;
-  assign active_o        = active_q;
-  assign pending_o       = pending_q;
-  assign done_o          = apply && !refuse;
-  assign error_o         = apply && refuse;
-  assign reason_passes_o = reason_passes_q;
-  assign reason_policy_o = reason_policy_q;
-  assign reason_layout_o = reason_layout_q;
-  assign reason_switch_o = reason_switch_q;
+  assign ring_pending_o      = ring_pending_q;
+  assign ring_epoch_o        = ring_epoch_q;
+  assign shadow_o            = shadow_q;
+  assign active_o            = active_q;
+  assign pending_o           = pending_q;
+  assign done_o              = apply && !refuse;
+  assign error_o             = apply && refuse;
+  assign reason_passes_o     = reason_passes_q;
+  assign reason_policy_o     = reason_policy_q;
+  assign reason_confidence_o = reason_confidence_q;
+  assign reason_layout_o     = reason_layout_q;
+  assign reason_switch_o     = reason_switch_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -259,6 +283,26 @@ module dnd_regs_config #(
 
   pending_cleared :
   assert property (disable iff (!rst_ni) apply |=> !pending_q);
+
+  active_confidence_legal :
+  assert property (disable iff (!rst_ni) !confidence_bad(active_q.confidence));
+
+  confidence_refused :
+  assert property (disable iff (!rst_ni) apply && confidence_bad_q |-> error_o);
+
+  confidence_reason_kept :
+  assert property (disable iff (!rst_ni) apply |=> reason_confidence_q == $past(confidence_bad_q));
+
+  confidence_reason_steady :
+  assert property (disable iff (!rst_ni) !apply |=> $stable(reason_confidence_q));
+
+  active_policy_legal :
+  assert property (disable iff (!rst_ni) active_q.policy[0] != ERASE_FAILED);
+
+  for (genvar pass = 1; pass < MAX_PASSES; pass += 2) begin : gen_column_policy_checks
+    column_policy_legal :
+    assert property (disable iff (!rst_ni) active_q.policy[pass] != ERASE_FLAGS);
+  end
 
   for (genvar s = 0; s < MAX_STREAMS; s++) begin : gen_ring_checks
     ring_change_sets_pending :

@@ -16,6 +16,7 @@ module dnd_regs_decode #(
     output logic                      [          dnd_pkg::STREAM_W-1:0] stats_stream_o,
     output logic                                                        target_ctrl_o,
     output logic                                                        target_policy_o,
+    output logic                                                        target_confidence_o,
     output logic                                                        target_commit_o,
     output logic                                                        target_int_status_o,
     output logic                                                        target_int_enable_o,
@@ -47,6 +48,7 @@ module dnd_regs_decode #(
   logic        [     STREAM_W-1:0] stats_stream;
   logic                            target_ctrl;
   logic                            target_policy;
+  logic                            target_confidence;
   logic                            target_commit;
   logic                            target_int_status;
   logic                            target_int_enable;
@@ -75,6 +77,7 @@ module dnd_regs_decode #(
     stats_stream       = '0;
     target_ctrl        = 1'b0;
     target_policy      = 1'b0;
+    target_confidence  = 1'b0;
     target_commit      = 1'b0;
     target_int_status  = 1'b0;
     target_int_enable  = 1'b0;
@@ -118,6 +121,14 @@ module dnd_regs_decode #(
         read_only = 1'b1;
       end
       LATENCY_OFFSET: begin
+        hit = 1'b1;
+        read_only = 1'b1;
+      end
+      CONFIDENCE_OFFSET: begin
+        hit = 1'b1;
+        target_confidence = 1'b1;
+      end
+      ACTIVE_CONFIDENCE_OFFSET: begin
         hit = 1'b1;
         read_only = 1'b1;
       end
@@ -284,6 +295,7 @@ module dnd_regs_decode #(
   assign stats_stream_o       = stats_stream;
   assign target_ctrl_o        = target_ctrl;
   assign target_policy_o      = target_policy;
+  assign target_confidence_o  = target_confidence;
   assign target_commit_o      = target_commit;
   assign target_int_status_o  = target_int_status;
   assign target_int_enable_o  = target_int_enable;
@@ -302,13 +314,14 @@ module dnd_regs_decode #(
 
   // Assertions
 `ifndef SYNTHESIS
-  localparam int unsigned WRITE_TARGETS = 8 + STAT_COUNT + 7 * MAX_STREAMS;
+  localparam int unsigned WRITE_TARGETS = 9 + STAT_COUNT + 7 * MAX_STREAMS;
 
   logic [WRITE_TARGETS-1:0] write_targets;
 
   assign write_targets = {
     target_ctrl,
     target_policy,
+    target_confidence,
     target_commit,
     target_int_status,
     target_int_enable,
@@ -343,6 +356,13 @@ module dnd_regs_decode #(
   stats_read_in_stats_area :
   assert property (disable iff (!rst_ni)
       stats_read |-> hit && read_only && read_area_o == AREA_STATS);
+
+  confidence_at_its_offset :
+  assert property (disable iff (!rst_ni) target_confidence |-> address == CONFIDENCE_OFFSET);
+
+  active_confidence_read_only :
+  assert property (disable iff (!rst_ni)
+      address == ACTIVE_CONFIDENCE_OFFSET |-> hit && read_only && read_area_o == AREA_GLOBAL);
 `endif
 
 endmodule

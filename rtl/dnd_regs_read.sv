@@ -19,13 +19,14 @@ module dnd_regs_read #(
     input logic [dnd_pkg::STREAM_W-1:0] stats_stream_i,
     input logic time_lo_select_i,
     input cfg_t shadow_i,
-    // Only the control and policy fields of the active copy are read back.
+    // Only the control, policy and confidence fields of the active copy are read back.
     // verilator lint_off UNUSEDSIGNAL
     input cfg_t active_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic commit_pending_i,
     input logic reason_passes_i,
     input logic reason_policy_i,
+    input logic reason_confidence_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] reason_layout_i,
     input logic [dnd_pkg::MAX_STREAMS-1:0] reason_switch_i,
     input dnd_regs_pkg::word_t latency_i,
@@ -95,6 +96,15 @@ module dnd_regs_read #(
     return value;
   endfunction
 
+  function automatic word_t confidence_word(confidence_cfg_t confidence);
+    word_t value;
+    value = '0;
+    value[CONFIDENCE_CUTOFF_LSB+:CONFIDENCE_CUTOFF_WIDTH] = confidence.cutoff;
+    value[CONFIDENCE_ROW_LIMIT_LSB+:CONFIDENCE_ROW_LIMIT_WIDTH] = confidence.row_limit;
+    value[CONFIDENCE_COL_LIMIT_LSB+:CONFIDENCE_COL_LIMIT_WIDTH] = confidence.col_limit;
+    return value;
+  endfunction
+
   function automatic word_t inject_word(inject_cfg_t inject);
     word_t value;
     value = '0;
@@ -118,6 +128,7 @@ module dnd_regs_read #(
     word = word_of(COMMIT_STATUS_OFFSET, '0);
     global_words[word][COMMIT_STATUS_PASSES_LSB] = reason_passes_i;
     global_words[word][COMMIT_STATUS_POLICY_LSB] = reason_policy_i;
+    global_words[word][COMMIT_STATUS_CONFIDENCE_LSB] = reason_confidence_i;
     global_words[word][COMMIT_STATUS_RING_LAYOUT_LSB+:MAX_STREAMS] = reason_layout_i;
     global_words[word][COMMIT_STATUS_RING_SWITCH_LSB+:MAX_STREAMS] = reason_switch_i;
 
@@ -125,6 +136,8 @@ module dnd_regs_read #(
         ctrl_word(active_i.enable, active_i.raw_mode, active_i.passes);
     global_words[word_of(ACTIVE_POLICY_OFFSET, '0)] = policy_word(active_i.policy);
     global_words[word_of(LATENCY_OFFSET, '0)] = latency_i;
+    global_words[word_of(CONFIDENCE_OFFSET, '0)] = confidence_word(shadow_i.confidence);
+    global_words[word_of(ACTIVE_CONFIDENCE_OFFSET, '0)] = confidence_word(active_i.confidence);
     global_words[word_of(INT_STATUS_OFFSET, '0)][CAUSE_COUNT-1:0] = int_status_i;
     global_words[word_of(INT_ENABLE_OFFSET, '0)][CAUSE_COUNT-1:0] = int_enable_i;
     global_words[word_of(INJECT_OFFSET, '0)] = inject_word(shadow_i.inject);
