@@ -60,6 +60,14 @@ module dnd_dma #(
   localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
   localparam logic [LOW_W:0] RECORD_OFFSET = (LOW_W + 1)'(record_offset(BUILD));
 
+  // Register layouts of POLICY and CONFIDENCE
+  // They are restated here rather than taken from the register map, because the formal runs of
+  // the output DMA read its files without the map.
+  localparam int unsigned POLICY_FIELD_W = 2;
+  localparam int unsigned CUTOFF_LSB = 0;
+  localparam int unsigned ROW_LIMIT_LSB = 8;
+  localparam int unsigned COL_LIMIT_LSB = 16;
+
   typedef enum logic [2:0] {
     STATE_IDLE   = 3'd0,
     STATE_RING   = 3'd1,
@@ -72,7 +80,7 @@ module dnd_dma #(
   state_e                                    state_q;
   state_e                                    state_d;
   logic                                      head_valid;
-  // The bank and pass policies of a block, and the completion's own tags, are not needed here
+  // The bank of a block, and the completion's own tags, are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   block_ctx_t                                head;
   completion_t                               head_completion;
@@ -116,6 +124,8 @@ module dnd_dma #(
   logic                                      switched_q;
   time_t                                     drain_time_q;
   logic                                      write_error_q;
+  logic           [                    31:0] head_policy;
+  logic           [                    31:0] head_confidence;
   record_t                                   record_d;
   record_t                                   record_q;
   logic                                      record_valid_q;
@@ -421,6 +431,28 @@ module dnd_dma #(
   assign block_memory.uncorrectable = head_completion.memory.uncorrectable
       + drain_memory.uncorrectable;
 
+  // Lay out the settings as their registers
+  function automatic logic [31:0] policy_word(erasure_policy_e [MAX_PASSES-1:0] policy);
+    logic [31:0] value;
+    value = '0;
+    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+      value[pass*POLICY_FIELD_W+:POLICY_FIELD_W] = policy[pass];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] confidence_word(confidence_cfg_t confidence);
+    logic [31:0] value;
+    value = '0;
+    value[CUTOFF_LSB+:BYTE_RANK_W] = confidence.cutoff;
+    value[ROW_LIMIT_LSB+:LIMIT_W] = confidence.row_limit;
+    value[COL_LIMIT_LSB+:LIMIT_W] = confidence.col_limit;
+    return value;
+  endfunction
+
+  assign head_policy = policy_word(head.policy);
+  assign head_confidence = confidence_word(head.confidence);
+
   // Assemble the record
   always_comb begin
     record_d                    = '0;
@@ -429,6 +461,8 @@ module dnd_dma #(
     record_d.stream             = 8'(head.stream);
     record_d.mode               = 8'(head.raw_mode);
     record_d.passes             = 8'(head.passes);
+    record_d.policy             = head_policy;
+    record_d.confidence         = head_confidence;
     record_d.flags.multi_header = head.multi_header;
     record_d.flags.ring_switch  = switched_q;
     if (head_dropped) begin
@@ -523,6 +557,14 @@ module dnd_dma #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) discard |-> finish);
   a_record_from_build :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> state_q == STATE_BUILD);
+
+  // Every record, dropped or decoded, carries its block's settings and a zero reserved word
+  a_record_settings :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid_o |-> record_o.policy == head_policy && record_o.confidence == head_confidence);
+  a_record_reserved_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid_o |-> record_o.reserved == '0);
 `endif
 
 endmodule

@@ -9,7 +9,7 @@ module dnd_dma_queue #(
     input  logic                                   rst_ni,
     // Blocks and their completions
     input  logic                                   arrival_valid_i,
-    // The bank and pass policies are not kept
+    // The bank is not kept
     /* verilator lint_off UNUSEDSIGNAL */
     input  block_ctx_t                             arrival_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -43,17 +43,19 @@ module dnd_dma_queue #(
 
   // Only the fields that the record and the ring need are kept
   typedef struct packed {
-    logic [HEADER_W-1:0] header;
-    logic [STREAM_W-1:0] stream;
-    time_t               arrival_time;
-    logic [BUF_ID_W-1:0] buffer;
-    logic                raw_mode;
-    logic [PASS_W-1:0]   passes;
-    ring_cfg_t           ring;
-    logic                ring_change;
-    logic                ring_epoch;
-    logic                multi_header;
-    drop_reason_e        drop_reason;
+    logic [HEADER_W-1:0]              header;
+    logic [STREAM_W-1:0]              stream;
+    time_t                            arrival_time;
+    logic [BUF_ID_W-1:0]              buffer;
+    logic                             raw_mode;
+    logic [PASS_W-1:0]                passes;
+    erasure_policy_e [MAX_PASSES-1:0] policy;
+    confidence_cfg_t                  confidence;
+    ring_cfg_t                        ring;
+    logic                             ring_change;
+    logic                             ring_epoch;
+    logic                             multi_header;
+    drop_reason_e                     drop_reason;
   } entry_t;
 
   // Coverage skips this function, which runs only at elaboration
@@ -107,6 +109,8 @@ module dnd_dma_queue #(
     arrival_entry.buffer       = arrival_i.buffer;
     arrival_entry.raw_mode     = arrival_i.raw_mode;
     arrival_entry.passes       = arrival_i.passes;
+    arrival_entry.policy       = arrival_i.policy;
+    arrival_entry.confidence   = arrival_i.confidence;
     arrival_entry.ring         = arrival_i.ring;
     arrival_entry.ring_change  = arrival_i.ring_change;
     arrival_entry.ring_epoch   = arrival_i.ring_epoch;
@@ -235,6 +239,8 @@ module dnd_dma_queue #(
     head_o.buffer       = head_q.buffer;
     head_o.raw_mode     = head_q.raw_mode;
     head_o.passes       = head_q.passes;
+    head_o.policy       = head_q.policy;
+    head_o.confidence   = head_q.confidence;
     head_o.ring         = head_q.ring;
     head_o.ring_change  = head_q.ring_change;
     head_o.ring_epoch   = head_q.ring_epoch;

@@ -39,6 +39,9 @@ module tb_dma #(
   localparam int MAX_CYCLES = 4_000_000;
   localparam int HANG_CYCLES = 100_000;
   localparam int NEVER = 32'h7fff_ffff;
+  localparam int POLICY_BYTE = 116;
+  localparam int CONFIDENCE_BYTE = 120;
+  localparam int SETTINGS_BYTES = 8;
 
   `DND_AXI_TYPEDEF(tb_axi, AXI_DATA_WIDTH)
 
@@ -292,6 +295,8 @@ module tb_dma #(
   time_t                                 drain_time;
   bit                                    record_announced;
   logic          [   RECORD_BYTES*8-1:0] record_bits;
+  logic          [ SETTINGS_BYTES*8-1:0] settings_written;
+  int                                    settings_checked      [           2];
   int                                    service_start;
   int                                    service_max;
 
@@ -420,6 +425,24 @@ module tb_dma #(
     return low + int'($urandom_range(high - low, 0));
   endfunction
 
+  // Policy word of the record: pass p in bits 2p-1 to 2p-2, bits 31 to 24 zero
+  function automatic logic [31:0] record_policy(block_ctx_t ctx);
+    logic [31:0] value;
+    value = '0;
+    for (int pass = 1; pass <= MAX_PASSES; pass++) value[2*pass-2+:2] = 2'(ctx.policy[pass-1]);
+    return value;
+  endfunction
+
+  // Confidence word of the record: CUTOFF 3:0, ROW_LIMIT 12:8, COL_LIMIT 20:16
+  function automatic logic [31:0] record_confidence(block_ctx_t ctx);
+    logic [31:0] value;
+    value = '0;
+    value[3:0] = 4'(ctx.confidence.cutoff);
+    value[12:8] = 5'(ctx.confidence.row_limit);
+    value[20:16] = 5'(ctx.confidence.col_limit);
+    return value;
+  endfunction
+
   // Record that the block in service must produce
   function automatic record_t expected_record(int index);
     record_t expected;
@@ -431,6 +454,8 @@ module tb_dma #(
     expected.stream             = 8'(block.ctx.stream);
     expected.mode               = 8'(block.ctx.raw_mode);
     expected.passes             = 8'(block.ctx.passes);
+    expected.policy             = record_policy(block.ctx);
+    expected.confidence         = record_confidence(block.ctx);
     expected.flags.multi_header = block.ctx.multi_header;
     expected.flags.ring_switch  = current_switched;
     if (block.dropped) begin
@@ -494,6 +519,7 @@ module tb_dma #(
       data_count = 0;
       foreach (record_seen[byte_index]) record_seen[byte_index] = 1'b0;
       record_count = 0;
+      settings_written = '0;
       data_responses_due = 0;
       data_error = 1'b0;
       drain_time = '0;
@@ -539,12 +565,27 @@ module tb_dma #(
   // The block's record has landed
   function automatic void block_written();
     int stream;
+    logic [31:0] policy;
+    logic [31:0] confidence;
     stream = int'(blocks[current].ctx.stream);
     check(data_count == current_data_bytes, $sformatf(
           "block %0d: %0d of %0d data bytes written", current, data_count, current_data_bytes));
     check(record_count == RECORD_BYTES, $sformatf(
           "block %0d: %0d record bytes written", current, record_count));
     check(record_announced, $sformatf("block %0d: record_valid_o never pulsed", current));
+
+    // Check the settings bytes of dropped and decoded records alike
+    policy = record_policy(blocks[current].ctx);
+    confidence = record_confidence(blocks[current].ctx);
+    check(settings_written[31:0] == policy, $sformatf(
+          "block %0d: record policy %08h, expected %08h", current, settings_written[31:0], policy));
+    check(settings_written[(CONFIDENCE_BYTE-POLICY_BYTE)*8+:32] == confidence, $sformatf(
+          "block %0d: record confidence %08h, expected %08h",
+          current,
+          settings_written[(CONFIDENCE_BYTE-POLICY_BYTE)*8+:32],
+          confidence
+          ));
+    settings_checked[blocks[current].dropped]++;
     if (!blocks[current].dropped && service_start >= 0 && cycle - service_start > service_max) begin
       service_max = cycle - service_start;
     end
@@ -600,6 +641,9 @@ module tb_dma #(
         fail($sformatf("block %0d: record byte %0d written twice", current, byte_index));
       record_seen[byte_index] = 1'b1;
       record_count++;
+      if (byte_index >= POLICY_BYTE && byte_index < POLICY_BYTE + SETTINGS_BYTES) begin
+        settings_written[(byte_index-POLICY_BYTE)*8+:8] = value;
+      end
       if (value != expected_bits[byte_index*8+:8]) begin
         fail($sformatf(
              "block %0d: record byte %0d is %02h, expected %02h",
@@ -1107,7 +1151,12 @@ module tb_dma #(
     block.ctx.stream = STREAM_W'(planned.stream);
     block.ctx.raw_mode = planned.raw;
     block.ctx.passes = PASS_W'(random_range(1, MAX_PASSES));
-    block.ctx.policy = {MAX_PASSES{ERASE_FAILED}};
+    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+      block.ctx.policy[pass] = erasure_policy_e'(random_range(0, 3));
+    end
+    block.ctx.confidence.cutoff = BYTE_RANK_W'(random_range(0, 15));
+    block.ctx.confidence.row_limit = LIMIT_W'(random_range(0, 31));
+    block.ctx.confidence.col_limit = LIMIT_W'(random_range(0, 31));
     block.ctx.bank = BANK_W'(random_range(0, BANK_COUNT - 1));
     block.ctx.ring = configured[planned.stream];
     block.ctx.ring_change = random_range(0, 3) == 0 || planned.refused || planned.carried;
@@ -1879,6 +1928,11 @@ module tb_dma #(
         cycle, first_cycles, stray_offered);
     check(first_cycles == 3, $sformatf("%0d releases from reset seen, expected 3", first_cycles));
     check(stray_offered > 0, "no stray response offered in reset");
+
+    $display("[%0d] policy and confidence bytes checked in %0d decoded and %0d dropped records",
+             cycle, settings_checked[0], settings_checked[1]);
+    check(settings_checked[0] > 0 && settings_checked[1] > 0,
+          "policy and confidence bytes checked in both decoded and dropped records");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dma: FAILED");
