@@ -610,6 +610,8 @@ module dnd_top #(
     else $error("engines must be 1 or 2");
     assert (AXI_DATA_WIDTH inside {64, 128, 256} && AXI_DATA_WIDTH == $bits(axi_req_o.w.data))
     else $error("AXI data width must be 64, 128 or 256 and match axi_req_t");
+    assert ($bits(data_req_i.tuser) == TUSER_RELIABILITY + RELIABILITY_W)
+    else $error("data_req_t must carry the erasure flag, the row-start mark and the reliability");
   end
 
   // Buffer ownership
