@@ -31,6 +31,8 @@ DPI_EXPORT unsigned dnd_offset(const char *register_name, int first, int second)
   SCALAR(ACTIVE_CTRL)
   SCALAR(ACTIVE_POLICY)
   SCALAR(LATENCY)
+  SCALAR(CONFIDENCE)
+  SCALAR(ACTIVE_CONFIDENCE)
   SCALAR(INT_STATUS)
   SCALAR(INT_ENABLE)
   SCALAR(INJECT)
@@ -99,8 +101,15 @@ DPI_EXPORT int dnd_field(const char *field_name, unsigned *shift, unsigned *mask
   FIELD(COMMIT_REQUEST)
   FIELD(COMMIT_STATUS_PASSES)
   FIELD(COMMIT_STATUS_POLICY)
+  FIELD(COMMIT_STATUS_CONFIDENCE)
   FIELD(COMMIT_STATUS_RING_LAYOUT)
   FIELD(COMMIT_STATUS_RING_SWITCH)
+  FIELD(CONFIDENCE_CUTOFF)
+  FIELD(CONFIDENCE_ROW_LIMIT)
+  FIELD(CONFIDENCE_COL_LIMIT)
+  FIELD(ACTIVE_CONFIDENCE_CUTOFF)
+  FIELD(ACTIVE_CONFIDENCE_ROW_LIMIT)
+  FIELD(ACTIVE_CONFIDENCE_COL_LIMIT)
   FIELD(INT_STATUS_COMMIT_DONE)
   FIELD(INT_STATUS_COMMIT_ERROR)
   FIELD(INT_STATUS_PRODUCER)
@@ -141,6 +150,51 @@ DPI_EXPORT int dnd_passes_legal(int passes, int engines) {
   int limit = engines > 1 ? 12 : 6;
   return passes >= 1 && passes <= limit;
 }
+
+/* Policy codes that a commit accepts in a pass, counted from 0: NONE and WEIGHTED in every pass,
+   FLAGS in row passes only and FAILED in every pass but the first */
+DPI_EXPORT int dnd_policy_legal(int pass, int policy) {
+  const int column = pass % 2 == 1;
+  switch ((unsigned)policy) {
+    case DND_POLICY_NONE:
+    case DND_POLICY_WEIGHTED:
+      return 1;
+    case DND_POLICY_FLAGS:
+      return !column;
+    case DND_POLICY_FAILED:
+      return pass != 0;
+    default:
+      return 0;
+  }
+}
+
+/* Highest candidate rank: a flagged byte ranks 0 and a byte of reliability 7 ranks 8 */
+#define MAX_RANK 8u
+
+static unsigned field_of(unsigned word, unsigned mask, unsigned shift) {
+  return (word & mask) >> shift;
+}
+
+/* CONFIDENCE after reset: cutoff 0 and each limit at the build's parity count */
+DPI_EXPORT unsigned dnd_confidence_reset(int row_parity, int col_parity) {
+  unsigned row_limit = (unsigned)row_parity << DND_CONFIDENCE_ROW_LIMIT_SHIFT;
+  unsigned col_limit = (unsigned)col_parity << DND_CONFIDENCE_COL_LIMIT_SHIFT;
+  return (row_limit & DND_CONFIDENCE_ROW_LIMIT_MASK) | (col_limit & DND_CONFIDENCE_COL_LIMIT_MASK);
+}
+
+/* A commit refuses a cutoff above 8 or a limit above the build's parity count */
+DPI_EXPORT int dnd_confidence_legal(unsigned word, int row_parity, int col_parity) {
+  unsigned cutoff = field_of(word, DND_CONFIDENCE_CUTOFF_MASK, DND_CONFIDENCE_CUTOFF_SHIFT);
+  unsigned row_limit =
+      field_of(word, DND_CONFIDENCE_ROW_LIMIT_MASK, DND_CONFIDENCE_ROW_LIMIT_SHIFT);
+  unsigned col_limit =
+      field_of(word, DND_CONFIDENCE_COL_LIMIT_MASK, DND_CONFIDENCE_COL_LIMIT_SHIFT);
+  return cutoff <= MAX_RANK && row_limit <= (unsigned)row_parity &&
+         col_limit <= (unsigned)col_parity;
+}
+
+/* The WEIGHTED policy code of the header */
+DPI_EXPORT unsigned dnd_policy_weighted(void) { return DND_POLICY_WEIGHTED; }
 
 static unsigned ceil_div(unsigned a, unsigned b) { return (a + b - 1) / b; }
 

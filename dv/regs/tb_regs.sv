@@ -67,6 +67,22 @@ module tb_regs #(
   );
   import "DPI-C" function int unsigned dnd_memory_count(input int which);
 
+  // Policy and confidence reference
+  import "DPI-C" function int dnd_policy_legal(
+    input int pass,
+    input int policy
+  );
+  import "DPI-C" function int unsigned dnd_confidence_reset(
+    input int row_parity,
+    input int col_parity
+  );
+  import "DPI-C" function int dnd_confidence_legal(
+    input int unsigned word,
+    input int row_parity,
+    input int col_parity
+  );
+  import "DPI-C" function int unsigned dnd_policy_weighted();
+
   // Pass count and latency reference
   import "DPI-C" function int dnd_passes_legal(
     input int passes,
@@ -373,6 +389,7 @@ module tb_regs #(
   typedef struct {
     logic [31:0] ctrl;
     logic [31:0] policy;
+    logic [31:0] confidence;
     logic [31:0] inject;
     logic [STAT_COUNT-1:0][19:0] threshold;
     logic [MAX_STREAMS-1:0][63:0] base;
@@ -420,6 +437,36 @@ module tb_regs #(
     return value;
   endfunction
 
+  function automatic logic [31:0] reset_confidence();
+    return dnd_confidence_reset(BUILD.row_parity, BUILD.col_parity);
+  endfunction
+
+  function automatic logic [31:0] confidence_mask();
+    return field_mask("CONFIDENCE_CUTOFF") | field_mask("CONFIDENCE_ROW_LIMIT") |
+        field_mask("CONFIDENCE_COL_LIMIT");
+  endfunction
+
+  function automatic bit confidence_legal(input logic [31:0] word);
+    return dnd_confidence_legal(word, BUILD.row_parity, BUILD.col_parity) != 0;
+  endfunction
+
+  function automatic logic [31:0] confidence_word(int cutoff, int row_limit, int col_limit);
+    return put("CONFIDENCE_CUTOFF", cutoff) | put("CONFIDENCE_ROW_LIMIT", row_limit) |
+        put("CONFIDENCE_COL_LIMIT", col_limit);
+  endfunction
+
+  // Draw cutoff and limits that a commit accepts
+  function automatic logic [31:0] legal_confidence();
+    return confidence_word($urandom_range(8), $urandom_range(BUILD.row_parity),
+                           $urandom_range(BUILD.col_parity));
+  endfunction
+
+  function automatic bit confidence_matches(input confidence_cfg_t value, input logic [31:0] word);
+    return value.cutoff == get("CONFIDENCE_CUTOFF", word)
+        && value.row_limit == get("CONFIDENCE_ROW_LIMIT", word)
+        && value.col_limit == get("CONFIDENCE_COL_LIMIT", word);
+  endfunction
+
   // Largest pass count that the reference accepts in this build
   function automatic int passes_limit();
     for (int passes = PASS_VALUES - 1; passes > 0; passes--) begin
@@ -435,13 +482,14 @@ module tb_regs #(
 
   function automatic soft_cfg_t reset_model();
     soft_cfg_t value;
-    value.ctrl      = reset_ctrl();
-    value.policy    = reset_policy();
-    value.inject    = '0;
-    value.threshold = '1;
-    value.base      = '0;
-    value.slots     = '0;
-    value.stride    = '0;
+    value.ctrl       = reset_ctrl();
+    value.policy     = reset_policy();
+    value.confidence = reset_confidence();
+    value.inject     = '0;
+    value.threshold  = '1;
+    value.base       = '0;
+    value.slots      = '0;
+    value.stride     = '0;
     return value;
   endfunction
 
@@ -463,6 +511,7 @@ module tb_regs #(
     for (int pass = 0; pass < POLICY_FIELDS; pass++) begin
       same &= cb.cfg.policy[pass] == policy_of(active_model.policy, pass);
     end
+    same &= confidence_matches(cb.cfg.confidence, active_model.confidence);
     same &= inject_matches(cb.cfg.inject, active_model.inject);
     for (int k = 0; k < STAT_COUNT; k++) same &= cb.cfg.threshold[k] == active_model.threshold[k];
     for (int s = 0; s < MAX_STREAMS; s++) begin
@@ -480,6 +529,7 @@ module tb_regs #(
     for (int pass = 0; pass < POLICY_FIELDS; pass++) begin
       same &= value.policy[pass] == policy_of(model.policy, pass);
     end
+    same &= confidence_matches(value.confidence, model.confidence);
     same &= inject_matches(value.inject, model.inject);
     for (int k = 0; k < STAT_COUNT; k++) same &= value.threshold[k] == model.threshold[k];
     for (int s = 0; s < MAX_STREAMS; s++) begin
@@ -493,6 +543,7 @@ module tb_regs #(
   task automatic write_shadow(input soft_cfg_t value);
     apb_write(offset("CTRL"), value.ctrl);
     apb_write(offset("POLICY"), value.policy);
+    apb_write(offset("CONFIDENCE"), value.confidence);
     apb_write(offset("INJECT"), value.inject);
     for (int k = 0; k < STAT_COUNT; k++) apb_write(offset("THRESHOLD", k), 32'(value.threshold[k]));
     for (int s = 0; s < STREAMS; s++) begin
@@ -513,18 +564,13 @@ module tb_regs #(
     soft_cfg_t value;
     value.ctrl = put("CTRL_ENABLE", $urandom_range(1)) | put("CTRL_RAW_MODE", $urandom_range(1)) |
         put("CTRL_PASSES", $urandom_range(passes_limit(), 1));
-    value.policy = put("POLICY_PASS1", $urandom_range(1));
-    for (int pass = 1; pass < POLICY_FIELDS; pass++) begin
-      value.policy |= put(
-          $sformatf(
-              "POLICY_PASS%0d", pass + 1
-          ),
-          pass % 2 == 1 ? 2 * $urandom_range(
-              1
-          ) : $urandom_range(
-              2)
-      );
+    value.policy = '0;
+    for (int pass = 0; pass < POLICY_FIELDS; pass++) begin
+      int policy;
+      do policy = $urandom_range(3); while (dnd_policy_legal(pass, policy) == 0);
+      value.policy |= put($sformatf("POLICY_PASS%0d", pass + 1), policy);
     end
+    value.confidence = legal_confidence();
     value.inject = $urandom & inject_mask();
     for (int k = 0; k < STAT_COUNT; k++) value.threshold[k] = 20'($urandom);
     value.base   = '0;
@@ -558,6 +604,7 @@ module tb_regs #(
     commit_request_mask = field_mask("COMMIT_REQUEST");
     shadow_address[offset("CTRL")] = 1'b1;
     shadow_address[offset("POLICY")] = 1'b1;
+    shadow_address[offset("CONFIDENCE")] = 1'b1;
     shadow_address[offset("INJECT")] = 1'b1;
     for (int k = 0; k < STAT_COUNT; k++) shadow_address[offset("THRESHOLD", k)] = 1'b1;
     for (int s = 0; s < STREAMS; s++) begin
@@ -760,10 +807,11 @@ module tb_regs #(
       "RING_STATUS"
   };
 
-  string read_only_names[11] = '{
+  string read_only_names[12] = '{
       "COMMIT_STATUS",
       "ACTIVE_CTRL",
       "ACTIVE_POLICY",
+      "ACTIVE_CONFIDENCE",
       "LATENCY",
       "TIME_LO",
       "TIME_HI",
@@ -790,6 +838,8 @@ module tb_regs #(
     expect_read(offset("COMMIT_STATUS"), 0, "COMMIT_STATUS reset");
     expect_read(offset("ACTIVE_CTRL"), reset_ctrl(), "ACTIVE_CTRL reset");
     expect_read(offset("ACTIVE_POLICY"), reset_policy(), "ACTIVE_POLICY reset");
+    expect_read(offset("CONFIDENCE"), reset_confidence(), "CONFIDENCE reset");
+    expect_read(offset("ACTIVE_CONFIDENCE"), reset_confidence(), "ACTIVE_CONFIDENCE reset");
     expect_read(offset("LATENCY"), latency_of(4), "LATENCY reset");
     expect_read(offset("INT_STATUS"), 0, "INT_STATUS reset");
     expect_read(offset("INT_ENABLE"), 0, "INT_ENABLE reset");
@@ -835,6 +885,7 @@ module tb_regs #(
     $display("[regs] address map sweep");
     mapped[offset("CTRL")] = 1;
     mapped[offset("POLICY")] = 1;
+    mapped[offset("CONFIDENCE")] = 1;
     mapped[offset("COMMIT")] = 1;
     mapped[offset("INT_STATUS")] = 1;
     mapped[offset("INT_ENABLE")] = 1;
@@ -921,6 +972,11 @@ module tb_regs #(
       value = $urandom;
       apb_write(offset("POLICY"), value);
       expect_read(offset("POLICY"), value & policy_mask, "POLICY");
+      value = $urandom;
+      apb_write(offset("CONFIDENCE"), value);
+      expect_read(offset("CONFIDENCE"), value & confidence_mask(), "CONFIDENCE");
+      expect_read(offset("ACTIVE_CONFIDENCE"), active_model.confidence,
+                  "ACTIVE_CONFIDENCE after a shadow write");
       value = $urandom;
       apb_write(offset("INT_ENABLE"), value);
       expect_read(offset("INT_ENABLE"), value & interrupt_mask, "INT_ENABLE");
@@ -1143,6 +1199,76 @@ module tb_regs #(
     close_after_late_write(value, "an INJECT write");
   endtask
 
+  // CONFIDENCE is shadowed and reaches cfg_o.confidence at a commit
+  task automatic test_confidence();
+    soft_cfg_t value;
+    $display("[regs] CONFIDENCE write, read and commit");
+    cb.block_open <= 1'b0;
+    cb.block_end  <= 1'b0;
+    clear_interrupts();
+
+    // Write legal settings, read them back and commit them
+    repeat (8) begin
+      value = shadow_model;
+      value.confidence = legal_confidence();
+      apb_write(offset("CONFIDENCE"), value.confidence);
+      shadow_model = value;
+      expect_read(offset("CONFIDENCE"), value.confidence, "CONFIDENCE read back");
+      idle(2);
+      check_active("CONFIDENCE written, not committed");
+      expect_read(offset("ACTIVE_CONFIDENCE"), active_model.confidence,
+                  "ACTIVE_CONFIDENCE before the commit");
+      apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+      @(cb);
+      commit_taken(value);
+      check_active("CONFIDENCE committed");
+      check(confidence_matches(cb.cfg.confidence, value.confidence), $sformatf(
+            "cfg_o.confidence cutoff %0d, limits %0d and %0d, written 0x%08x",
+            cb.cfg.confidence.cutoff,
+            cb.cfg.confidence.row_limit,
+            cb.cfg.confidence.col_limit,
+            value.confidence
+            ));
+      expect_read(offset("ACTIVE_CONFIDENCE"), value.confidence, "ACTIVE_CONFIDENCE committed");
+      expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1),
+                  "CONFIDENCE commit cause");
+      clear_interrupts();
+    end
+
+    // A commit waits for the tlast before it applies CONFIDENCE
+    value = shadow_model;
+    value.confidence = legal_confidence();
+    apb_write(offset("CONFIDENCE"), value.confidence);
+    shadow_model = value;
+    cb.block_open <= 1'b1;
+    @(cb);
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+    idle(3);
+    check_active("CONFIDENCE commit while the block is open");
+    expect_read(offset("ACTIVE_CONFIDENCE"), active_model.confidence,
+                "ACTIVE_CONFIDENCE while the block is open");
+    cb.block_end <= 1'b1;
+    @(cb);
+    cb.block_open <= 1'b0;
+    cb.block_end  <= 1'b0;
+    @(cb);
+    commit_taken(value);
+    check_active("CONFIDENCE commit after the tlast");
+    expect_read(offset("ACTIVE_CONFIDENCE"), value.confidence,
+                "ACTIVE_CONFIDENCE after the tlast");
+    clear_interrupts();
+
+    // A CONFIDENCE write right before the boundary delays the commit by one cycle
+    value = shadow_model;
+    cb.block_open <= 1'b1;
+    apb_write(offset("COMMIT"), put("COMMIT_REQUEST", 1));
+    idle(3);
+    value.confidence = legal_confidence();
+    apb_write(offset("CONFIDENCE"), value.confidence);
+    shadow_model = value;
+    close_after_late_write(value, "a CONFIDENCE write");
+  endtask
+
   task automatic test_commit_timing();
     soft_cfg_t value;
     $display("[regs] commit at block boundaries");
@@ -1162,6 +1288,7 @@ module tb_regs #(
     expect_read(offset("COMMIT"), 0, "COMMIT after an immediate commit");
     expect_read(offset("ACTIVE_CTRL"), value.ctrl, "ACTIVE_CTRL");
     expect_read(offset("ACTIVE_POLICY"), value.policy, "ACTIVE_POLICY");
+    expect_read(offset("ACTIVE_CONFIDENCE"), value.confidence, "ACTIVE_CONFIDENCE");
     expect_read(offset("LATENCY"), latency_of(get("CTRL_PASSES", value.ctrl)), "LATENCY");
     expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), "COMMIT_DONE cause");
     clear_interrupts();
@@ -1195,6 +1322,8 @@ module tb_regs #(
       commit_taken(value);
       check_active("after the tlast");
       expect_read(offset("COMMIT"), 0, "COMMIT after the block closed");
+      expect_read(offset("ACTIVE_CONFIDENCE"), value.confidence,
+                  "ACTIVE_CONFIDENCE after the block closed");
     end
 
     // A pulse of block_open between blocks only delays it
@@ -1408,6 +1537,9 @@ module tb_regs #(
     expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_ERROR", 1), {what, ": cause"});
     expect_read(offset("CTRL"), value.ctrl, {what, ": shadow CTRL kept"});
     expect_read(offset("POLICY"), value.policy, {what, ": shadow POLICY kept"});
+    expect_read(offset("CONFIDENCE"), value.confidence, {what, ": shadow CONFIDENCE kept"});
+    expect_read(offset("ACTIVE_CONFIDENCE"), active_model.confidence, {
+                what, ": ACTIVE_CONFIDENCE kept"});
     expect_read(offset("INJECT"), value.inject, {what, ": shadow INJECT kept"});
     clear_interrupts();
   endtask
@@ -1420,6 +1552,7 @@ module tb_regs #(
     commit_taken(value);
     check_active(what);
     expect_read(offset("COMMIT_STATUS"), 0, {what, ": COMMIT_STATUS"});
+    expect_read(offset("ACTIVE_CONFIDENCE"), value.confidence, {what, ": ACTIVE_CONFIDENCE"});
     expect_read(offset("INT_STATUS"), put("INT_STATUS_COMMIT_DONE", 1), {what, ": cause"});
     clear_interrupts();
     if (changed != '0) check_ring_status({what, ", ring changed"});
@@ -1503,7 +1636,7 @@ module tb_regs #(
       for (int policy = 0; policy < 4; policy++) begin
         bit legal;
         string name = $sformatf("POLICY_PASS%0d", pass + 1);
-        legal = pass == 0 ? policy <= 1 : (pass % 2 == 1 ? policy == 0 || policy == 2 : policy <= 2);
+        legal = dnd_policy_legal(pass, policy) != 0;
         value = base;
         value.policy = (value.policy & ~field_mask(name)) | put(name, policy);
         if (legal) begin
@@ -1515,6 +1648,62 @@ module tb_regs #(
         end
       end
     end
+
+    // WEIGHTED in every pass at once
+    check(dnd_policy_weighted() == 3, "POLICY_WEIGHTED is 3 in the header");
+    value = base;
+    value.policy = '0;
+    for (int pass = 1; pass <= POLICY_FIELDS; pass++) begin
+      value.policy |= put($sformatf("POLICY_PASS%0d", pass), dnd_policy_weighted());
+    end
+    accepted_commit(value, "WEIGHTED in every pass");
+    expect_read(offset("ACTIVE_POLICY"), value.policy, "WEIGHTED in every pass: ACTIVE_POLICY");
+    base = value;
+
+    // Every cutoff, then every value of each limit
+    for (int field = 0; field < 3; field++) begin
+      string name;
+      int values;
+      int taken = 0;
+      name   = field == 0 ? "CONFIDENCE_CUTOFF" : field == 1 ? "CONFIDENCE_ROW_LIMIT"
+          : "CONFIDENCE_COL_LIMIT";
+      values = field == 0 ? 16 : 32;
+      for (int number = 0; number < values; number++) begin
+        string what;
+        what = $sformatf("%s %0d", name, number);
+        value = base;
+        value.confidence = (value.confidence & ~field_mask(name)) | put(name, number);
+        check(get(name, value.confidence) == number, {what, ": the field holds the value"});
+        if (confidence_legal(value.confidence)) begin
+          accepted_commit(value, what);
+          base = value;
+          taken++;
+        end else begin
+          refused_commit(value, put("COMMIT_STATUS_CONFIDENCE", 1), what);
+        end
+      end
+      $display("[regs] %s: %0d of %0d values taken, ACTIVE_CONFIDENCE 0x%08x", name, taken, values,
+               base.confidence);
+    end
+
+    // Two and three reasons at once, each cleared by the next commit that takes effect
+    value = base;
+    value.confidence = confidence_word(9, BUILD.row_parity, BUILD.col_parity);
+    value.policy = (value.policy & ~field_mask("POLICY_PASS2")) | put("POLICY_PASS2", 1);
+    refused_commit(value, put("COMMIT_STATUS_POLICY", 1) | put("COMMIT_STATUS_CONFIDENCE", 1),
+                   "cutoff and policy");
+    value = base;
+    value.confidence = confidence_word(0, BUILD.row_parity + 1, BUILD.col_parity + 1);
+    value.ctrl = (value.ctrl & ~field_mask("CTRL_PASSES")) | put("CTRL_PASSES", 0);
+    refused_commit(value, put("COMMIT_STATUS_PASSES", 1) | put("COMMIT_STATUS_CONFIDENCE", 1),
+                   "both limits and pass count");
+    value.policy = (value.policy & ~field_mask("POLICY_PASS1")) | put("POLICY_PASS1", 2);
+    refused_commit(value, put("COMMIT_STATUS_PASSES", 1) | put("COMMIT_STATUS_POLICY", 1) | put(
+                   "COMMIT_STATUS_CONFIDENCE", 1), "limits, pass count and policy");
+    value = base;
+    value.confidence = legal_confidence();
+    accepted_commit(value, "legal settings after three reasons");
+    base = value;
 
     // Ring layout
     stream = $urandom_range(STREAMS - 1);
@@ -2717,10 +2906,28 @@ module tb_regs #(
     // PREADY stays low in reset
     repeat (3) @(negedge clk);
     check(!apb_rsp.pready, "PREADY in reset");
+
+    // Read CONFIDENCE with its setup phase in the first cycle after reset
+    @(cb);
+    cb.psel    <= 1'b1;
+    cb.penable <= 1'b0;
+    cb.pwrite  <= 1'b0;
+    cb.paddr   <= offset("CONFIDENCE");
     @(negedge clk);
     rst_n = 1'b1;
     dnd_ring_reset();
     dnd_memory_reset();
+    @(cb);
+    check(cb.cycle == 0, $sformatf("setup phase at edge %0d after reset, expected the first",
+                                   cb.cycle));
+    cb.penable <= 1'b1;
+    @(cb);
+    check(cb.apb_rsp.pready && !cb.apb_rsp.pslverr, "CONFIDENCE access in the first cycles");
+    check(cb.apb_rsp.prdata == reset_confidence(), $sformatf(
+          "CONFIDENCE read in the first cycles 0x%08x, expected 0x%08x", cb.apb_rsp.prdata,
+          reset_confidence()));
+    cb.psel    <= 1'b0;
+    cb.penable <= 1'b0;
     @(cb);
 
     test_reset();
@@ -2728,6 +2935,7 @@ module tb_regs #(
     test_read_write();
     start_commit_monitor();
     test_inject();
+    test_confidence();
     test_commit_timing();
     test_commit_boundaries();
     test_commit_refused();
