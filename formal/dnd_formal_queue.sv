@@ -236,6 +236,8 @@ module dnd_formal_queue (
     arrival_kept.buffer       = arrival_i.buffer;
     arrival_kept.raw_mode     = arrival_i.raw_mode;
     arrival_kept.passes       = arrival_i.passes;
+    arrival_kept.policy       = arrival_i.policy;
+    arrival_kept.confidence   = arrival_i.confidence;
     arrival_kept.ring         = arrival_i.ring;
     arrival_kept.ring_change  = arrival_i.ring_change;
     arrival_kept.ring_epoch   = arrival_i.ring_epoch;
