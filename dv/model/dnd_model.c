@@ -96,6 +96,44 @@ void dnd_config_default(dnd_config_t *config) {
   config->policy[0] = DND_ERASE_FLAGS;
   for (int pass = 1; pass < DND_MAX_PASSES; pass++) config->policy[pass] = DND_ERASE_FAILED;
   for (int count = 0; count < DND_MODEL_STAT_COUNT; count++) config->threshold[count] = 0xfffffu;
+  config->confidence.cutoff = 0;
+  config->confidence.row_limit = DND_LIMIT_BUILD;
+  config->confidence.col_limit = DND_LIMIT_BUILD;
+}
+
+void dnd_confidence_resolve(const dnd_geometry_t *geometry, dnd_confidence_t *confidence) {
+  if (confidence->row_limit == DND_LIMIT_BUILD) confidence->row_limit = geometry->row_parity;
+  if (confidence->col_limit == DND_LIMIT_BUILD) confidence->col_limit = geometry->col_parity;
+}
+
+void dnd_config_reset(dnd_config_t *config, const dnd_geometry_t *geometry) {
+  dnd_config_default(config);
+  dnd_confidence_resolve(geometry, &config->confidence);
+}
+
+uint32_t dnd_policy_word(const dnd_config_t *config) {
+  uint32_t word = 0;
+  for (int pass = 0; pass < DND_MAX_PASSES; pass++) word |= (uint32_t)(config->policy[pass] & 3) << (2 * pass);
+  return word;
+}
+
+void dnd_policy_from_word(uint32_t word, dnd_config_t *config) {
+  for (int pass = 0; pass < DND_MAX_PASSES; pass++) config->policy[pass] = (int)((word >> (2 * pass)) & 3);
+}
+
+uint32_t dnd_confidence_word(const dnd_geometry_t *geometry, const dnd_confidence_t *value) {
+  dnd_confidence_t resolved = *value;
+  dnd_confidence_resolve(geometry, &resolved);
+  const dnd_confidence_t *confidence = &resolved;
+  return (((uint32_t)confidence->cutoff << DND_CONFIDENCE_CUTOFF_SHIFT) & DND_CONFIDENCE_CUTOFF_MASK) |
+         (((uint32_t)confidence->row_limit << DND_CONFIDENCE_ROW_LIMIT_SHIFT) & DND_CONFIDENCE_ROW_LIMIT_MASK) |
+         (((uint32_t)confidence->col_limit << DND_CONFIDENCE_COL_LIMIT_SHIFT) & DND_CONFIDENCE_COL_LIMIT_MASK);
+}
+
+void dnd_confidence_from_word(uint32_t word, dnd_confidence_t *confidence) {
+  confidence->cutoff = (int)((word & DND_CONFIDENCE_CUTOFF_MASK) >> DND_CONFIDENCE_CUTOFF_SHIFT);
+  confidence->row_limit = (int)((word & DND_CONFIDENCE_ROW_LIMIT_MASK) >> DND_CONFIDENCE_ROW_LIMIT_SHIFT);
+  confidence->col_limit = (int)((word & DND_CONFIDENCE_COL_LIMIT_MASK) >> DND_CONFIDENCE_COL_LIMIT_SHIFT);
 }
 
 /* Field and codeword work, through the reference codec */
@@ -294,6 +332,61 @@ void dnd_stream_close(dnd_stream_t *stream) {
   if (stream->count) stream->beat[stream->count - 1].last = 1;
 }
 
+/* Byte reliability and rank */
+
+int dnd_user_reliability(uint8_t user) {
+  return (user & DND_TUSER_RELIABILITY) >> DND_TUSER_RELIABILITY_SHIFT;
+}
+
+int dnd_user_rank(uint8_t user) {
+  if (user & DND_TUSER_ERASURE) return 0;
+  return 1 + dnd_user_reliability(user);
+}
+
+uint8_t dnd_user_with_reliability(uint8_t user, int reliability) {
+  const uint8_t field = (uint8_t)(((unsigned)reliability << DND_TUSER_RELIABILITY_SHIFT) & DND_TUSER_RELIABILITY);
+  return (uint8_t)((user & (uint8_t)~DND_TUSER_RELIABILITY) | field);
+}
+
+void dnd_stream_reliability(dnd_stream_t *stream, int index, int reliability) {
+  if (index < 0 || index >= stream->count) return;
+  stream->beat[index].user = dnd_user_with_reliability(stream->beat[index].user, reliability);
+}
+
+/* Channel model */
+
+/* Reliability weights in thousandths, 0 to 7 */
+static const int channel_errored[DND_RELIABILITY_MAX + 1] = {450, 250, 150, 70, 40, 20, 10, 10};
+static const int channel_good[DND_RELIABILITY_MAX + 1] = {1, 2, 7, 30, 60, 100, 200, 600};
+
+int dnd_channel_draw(int errored, uint64_t *state) {
+  const int *weight = errored ? channel_errored : channel_good;
+  int draw = (int)(dnd_random(state) % 1000u);
+  for (int reliability = 0; reliability < DND_RELIABILITY_MAX; reliability++) {
+    if (draw < weight[reliability]) return reliability;
+    draw -= weight[reliability];
+  }
+  return DND_RELIABILITY_MAX;
+}
+
+void dnd_stream_channel(const dnd_geometry_t *geometry, const dnd_matrix_t *sent, dnd_stream_t *stream,
+                        uint64_t seed) {
+  const int positions = geometry->rows * geometry->cols;
+
+  // Scramble the seed so that neighbouring seeds give unrelated draws
+  uint64_t state = seed ^ 0x9e3779b97f4a7c15ull;
+  dnd_random(&state);
+
+  for (int index = 0; index < stream->count; index++) {
+    const dnd_beat_t *beat = &stream->beat[index];
+    int errored = 1;
+    if (beat->position >= 0 && beat->position < positions) {
+      errored = beat->data != sent->byte[beat->position / geometry->cols][beat->position % geometry->cols];
+    }
+    dnd_stream_reliability(stream, index, dnd_channel_draw(errored, &state));
+  }
+}
+
 /* Framing into the buffer */
 
 static int round_rows(const dnd_geometry_t *geometry, int distance) {
@@ -330,6 +423,7 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
   uint8_t intact[DND_MAX_DIM];
 
   memset(framed, 0, sizeof(*framed));
+  memset(framed->rank, DND_RANK_NONE, sizeof(framed->rank));
   memset(intact, 0, sizeof(intact));
   framed->beats = stream->count;
   if (stream->count == 0) return;
@@ -415,6 +509,8 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
     if (col < geometry->cols) {
       framed->stored.byte[row][col] = in->data;
       framed->word_written[dnd_stream_index(geometry, row, col) / DND_WORD_BYTES] = 1;
+      framed->rank[row][col] = (uint8_t)dnd_user_rank(in->user);
+      framed->score[row] += (uint16_t)(DND_MAX_RANK - framed->rank[row][col]);
       if (in->user & DND_TUSER_ERASURE) {
         if (framed->flag_count[row] < geometry->row_parity) {
           framed->flag_pos[row][framed->flag_count[row]++] = (uint8_t)col;
@@ -437,6 +533,91 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
     if (framed->lost[index]) framed->any_lost = 1;
   }
   for (int word = 0; word < DND_MAX_WORDS; word++) framed->words_written += framed->word_written[word];
+}
+
+/* Erasure selection */
+
+void dnd_row_list(const dnd_geometry_t *geometry, const dnd_framed_t *framed, int row, int cutoff,
+                  dnd_row_list_t *list) {
+  memset(list, 0, sizeof(*list));
+  for (int rank = 0; rank <= cutoff && rank <= DND_MAX_RANK; rank++) {
+    for (int col = 0; col < geometry->cols; col++) {
+      if (framed->rank[row][col] != rank) continue;
+      if (list->count < geometry->row_parity) {
+        list->pos[list->count] = (uint8_t)col;
+        list->rank[list->count] = (uint8_t)rank;
+        list->count++;
+      }
+      list->candidates++;
+    }
+  }
+  list->overflow = list->candidates > geometry->row_parity;
+}
+
+/* Erasures of a list of n suspects held up to the parity count: all n within the limit, else at
+   most limit and parity - 2 of the first, so two parity symbols stay free beside a suspect left out */
+static int weighted_count(int suspects, int limit, int parity) {
+  if (suspects <= limit) return suspects;
+  return limit < parity - 2 ? limit : parity - 2;
+}
+
+int dnd_row_erasures(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
+                     const dnd_row_list_t *list, uint8_t *positions) {
+  int count = 0;
+  if (policy == DND_ERASE_FLAGS && !list->overflow) {
+    count = list->count;
+  } else if (policy == DND_ERASE_WEIGHTED) {
+    const int limit = confidence->row_limit == DND_LIMIT_BUILD ? geometry->row_parity : confidence->row_limit;
+    count = weighted_count(list->candidates, limit, geometry->row_parity);
+  }
+  if (count > list->count) count = list->count;
+  if (count < 0) count = 0;
+  memcpy(positions, list->pos, (size_t)count);
+  return count;
+}
+
+uint32_t dnd_fail_key(int lost, int score) {
+  return lost ? 1u << DND_SCORE_BITS : (uint32_t)score & ((1u << DND_SCORE_BITS) - 1);
+}
+
+void dnd_failed_list(const dnd_geometry_t *geometry, const uint8_t *failed, const uint8_t *lost,
+                     const uint16_t *score, dnd_failed_list_t *list) {
+  memset(list, 0, sizeof(*list));
+  for (int row = 0; row < geometry->rows; row++) {
+    if (!failed[row]) continue;
+    list->count++;
+
+    // Insert behind every entry of an equal or higher key, so ties go to the lower row
+    const uint32_t key = dnd_fail_key(lost[row] != 0, score[row]);
+    int slot = list->held;
+    while (slot > 0 && list->key[slot - 1] < key) slot--;
+    if (slot >= geometry->col_parity) continue;
+    const int last = list->held < geometry->col_parity ? list->held : geometry->col_parity - 1;
+    for (int index = last; index > slot; index--) {
+      list->row[index] = list->row[index - 1];
+      list->key[index] = list->key[index - 1];
+    }
+    list->row[slot] = (uint8_t)row;
+    list->key[slot] = key;
+    if (list->held < geometry->col_parity) list->held++;
+  }
+}
+
+int dnd_col_erasures(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
+                     const dnd_failed_list_t *list, const uint8_t *failed_rows, uint8_t *positions) {
+  int count = 0;
+  if (policy == DND_ERASE_FAILED && list->count <= geometry->col_parity) {
+    memcpy(positions, failed_rows, (size_t)list->count);
+    return list->count;
+  }
+  if (policy == DND_ERASE_WEIGHTED) {
+    const int limit = confidence->col_limit == DND_LIMIT_BUILD ? geometry->col_parity : confidence->col_limit;
+    count = weighted_count(list->count, limit, geometry->col_parity);
+    if (count > list->held) count = list->held;
+    if (count < 0) count = 0;
+    memcpy(positions, list->row, (size_t)count);
+  }
+  return count;
 }
 
 /* Pass schedule */
@@ -502,6 +683,14 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
   memcpy(&decoded->corrected, &framed->stored, sizeof(dnd_matrix_t));
   memcpy(lost, framed->lost, sizeof(lost));
 
+  // Build the row lists at the block's cutoff
+  dnd_confidence_t confidence = config->confidence;
+  dnd_confidence_resolve(geometry, &confidence);
+  for (int row = 0; row < rows; row++) {
+    dnd_row_list(geometry, framed, row, confidence.cutoff, &decoded->row_list[row]);
+  }
+  const dnd_failed_list_t *previous_list = NULL;
+
   // Keep every lost mark once more rows are lost than the column code can restore
   int handoff_lost = 0;
   for (int row = 0; row < rows; row++) handoff_lost += lost[row] != 0;
@@ -526,6 +715,8 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
 
       int new_failed = 0;
       uint8_t new_failed_rows[DND_MAX_DIM];
+      uint8_t row_failed_now[DND_MAX_DIM];
+      memset(row_failed_now, 0, sizeof(row_failed_now));
       for (int row = 0; row < rows; row++) {
         uint8_t *bytes = decoded->corrected.byte[row];
 
@@ -547,10 +738,10 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
         if (use_failed) {
           memcpy(erasures, failed_cols, (size_t)list_count);
           erasure_count = list_count;
-        } else if (policy == DND_ERASE_FLAGS && !framed->flag_overflow[row]) {
-          erasure_count = framed->flag_count[row];
-          memcpy(erasures, framed->flag_pos[row], (size_t)erasure_count);
+        } else if (policy == DND_ERASE_FLAGS || policy == DND_ERASE_WEIGHTED) {
+          erasure_count = dnd_row_erasures(geometry, &confidence, policy, &decoded->row_list[row], erasures);
         }
+        memcpy(decoded->erasure_pos[pass][row], erasures, (size_t)erasure_count);
 
         dnd_word_decode(cols, geometry->row_parity, bytes, erasures, erasure_count, &result);
         trace_word(decoded, pass, row, erasures, erasure_count, &result);
@@ -566,6 +757,11 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
       failed_row_count = new_failed;
       decoded->pass_failures[pass] = new_failed;
 
+      // Rank the failures for the next column pass
+      for (int index = 0; index < new_failed; index++) row_failed_now[new_failed_rows[index]] = 1;
+      dnd_failed_list(geometry, row_failed_now, lost, framed->score, &decoded->failed_list[pass]);
+      previous_list = &decoded->failed_list[pass];
+
       // Keep what failed at the hand-off for the bitmaps of a raw block
       if (pass == 1 && config->raw_mode) {
         for (int index = 0; index < new_failed; index++) handoff_rows[new_failed_rows[index]] = 1;
@@ -576,14 +772,19 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
         }
       }
     } else {
-      int use_failed = policy == DND_ERASE_FAILED && failed_row_count <= geometry->col_parity;
       int new_failed = 0;
       uint8_t new_failed_cols[DND_MAX_DIM];
+      uint8_t chosen[DND_MAX_DIM];
 
-      decoded->pass_erasure_lists[pass] = use_failed ? failed_row_count : -1;
+      // Every column word of the pass takes the same erasures
+      const int chosen_count = dnd_col_erasures(geometry, &confidence, policy, previous_list, failed_rows, chosen);
+      const int use_list = (policy == DND_ERASE_FAILED && failed_row_count <= geometry->col_parity) ||
+                           policy == DND_ERASE_WEIGHTED;
+      decoded->pass_erasure_lists[pass] = use_list ? chosen_count : -1;
       for (int col = 0; col < cols; col++) {
-        int erasure_count = use_failed ? failed_row_count : 0;
-        if (use_failed) memcpy(erasures, failed_rows, (size_t)erasure_count);
+        int erasure_count = chosen_count;
+        memcpy(erasures, chosen, (size_t)erasure_count);
+        memcpy(decoded->erasure_pos[pass][col], erasures, (size_t)erasure_count);
 
         column_of(geometry, &decoded->corrected, col, word);
         dnd_word_decode(rows, geometry->col_parity, word, erasures, erasure_count, &result);
@@ -948,6 +1149,8 @@ void dnd_record_pack(const dnd_record_t *record, uint8_t *bytes) {
   bytes[111] = record->rows_received;
   put_le(bytes, 112, record->memory_corrected, 2);
   put_le(bytes, 114, record->memory_uncorrectable, 2);
+  put_le(bytes, 116, record->policy, 4);
+  put_le(bytes, 120, record->confidence, 4);
 }
 
 void dnd_record_unpack(const uint8_t *bytes, dnd_record_t *record) {
@@ -970,6 +1173,8 @@ void dnd_record_unpack(const uint8_t *bytes, dnd_record_t *record) {
   record->rows_received = bytes[111];
   record->memory_corrected = (uint16_t)get_le(bytes, 112, 2);
   record->memory_uncorrectable = (uint16_t)get_le(bytes, 114, 2);
+  record->policy = (uint32_t)get_le(bytes, 116, 4);
+  record->confidence = (uint32_t)get_le(bytes, 120, 4);
 }
 
 /* Whole-block behaviour */
@@ -982,7 +1187,7 @@ void dnd_system_init(dnd_system_t *system, const dnd_geometry_t *geometry,
   system->handoff_delay = handoff_delay;
   system->drop_return_cycle = UINT64_MAX;
   dnd_system_engines(system, DND_MAX_ENGINES);
-  dnd_config_default(&system->active);
+  dnd_config_reset(&system->active, geometry);
 }
 
 void dnd_system_engines(dnd_system_t *system, int engines) {
@@ -1128,7 +1333,7 @@ static int ring_equal(const dnd_ring_t *a, const dnd_ring_t *b) {
 }
 
 static int policy_legal(int pass, int policy) {
-  if (policy == DND_ERASE_NONE) return 1;
+  if (policy == DND_ERASE_NONE || policy == DND_ERASE_WEIGHTED) return 1;
   if (pass == 1) return policy == DND_ERASE_FLAGS;
   if (pass % 2 == 0) return policy == DND_ERASE_FAILED;
   return policy == DND_ERASE_FLAGS || policy == DND_ERASE_FAILED;
@@ -1142,6 +1347,14 @@ uint32_t dnd_commit_check(const dnd_system_t *system, const dnd_config_t *config
   if (config->passes < 1 || config->passes > dnd_max_passes(system->engines)) status |= DND_COMMIT_PASSES;
   for (int pass = 1; pass <= DND_MAX_PASSES; pass++) {
     if (!policy_legal(pass, config->policy[pass - 1])) status |= DND_COMMIT_POLICY;
+  }
+  dnd_confidence_t confidence_value = config->confidence;
+  dnd_confidence_resolve(&system->geometry, &confidence_value);
+  const dnd_confidence_t *confidence = &confidence_value;
+  if (confidence->cutoff < 0 || confidence->cutoff > DND_MAX_RANK || confidence->row_limit < 0 ||
+      confidence->row_limit > system->geometry.row_parity || confidence->col_limit < 0 ||
+      confidence->col_limit > system->geometry.col_parity) {
+    status |= DND_COMMIT_CONFIDENCE;
   }
   for (int stream = 0; stream < system->geometry.streams; stream++) {
     const dnd_ring_t *ring = &config->ring[stream];
@@ -1279,6 +1492,8 @@ void dnd_system_start(dnd_system_t *system, uint64_t arrival, dnd_expected_t *ex
   record->stream = (uint8_t)stream_tag;
   record->passes = (uint8_t)config->passes;
   record->mode = (uint8_t)(config->raw_mode ? 1 : 0);
+  record->policy = dnd_policy_word(config);
+  record->confidence = dnd_confidence_word(geometry, &config->confidence);
   if (candidates > 1) record->flags |= DND_FLAG_MULTI_HEADER;
 
   // Take a buffer, then bind a syndrome bank, each held until its release time is known

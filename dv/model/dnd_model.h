@@ -63,7 +63,32 @@ uint32_t dnd_decode_latency(const dnd_geometry_t *geometry, int lanes, int passe
 int dnd_max_passes(int engines);
 
 /* Configuration */
-enum { DND_ERASE_NONE = 0, DND_ERASE_FLAGS = 1, DND_ERASE_FAILED = 2 };
+enum { DND_ERASE_NONE = 0, DND_ERASE_FLAGS = 1, DND_ERASE_FAILED = 2, DND_ERASE_WEIGHTED = 3 };
+
+/* Byte ranks: 0 for a flagged byte, 1 + reliability otherwise */
+#define DND_RELIABILITY_MAX 7
+#define DND_MAX_RANK 8
+#define DND_RANK_NONE 0xff
+#define DND_SCORE_BITS 11
+
+/* CONFIDENCE register fields */
+#define DND_CONFIDENCE_CUTOFF_SHIFT 0
+#define DND_CONFIDENCE_CUTOFF_MASK 0x0000000fu
+#define DND_CONFIDENCE_ROW_LIMIT_SHIFT 8
+#define DND_CONFIDENCE_ROW_LIMIT_MASK 0x00001f00u
+#define DND_CONFIDENCE_COL_LIMIT_SHIFT 16
+#define DND_CONFIDENCE_COL_LIMIT_MASK 0x001f0000u
+
+/* A limit of DND_LIMIT_BUILD stands for the build's parity count, the register's reset value */
+#define DND_LIMIT_BUILD (-1)
+
+typedef struct {
+  int cutoff;
+  int row_limit;
+  int col_limit;
+} dnd_confidence_t;
+
+void dnd_confidence_resolve(const dnd_geometry_t *geometry, dnd_confidence_t *confidence);
 
 typedef struct {
   uint64_t base;
@@ -87,9 +112,19 @@ typedef struct {
   dnd_ring_t ring[DND_MODEL_STREAMS];
   uint32_t threshold[DND_MODEL_STAT_COUNT];
   dnd_inject_t inject;
+  dnd_confidence_t confidence;
 } dnd_config_t;
 
+/* Reset values. dnd_config_default leaves the limits at DND_LIMIT_BUILD, and dnd_config_reset gives
+   the build's parity counts. */
 void dnd_config_default(dnd_config_t *config);
+void dnd_config_reset(dnd_config_t *config, const dnd_geometry_t *geometry);
+
+/* Register words: POLICY (2 bits a pass, pass 1 lowest) and CONFIDENCE */
+uint32_t dnd_policy_word(const dnd_config_t *config);
+void dnd_policy_from_word(uint32_t word, dnd_config_t *config);
+uint32_t dnd_confidence_word(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence);
+void dnd_confidence_from_word(uint32_t word, dnd_confidence_t *confidence);
 
 /* GF(2^8), field 0x11D, alpha = 2 */
 uint8_t dnd_gf_mul(uint8_t a, uint8_t b);
@@ -122,7 +157,17 @@ void dnd_block_random(const dnd_geometry_t *geometry, uint64_t *seed, dnd_matrix
 void dnd_block_encode(const dnd_geometry_t *geometry, dnd_matrix_t *block);
 
 /* Byte stream as the demodulator sends it */
-enum { DND_TUSER_ERASURE = 1, DND_TUSER_ROW_START = 2 };
+enum {
+  DND_TUSER_ERASURE = 1,
+  DND_TUSER_ROW_START = 2,
+  DND_TUSER_RELIABILITY_SHIFT = 2,
+  DND_TUSER_RELIABILITY = 0x1c,
+  DND_TUSER_BITS = 5
+};
+
+int dnd_user_reliability(uint8_t user);
+int dnd_user_rank(uint8_t user);
+uint8_t dnd_user_with_reliability(uint8_t user, int reliability);
 
 /* Position is row * cols + col in the block as sent, or -1 for a byte that belongs to no position */
 typedef struct {
@@ -151,6 +196,14 @@ void dnd_stream_insert(dnd_stream_t *stream, int index, uint8_t data, uint8_t us
 void dnd_stream_truncate(dnd_stream_t *stream, int count);
 void dnd_stream_append(dnd_stream_t *stream, uint8_t data, uint8_t user);
 void dnd_stream_close(dnd_stream_t *stream);
+void dnd_stream_reliability(dnd_stream_t *stream, int index, int reliability);
+
+/* Channel model: a reliability on every beat, drawn from the seed alone. A beat is errored when its
+   data differs from the sent byte at its position or it has no position. Errored beats draw mostly
+   from 0..2 and good beats mostly from 4..7, with some overlap. Data, flags, marks and tlast are kept. */
+int dnd_channel_draw(int errored, uint64_t *state);
+void dnd_stream_channel(const dnd_geometry_t *geometry, const dnd_matrix_t *sent, dnd_stream_t *stream,
+                        uint64_t seed);
 
 /* What lands in the buffer */
 typedef struct {
@@ -168,9 +221,48 @@ typedef struct {
   /* Words that the ingest writes, those holding a position that received a byte */
   uint8_t word_written[DND_MAX_WORDS];
   int words_written;
+
+  /* Rank of every stored byte (DND_RANK_NONE where none was stored) and the row scores */
+  uint8_t rank[DND_MAX_DIM][DND_MAX_DIM];
+  uint16_t score[DND_MAX_DIM];
 } dnd_framed_t;
 
 void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_framed_t *framed);
+
+/* Erasure candidates of a row at a cutoff, lowest rank first, ties to the lower column */
+typedef struct {
+  int candidates;
+  int count;
+  int overflow;
+  uint8_t pos[DND_MAX_PARITY];
+  uint8_t rank[DND_MAX_PARITY];
+} dnd_row_list_t;
+
+void dnd_row_list(const dnd_geometry_t *geometry, const dnd_framed_t *framed, int row, int cutoff,
+                  dnd_row_list_t *list);
+
+/* Erasures of a row word under a policy, or -1 for errors only. FAILED is not a row rule here. */
+int dnd_row_erasures(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
+                     const dnd_row_list_t *list, uint8_t *positions);
+
+/* Failed-row key: lost and missing rows above every intact row, then the higher score. Lost rows
+   carry a zero score so that they rank by row among themselves. */
+uint32_t dnd_fail_key(int lost, int score);
+
+/* Ranked failed-row list of a row pass, COL_PARITY deep, with the count of every failed row */
+typedef struct {
+  int count;
+  int held;
+  uint8_t row[DND_MAX_PARITY];
+  uint32_t key[DND_MAX_PARITY];
+} dnd_failed_list_t;
+
+void dnd_failed_list(const dnd_geometry_t *geometry, const uint8_t *failed, const uint8_t *lost,
+                     const uint16_t *score, dnd_failed_list_t *list);
+
+/* Erasures of a column word under a policy from the previous row pass's list, or -1 for errors only */
+int dnd_col_erasures(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
+                     const dnd_failed_list_t *list, const uint8_t *failed_rows, uint8_t *positions);
 
 /* Pass schedule and its outcome */
 typedef struct {
@@ -199,6 +291,13 @@ typedef struct {
   /* Errata of every accepted codeword in ascending position, zero-valued erasures included */
   uint8_t errata_count[DND_MAX_PASSES + 1][DND_MAX_DIM];
   uint8_t errata_pos[DND_MAX_PASSES + 1][DND_MAX_DIM][DND_MAX_PARITY];
+
+  /* Row lists at the block's cutoff, and the ranked failed-row list of every row pass */
+  dnd_row_list_t row_list[DND_MAX_DIM];
+  dnd_failed_list_t failed_list[DND_MAX_PASSES + 1];
+
+  /* Erasures given to every decoded word, in the order the model chose them */
+  uint8_t erasure_pos[DND_MAX_PASSES + 1][DND_MAX_DIM][DND_MAX_PARITY];
 } dnd_decoded_t;
 
 enum { DND_WORD_FAILED = 0, DND_WORD_ACCEPTED = 1, DND_WORD_LOST = 2 };
@@ -311,6 +410,8 @@ typedef struct {
   uint8_t rows_received;
   uint16_t memory_corrected;
   uint16_t memory_uncorrectable;
+  uint32_t policy;
+  uint32_t confidence;
 } dnd_record_t;
 
 void dnd_record_pack(const dnd_record_t *record, uint8_t *bytes);
@@ -335,6 +436,7 @@ enum {
 enum {
   DND_COMMIT_PASSES = 1u << 0,
   DND_COMMIT_POLICY = 1u << 1,
+  DND_COMMIT_CONFIDENCE = 1u << 2,
   DND_COMMIT_LAYOUT_SHIFT = 8,
   DND_COMMIT_SWITCH_SHIFT = 16
 };

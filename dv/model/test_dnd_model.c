@@ -2731,8 +2731,11 @@ static void test_pass_commits(void) {
     config.policy[10] = DND_ERASE_FLAGS;
     snprintf(name, sizeof(name), "%d engines: FLAGS taken for pass 11", engines);
     check(dnd_commit_check(system, &config) == 0, name);
-    config.policy[6] = 3;
-    snprintf(name, sizeof(name), "%d engines: policy 3 refused for pass 7", engines);
+    config.policy[6] = DND_ERASE_WEIGHTED;
+    snprintf(name, sizeof(name), "%d engines: WEIGHTED taken for pass 7", engines);
+    check(dnd_commit_check(system, &config) == 0, name);
+    config.policy[0] = DND_ERASE_FAILED;
+    snprintf(name, sizeof(name), "%d engines: FAILED refused for pass 1", engines);
     check(dnd_commit_check(system, &config) == DND_COMMIT_POLICY, name);
     free(system);
   }
