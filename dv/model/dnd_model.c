@@ -1266,6 +1266,7 @@ void dnd_system_config(dnd_system_t *system, const dnd_config_t *config) {
     ring->change_id++;
   }
   system->active = *config;
+  dnd_confidence_resolve(&system->geometry, &system->active.confidence);
 }
 
 void dnd_system_header(dnd_system_t *system, uint64_t cycle, uint64_t value) {

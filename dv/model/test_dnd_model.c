@@ -2762,6 +2762,596 @@ static void test_engines(void) {
   test_pass_commits();
 }
 
+/* Confidence-weighted erasures */
+
+static void stream_all_reliable(dnd_stream_t *stream, int reliability) {
+  for (int index = 0; index < stream->count; index++) dnd_stream_reliability(stream, index, reliability);
+}
+
+/* Error and reliability 0 on a byte, so it ranks 1 */
+static void stream_suspect(dnd_stream_t *stream, int row, int col, uint8_t error) {
+  const int index = dnd_stream_index(geo, row, col);
+  dnd_stream_xor(stream, index, error);
+  dnd_stream_reliability(stream, index, 0);
+}
+
+static int delivered_equal_sent(void) {
+  for (int row = 0; row < dnd_data_rows(geo); row++) {
+    if (memcmp(decoded.corrected.byte[row], block.byte[row], (size_t)dnd_data_cols(geo)) != 0) return 0;
+  }
+  return 1;
+}
+
+static void test_weighted_ranks(void) {
+  dnd_stream_t stream;
+  uint64_t seed = 301;
+
+  printf("weighted: byte ranks from the user bits\n");
+  int right = 1;
+  for (int reliability = 0; reliability <= DND_RELIABILITY_MAX; reliability++) {
+    const uint8_t plain = dnd_user_with_reliability(DND_TUSER_ROW_START, reliability);
+    const uint8_t flagged = dnd_user_with_reliability(DND_TUSER_ERASURE, reliability);
+    right &= dnd_user_rank(plain) == 1 + reliability && dnd_user_rank(flagged) == 0;
+    right &= (plain & DND_TUSER_ROW_START) && dnd_user_reliability(plain) == reliability;
+    right &= plain >> DND_TUSER_BITS == 0;
+  }
+  check(right, "rank is 0 for a flag, else 1 + reliability, and the other user bits are kept");
+
+  printf("weighted: row scores count stored bytes only\n");
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+  dnd_stream_from_block(geo, &block, &stream);
+  stream_all_reliable(&stream, DND_RELIABILITY_MAX);
+  dnd_stream_reliability(&stream, dnd_stream_index(geo, 5, 0), 0);
+  dnd_stream_reliability(&stream, dnd_stream_index(geo, 5, 181), 3);
+  dnd_stream_flag(&stream, dnd_stream_index(geo, 5, 90));
+  dnd_stream_reliability(&stream, dnd_stream_index(geo, 30, 181), 0);
+  dnd_stream_insert(&stream, dnd_stream_index(geo, 30, 1), 0x55, dnd_user_with_reliability(0, 2));
+  for (int col = 0; col < geo->cols; col++) dnd_stream_append(&stream, 0, col == 0 ? DND_TUSER_ROW_START : 0);
+  dnd_stream_close(&stream);
+  dnd_frame(geo, &stream, &framed);
+  check(framed.score[5] == 7 + 4 + 8 && framed.rank[5][0] == 1 && framed.rank[5][181] == 4 && framed.rank[5][90] == 0,
+        "row 5 scores 19 from ranks 1, 4 and 0");
+  check(framed.lost[30] && framed.score[30] == 5 && framed.rank[30][1] == 3,
+        "byte pushed past column 181 adds nothing to its row score");
+  check(framed.over_length && framed.score[207] == 0 && framed.score[100] == 0,
+        "bytes of an over-length block past the last row add nothing");
+
+  printf("weighted: row list order and overflow\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  stream_all_reliable(&stream, DND_RELIABILITY_MAX);
+  static const int list_col[] = {5, 7, 50, 3, 100, 140, 12};
+  static const int list_rel[] = {2, 2, 1, 0, -1, 3, 4};
+  for (int index = 0; index < 7; index++) {
+    const int position = dnd_stream_index(geo, 12, list_col[index]);
+    if (list_rel[index] < 0) {
+      dnd_stream_flag(&stream, position);
+      dnd_stream_reliability(&stream, position, 6);
+    } else {
+      dnd_stream_reliability(&stream, position, list_rel[index]);
+    }
+  }
+  dnd_frame(geo, &stream, &framed);
+  dnd_row_list_t list;
+  dnd_row_list(geo, &framed, 12, 3, &list);
+  static const int want_pos[] = {100, 3, 50, 5, 7};
+  static const int want_rank[] = {0, 1, 2, 3, 3};
+  right = list.candidates == 5 && list.count == 5 && !list.overflow;
+  for (int index = 0; index < 5; index++) right &= list.pos[index] == want_pos[index] && list.rank[index] == want_rank[index];
+  check(right, "cutoff 3 lists columns 100, 3, 50, 5, 7 in rank order, ties to the lower column");
+  dnd_row_list(geo, &framed, 12, 0, &list);
+  check(list.candidates == 1 && list.pos[0] == 100, "cutoff 0 lists the flagged byte alone");
+  dnd_row_list(geo, &framed, 12, 5, &list);
+  check(list.candidates == 7 && list.pos[5] == 140 && list.pos[6] == 12, "cutoff 5 adds ranks 4 and 5");
+
+  for (int col = 0; col < 12; col++) dnd_stream_reliability(&stream, dnd_stream_index(geo, 40, 170 - 10 * col), col % 3);
+  dnd_frame(geo, &stream, &framed);
+  dnd_row_list(geo, &framed, 40, 3, &list);
+  right = list.candidates == 12 && list.count == geo->row_parity && list.overflow;
+  for (int index = 1; index < list.count; index++) {
+    right &= list.rank[index - 1] < list.rank[index] ||
+             (list.rank[index - 1] == list.rank[index] && list.pos[index - 1] < list.pos[index]);
+  }
+  right &= list.rank[9] == 3 && list.pos[7] == 160 && list.pos[8] == 60 && list.pos[9] == 90;
+  check(right, "twelve candidates keep the ten lowest ranked and set the overflow");
+  dnd_stream_free(&stream);
+}
+
+static void test_weighted_selection(void) {
+  dnd_confidence_t confidence = {0, 10, 16};
+  dnd_row_list_t list;
+  dnd_failed_list_t failed_list;
+  uint8_t positions[DND_MAX_DIM];
+  uint8_t failed_rows[DND_MAX_DIM];
+  char name[128];
+
+  printf("weighted: row erasures by policy and limit\n");
+  memset(&list, 0, sizeof(list));
+  for (int index = 0; index < DND_MAX_PARITY; index++) list.pos[index] = (uint8_t)(20 + index);
+  static const int cases[][4] = {
+      /* candidates, row limit, FLAGS, WEIGHTED */
+      {0, 10, 0, 0},   {3, 10, 3, 3},   {10, 10, 10, 10}, {11, 10, 0, 8}, {11, 9, 0, 8}, {9, 8, 9, 8},
+      {9, 5, 9, 5},    {3, 0, 3, 0},    {0, 0, 0, 0},     {40, 10, 0, 8}, {10, 9, 10, 8}, {8, 8, 8, 8},
+  };
+  int right = 1;
+  for (size_t index = 0; index < sizeof(cases) / sizeof(cases[0]); index++) {
+    list.candidates = cases[index][0];
+    list.count = list.candidates < geo->row_parity ? list.candidates : geo->row_parity;
+    list.overflow = list.candidates > geo->row_parity;
+    confidence.row_limit = cases[index][1];
+    const int flags = dnd_row_erasures(geo, &confidence, DND_ERASE_FLAGS, &list, positions);
+    const int weighted = dnd_row_erasures(geo, &confidence, DND_ERASE_WEIGHTED, &list, positions);
+    const int none = dnd_row_erasures(geo, &confidence, DND_ERASE_NONE, &list, positions);
+    const int ok = flags == cases[index][2] && weighted == cases[index][3] && none == 0 &&
+                   (weighted == 0 || (positions[0] == 20 && positions[weighted - 1] == 20 + weighted - 1));
+    if (!ok) {
+      snprintf(name, sizeof(name), "%d candidates, k = %d: FLAGS %d, WEIGHTED %d", cases[index][0], cases[index][1],
+               flags, weighted);
+      check(0, name);
+    }
+    right &= ok;
+  }
+  check(right, "row rule: all n within k, else min(k, 8) of the list, FLAGS errors-only on overflow");
+
+  printf("weighted: failed-row ranking\n");
+  uint8_t failed[DND_MAX_DIM];
+  uint8_t lost[DND_MAX_DIM];
+  uint16_t score[DND_MAX_DIM];
+  memset(failed, 0, sizeof(failed));
+  memset(lost, 0, sizeof(lost));
+  memset(score, 0, sizeof(score));
+  static const int fail_row[] = {3, 9, 15, 22, 40, 41, 60, 77, 101, 130, 150, 160, 170, 180, 190, 199, 200, 201, 205, 207};
+  static const int fail_score[] = {50, 300, 50, 1456, 80, 80, 0, 300, 12, 700, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14};
+  for (int index = 0; index < 20; index++) {
+    failed[fail_row[index]] = 1;
+    score[fail_row[index]] = (uint16_t)fail_score[index];
+  }
+  lost[77] = 1;
+  lost[201] = 1;
+  lost[207] = 1;
+  score[2] = 2000;
+  dnd_failed_list(geo, failed, lost, score, &failed_list);
+  static const int want[] = {77, 201, 207, 22, 130, 9, 40, 41, 3, 15, 205, 101, 200, 199, 190, 180};
+  right = failed_list.count == 20 && failed_list.held == 16;
+  for (int index = 0; index < 16; index++) right &= failed_list.row[index] == want[index];
+  check(right, "lost rows first by row, then higher score, ties to the lower row, sixteen held of twenty");
+  check(failed_list.key[0] == dnd_fail_key(1, 0) && failed_list.key[3] == 1456 && dnd_fail_key(1, 2000) > dnd_fail_key(0, 2047),
+        "failed-row keys put a lost row above every score");
+
+  printf("weighted: column erasures by policy and limit\n");
+  for (int count = 0; count < 20; count++) failed_rows[count] = (uint8_t)fail_row[count];
+  static const int col_cases[][4] = {
+      /* failed rows, column limit, FAILED, WEIGHTED */
+      {20, 16, 0, 14}, {17, 16, 0, 14}, {16, 16, 16, 16}, {16, 15, 16, 14}, {15, 15, 15, 15},
+      {17, 0, 0, 0},   {5, 0, 5, 0},    {5, 4, 5, 4},     {17, 12, 0, 12}, {0, 16, 0, 0},
+  };
+  right = 1;
+  for (size_t index = 0; index < sizeof(col_cases) / sizeof(col_cases[0]); index++) {
+    memset(failed, 0, sizeof(failed));
+    for (int count = 0; count < col_cases[index][0]; count++) failed[fail_row[count]] = 1;
+    dnd_failed_list(geo, failed, lost, score, &failed_list);
+    confidence.col_limit = col_cases[index][1];
+    const int by_failed = dnd_col_erasures(geo, &confidence, DND_ERASE_FAILED, &failed_list, failed_rows, positions);
+    const int weighted = dnd_col_erasures(geo, &confidence, DND_ERASE_WEIGHTED, &failed_list, failed_rows, positions);
+    int ok = by_failed == col_cases[index][2] && weighted == col_cases[index][3];
+    for (int count = 0; count < weighted; count++) ok &= positions[count] == failed_list.row[count];
+    if (!ok) {
+      snprintf(name, sizeof(name), "%d failed rows, F = %d: FAILED %d, WEIGHTED %d", col_cases[index][0],
+               col_cases[index][1], by_failed, weighted);
+      check(0, name);
+    }
+    right &= ok;
+  }
+  check(right, "column rule: all n within F, else the first min(F, 14) of the ranked list");
+}
+
+/* Decoded results that release 1.2 defines, with the scores and lists left out */
+static int same_release_results(const dnd_decoded_t *a, const dnd_decoded_t *b) {
+  return memcmp(&a->corrected, &b->corrected, sizeof(a->corrected)) == 0 &&
+         memcmp(a->row_failed, b->row_failed, sizeof(a->row_failed)) == 0 &&
+         memcmp(a->col_failed, b->col_failed, sizeof(a->col_failed)) == 0 &&
+         memcmp(&a->stats, &b->stats, sizeof(a->stats)) == 0 &&
+         memcmp(a->pass_failures, b->pass_failures, sizeof(a->pass_failures)) == 0 &&
+         memcmp(a->pass_erasure_lists, b->pass_erasure_lists, sizeof(a->pass_erasure_lists)) == 0 &&
+         memcmp(a->word_state, b->word_state, sizeof(a->word_state)) == 0 &&
+         memcmp(a->word_erasures, b->word_erasures, sizeof(a->word_erasures)) == 0 &&
+         memcmp(a->errata_count, b->errata_count, sizeof(a->errata_count)) == 0 &&
+         memcmp(a->errata_pos, b->errata_pos, sizeof(a->errata_pos)) == 0;
+}
+
+static void test_weighted_cutoff_zero(void) {
+  static dnd_framed_t plain_framed;
+  static dnd_decoded_t plain_decoded;
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 4242;
+  int lists_equal = 1;
+  int results_equal = 1;
+  int blocks = 0;
+  int failed_blocks = 0;
+
+  printf("weighted: cutoff 0 with channel reliabilities equals release 1.2 on random blocks\n");
+  dnd_stream_init(&stream);
+  for (int trial = 0; trial < 24; trial++) {
+    dnd_block_random(geo, &seed, &block);
+    dnd_stream_from_block(geo, &block, &stream);
+    const int errors = 300 + 150 * (trial % 12);
+    for (int hit = 0; hit < errors; hit++) {
+      const int index = (int)(dnd_random(&seed) % (uint32_t)stream.count);
+      dnd_stream_xor(&stream, index, (uint8_t)(1 + dnd_random(&seed) % 255));
+      if (dnd_random(&seed) % 3 == 0) dnd_stream_flag(&stream, index);
+    }
+    if (trial % 4 == 3) dnd_stream_mark(&stream, dnd_stream_index(geo, 50 + trial, 0), 0);
+
+    // Decode once without reliabilities and once with the channel's
+    dnd_config_default(&config);
+    config.passes = 2 + trial % 5;
+    if (trial % 2) config.policy[2] = DND_ERASE_FLAGS;
+    dnd_frame(geo, &stream, &plain_framed);
+    dnd_decode_block(geo, &config, &plain_framed, &plain_decoded);
+    dnd_stream_channel(geo, &block, &stream, (uint64_t)trial);
+    dnd_frame(geo, &stream, &framed);
+    dnd_decode_block(geo, &config, &framed, &decoded);
+
+    for (int row = 0; row < geo->rows; row++) {
+      const dnd_row_list_t *list = &decoded.row_list[row];
+      lists_equal &= list->count == framed.flag_count[row] && list->overflow == framed.flag_overflow[row] &&
+                     memcmp(list->pos, framed.flag_pos[row], (size_t)list->count) == 0;
+    }
+    results_equal &= same_release_results(&plain_decoded, &decoded);
+    blocks++;
+    failed_blocks += decoded.stats.rows_uncorrectable > 0;
+  }
+  printf("  %d blocks, %d left with failed rows\n", blocks, failed_blocks);
+  check(lists_equal, "row lists at cutoff 0 are the flag lists");
+  check(results_equal, "decodes at cutoff 0 match the decodes without reliabilities");
+  check(failed_blocks > 0 && failed_blocks < blocks, "the sweep covers clean and failed blocks");
+  dnd_stream_free(&stream);
+}
+
+static void test_weighted_limits(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 909;
+  char name[128];
+
+  dnd_stream_init(&stream);
+  dnd_block_random(geo, &seed, &block);
+
+  printf("weighted: row with 11 candidates and k = 10 erases 8\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  stream_all_reliable(&stream, DND_RELIABILITY_MAX);
+  for (int index = 0; index < 11; index++) {
+    const int col = 4 + 15 * index;
+    const int position = dnd_stream_index(geo, 60, col);
+    dnd_stream_reliability(&stream, position, index < 8 ? index / 4 : 2);
+    if (index < 8 || index == 9) dnd_stream_xor(&stream, position, (uint8_t)(0x21 + index));
+  }
+  dnd_frame(geo, &stream, &framed);
+  for (int limit = 10; limit >= 8; limit--) {
+    dnd_config_default(&config);
+    config.passes = 1;
+    config.policy[0] = DND_ERASE_WEIGHTED;
+    config.confidence.cutoff = 3;
+    config.confidence.row_limit = limit;
+    dnd_decode_block(geo, &config, &framed, &decoded);
+    int right = decoded.row_list[60].candidates == 11 && decoded.word_erasures[1][60] == 8;
+    for (int index = 0; index < 8; index++) right &= decoded.erasure_pos[1][60][index] == 4 + 15 * index;
+    snprintf(name, sizeof(name), "k = %d: the eight lowest ranked erased, 8 + 2 x 1 within parity, row corrected", limit);
+    check(right && decoded.word_state[1][60] == DND_WORD_ACCEPTED && decoded.word_errors[1][60] == 1 &&
+              memcmp(decoded.corrected.byte[60], block.byte[60], (size_t)geo->cols) == 0,
+          name);
+  }
+  config.policy[0] = DND_ERASE_FLAGS;
+  dnd_decode_block(geo, &config, &framed, &decoded);
+  check(decoded.word_erasures[1][60] == 0 && decoded.word_state[1][60] == DND_WORD_FAILED,
+        "FLAGS at cutoff 3: the overflowing row runs errors-only and fails with 9 errors");
+
+  printf("weighted: row with 10 candidates and k = 10 erases all\n");
+  dnd_stream_reliability(&stream, dnd_stream_index(geo, 60, 4 + 15 * 10), 5);
+  dnd_frame(geo, &stream, &framed);
+  config.policy[0] = DND_ERASE_WEIGHTED;
+  config.confidence.row_limit = 10;
+  dnd_decode_block(geo, &config, &framed, &decoded);
+  check(decoded.word_erasures[1][60] == 10 && decoded.word_state[1][60] == DND_WORD_ACCEPTED &&
+            memcmp(decoded.corrected.byte[60], block.byte[60], (size_t)geo->cols) == 0,
+        "ten candidates within k = 10 are all erased and the row corrects");
+  config.confidence.row_limit = 9;
+  dnd_decode_block(geo, &config, &framed, &decoded);
+  check(decoded.word_erasures[1][60] == 8, "the same row with k = 9 erases 8");
+
+  // Rows 10 to 26 with eight errors each, every error in a column of its own
+  for (int failed_rows = 16; failed_rows <= 17; failed_rows++) {
+    printf("weighted: %d failed rows at F = 16 and F = 15\n", failed_rows);
+    dnd_stream_from_block(geo, &block, &stream);
+    stream_all_reliable(&stream, DND_RELIABILITY_MAX);
+    for (int index = 0; index < failed_rows; index++) {
+      for (int hit = 0; hit < 8; hit++) stream_suspect(&stream, 10 + index, index * 8 + hit, (uint8_t)(0x5a + hit));
+    }
+    dnd_frame(geo, &stream, &framed);
+    for (int limit = 16; limit >= 15; limit--) {
+      dnd_config_default(&config);
+      config.passes = 2;
+      config.policy[1] = DND_ERASE_WEIGHTED;
+      config.confidence.col_limit = limit;
+      const int expected = failed_rows <= limit ? failed_rows : 14;
+      const int clean = decodes_clean(&config);
+      int right = decoded.pass_failures[1] == failed_rows && decoded.failed_list[1].count == failed_rows &&
+                  decoded.pass_erasure_lists[2] == expected;
+      for (int index = 0; index < expected; index++) right &= decoded.erasure_pos[2][0][index] == 10 + index;
+      snprintf(name, sizeof(name), "%d failed rows, F = %d: rows 10 to %d erased and the block corrects in pass 2",
+               failed_rows, limit, 10 + expected - 1);
+      check(right && clean && decoded.stats.cols_uncorrectable == 0, name);
+    }
+    config.policy[1] = DND_ERASE_FAILED;
+    const int clean = decodes_clean(&config);
+    snprintf(name, sizeof(name), "%d failed rows under FAILED: %s", failed_rows,
+             failed_rows > 16 ? "errors-only pass 2 corrects" : "every failed row erased");
+    check(clean && decoded.pass_erasure_lists[2] == (failed_rows > 16 ? -1 : 16), name);
+  }
+
+  printf("weighted: higher scores chosen over lower rows\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  stream_all_reliable(&stream, DND_RELIABILITY_MAX);
+  for (int index = 0; index < 17; index++) {
+    for (int hit = 0; hit < 8; hit++) stream_suspect(&stream, 10 + index, index * 8 + hit, (uint8_t)(0x5a + hit));
+  }
+  for (int index = 0; index < 5; index++) {
+    for (int col = 150; col < 150 + 2 * index + 1; col++) dnd_stream_reliability(&stream, dnd_stream_index(geo, 22 + index, col), 3);
+  }
+  dnd_frame(geo, &stream, &framed);
+  dnd_config_default(&config);
+  config.passes = 2;
+  config.policy[1] = DND_ERASE_WEIGHTED;
+  const int clean = decodes_clean(&config);
+  static const int want[] = {26, 25, 24, 23, 22, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20};
+  int right = decoded.pass_erasure_lists[2] == 14;
+  for (int index = 0; index < 14; index++) right &= decoded.erasure_pos[2][0][index] == want[index];
+  for (int index = 0; index < 16; index++) right &= decoded.failed_list[1].row[index] == want[index];
+  check(right && clean, "rows 22 to 26 with the highest scores go first, then rows 10 to 18");
+
+  printf("weighted: a lost row beside failed rows ranks first\n");
+  dnd_stream_from_block(geo, &block, &stream);
+  stream_all_reliable(&stream, DND_RELIABILITY_MAX);
+  for (int index = 0; index < 4; index++) {
+    for (int hit = 0; hit < 7; hit++) stream_suspect(&stream, 101 + index, 10 * index + hit, 0x77);
+  }
+  for (int col = 100; col < 140; col++) dnd_stream_reliability(&stream, dnd_stream_index(geo, 105, col), 0);
+  for (int hit = 0; hit < 7; hit++) stream_suspect(&stream, 105, 60 + hit, 0x19);
+  dnd_stream_mark(&stream, dnd_stream_index(geo, 104, 0), 0);
+  dnd_frame(geo, &stream, &framed);
+  config.policy[1] = DND_ERASE_WEIGHTED;
+  check(decodes_clean(&config), "block with a lost row and four failed rows corrects");
+  const dnd_failed_list_t *list = &decoded.failed_list[1];
+  check(framed.lost[103] && framed.lost[104] && framed.score[103] < framed.score[105] && list->count == 5 &&
+            list->row[0] == 103 && list->row[1] == 104 && list->row[2] == 105 && list->row[3] == 101 && list->row[4] == 102,
+        "lost rows 103 and 104 first by row, then row 105 by score, then rows 101 and 102");
+
+  // Truncation leaves rows 204 to 207 missing beside the failed rows
+  dnd_stream_truncate(&stream, dnd_stream_index(geo, 204, 0));
+  dnd_frame(geo, &stream, &framed);
+  config.confidence.col_limit = 8;
+  decodes_clean(&config);
+  list = &decoded.failed_list[1];
+  check(list->count == 9 && list->row[1] == 104 && list->row[2] == 204 && list->row[5] == 207 && list->row[6] == 105 &&
+            decoded.pass_erasure_lists[2] == 8 && decoded.erasure_pos[2][0][7] == 101,
+        "missing rows follow the lost row by index, and F = 8 of nine erases eight");
+  dnd_stream_free(&stream);
+}
+
+static void test_weighted_later_passes(void) {
+  dnd_stream_t stream;
+  dnd_config_t config;
+  uint64_t seed = 5150;
+  int right = 1;
+  int weighted_used = 0;
+  int blocks_better = 0;
+
+  printf("weighted: later passes take the row's own candidates and the ranked list\n");
+  dnd_stream_init(&stream);
+  for (int trial = 0; trial < 6; trial++) {
+    dnd_block_random(geo, &seed, &block);
+    dnd_stream_from_block(geo, &block, &stream);
+    for (int hit = 0; hit < 2600 + 100 * trial; hit++) {
+      dnd_stream_xor(&stream, (int)(dnd_random(&seed) % (uint32_t)stream.count), (uint8_t)(1 + dnd_random(&seed) % 255));
+    }
+    dnd_stream_channel(geo, &block, &stream, 1000 + (uint64_t)trial);
+    dnd_frame(geo, &stream, &framed);
+
+    dnd_config_default(&config);
+    config.passes = 6;
+    for (int pass = 0; pass < 6; pass++) config.policy[pass] = DND_ERASE_WEIGHTED;
+    config.confidence.cutoff = 3;
+    dnd_decode_block(geo, &config, &framed, &decoded);
+
+    // Every word took what the rules give from the lists
+    for (int pass = 1; pass <= config.passes; pass++) {
+      for (int word = 0; word < (pass % 2 ? geo->rows : geo->cols); word++) {
+        if (decoded.word_state[pass][word] == DND_WORD_LOST) continue;
+        uint8_t want[DND_MAX_DIM];
+        int count;
+        if (pass % 2) {
+          count = dnd_row_erasures(geo, &config.confidence, DND_ERASE_WEIGHTED, &decoded.row_list[word], want);
+        } else {
+          const dnd_failed_list_t *list = &decoded.failed_list[pass - 1];
+          count = list->count <= geo->col_parity ? list->count : 14;
+          memcpy(want, list->row, (size_t)count);
+        }
+        right &= decoded.word_erasures[pass][word] == count && memcmp(decoded.erasure_pos[pass][word], want, (size_t)count) == 0;
+        weighted_used += pass % 2 == 0 && count > 0;
+      }
+    }
+    const int weighted_rows = decoded.stats.rows_uncorrectable;
+    dnd_config_default(&config);
+    config.passes = 6;
+    dnd_decode_block(geo, &config, &framed, &decoded);
+    blocks_better += weighted_rows < decoded.stats.rows_uncorrectable;
+  }
+  printf("  %d column words erased, %d of 6 blocks left fewer failed rows than flags alone\n", weighted_used, blocks_better);
+  check(right, "every word of six WEIGHTED passes takes the erasures of its list");
+  check(weighted_used > 0, "column passes erased failed rows");
+  dnd_stream_free(&stream);
+}
+
+static void test_weighted_config(void) {
+  dnd_config_t config;
+  dnd_expected_t expected;
+  uint8_t bytes[DND_RECORD_BYTES];
+
+  printf("weighted: CONFIDENCE commits and the record words\n");
+  dnd_system_t *system = engine_system(2, 4);
+  config = system->active;
+  check(config.confidence.cutoff == 0 && config.confidence.row_limit == 10 && config.confidence.col_limit == 16,
+        "reset CONFIDENCE is cutoff 0, ROW_LIMIT 10, COL_LIMIT 16");
+  check(dnd_confidence_word(geo, &config.confidence) == 0x00100a00u, "reset CONFIDENCE word is 0x00100a00");
+  static const int refused[][3] = {{9, 10, 16}, {15, 0, 0}, {0, 11, 16}, {0, 10, 17}, {0, 31, 31}};
+  static const int taken[][3] = {{8, 10, 16}, {0, 0, 0}, {3, 7, 12}};
+  int right = 1;
+  for (int index = 0; index < 5; index++) {
+    config.confidence.cutoff = refused[index][0];
+    config.confidence.row_limit = refused[index][1];
+    config.confidence.col_limit = refused[index][2];
+    right &= dnd_commit_check(system, &config) == DND_COMMIT_CONFIDENCE;
+  }
+  for (int index = 0; index < 3; index++) {
+    config.confidence.cutoff = taken[index][0];
+    config.confidence.row_limit = taken[index][1];
+    config.confidence.col_limit = taken[index][2];
+    right &= dnd_commit_check(system, &config) == 0;
+  }
+  check(right, "cutoff above 8 or a limit above the parity count refused, the rest taken");
+
+  for (int pass = 0; pass < DND_MAX_PASSES; pass++) config.policy[pass] = DND_ERASE_WEIGHTED;
+  check(dnd_commit_check(system, &config) == 0 && dnd_policy_word(&config) == 0x00ffffffu, "WEIGHTED taken in every pass");
+  config.policy[1] = DND_ERASE_FLAGS;
+  check(dnd_commit_check(system, &config) == DND_COMMIT_POLICY, "FLAGS still refused in a column pass");
+  config.policy[1] = DND_ERASE_FAILED;
+  config.policy[2] = DND_ERASE_NONE;
+  config.confidence.cutoff = 3;
+  config.confidence.row_limit = 7;
+  config.confidence.col_limit = 12;
+  check(dnd_system_commit(system, &config) == 0, "weighted settings committed");
+  run_block(system, 100, 100 + block_beats(geo) - 1, &expected);
+  dnd_record_pack(&expected.record, bytes);
+  const uint32_t policy = 0x00ffffcbu;
+  check(expected.record.policy == policy && expected.record.confidence == 0x000c0703u,
+        "record holds the captured policy word and CONFIDENCE value");
+  check(bytes[116] == 0xcb && bytes[117] == 0xff && bytes[118] == 0xff && bytes[119] == 0 && bytes[120] == 0x03 &&
+            bytes[121] == 0x07 && bytes[122] == 0x0c && bytes[123] == 0 && bytes[124] == 0 && bytes[127] == 0,
+        "record bytes 116 to 123 little-endian, 124 to 127 zero");
+  dnd_record_t unpacked;
+  dnd_record_unpack(bytes, &unpacked);
+  check(unpacked.policy == policy && unpacked.confidence == 0x000c0703u, "record words unpack");
+  dnd_confidence_t back;
+  dnd_confidence_from_word(0x000c0703u, &back);
+  dnd_config_t words;
+  dnd_policy_from_word(policy, &words);
+  check(back.cutoff == 3 && back.row_limit == 7 && back.col_limit == 12 && dnd_policy_word(&words) == policy,
+        "register words convert both ways");
+  free(system);
+
+  printf("weighted: reset limits of the small geometry\n");
+  dnd_geometry_t small = dnd_geometry_default;
+  small.rows = 40;
+  small.cols = 30;
+  small.row_parity = 4;
+  small.col_parity = 6;
+  dnd_system_t *small_system = malloc(sizeof(*small_system));
+  uint32_t latency[DND_MAX_PASSES + 1];
+  for (int count = 0; count <= DND_MAX_PASSES; count++) latency[count] = count ? dnd_decode_latency(&small, 8, count) : 0;
+  dnd_system_init(small_system, &small, latency, dnd_handoff_delay(&small, 8));
+  dnd_config_default(&config);
+  check(dnd_commit_check(small_system, &config) == 0 && config.confidence.row_limit == DND_LIMIT_BUILD,
+        "default limits stand for the build's parity counts");
+  check(dnd_confidence_word(&small, &config.confidence) == 0x00060400u &&
+            dnd_confidence_word(&small, &small_system->active.confidence) == 0x00060400u,
+        "small reset CONFIDENCE word is 0x00060400");
+  config.confidence.row_limit = 5;
+  check(dnd_commit_check(small_system, &config) == DND_COMMIT_CONFIDENCE, "ROW_LIMIT 5 refused at row parity 4");
+  dnd_config_reset(&config, &small);
+  config.confidence.col_limit = 7;
+  check(dnd_commit_check(small_system, &config) == DND_COMMIT_CONFIDENCE, "COL_LIMIT 7 refused at column parity 6");
+  free(small_system);
+}
+
+static void test_channel(void) {
+  dnd_stream_t stream;
+  dnd_stream_t again;
+  uint64_t seed = 61;
+  long errored_low = 0;
+  long errored = 0;
+  long good_high = 0;
+  long good = 0;
+  long errored_high = 0;
+  long good_low = 0;
+
+  printf("channel: reliabilities biased low on errored bytes\n");
+  dnd_stream_init(&stream);
+  dnd_stream_init(&again);
+  dnd_block_random(geo, &seed, &block);
+  dnd_stream_from_block(geo, &block, &stream);
+  for (int hit = 0; hit < 3000; hit++) {
+    dnd_stream_xor(&stream, (int)(dnd_random(&seed) % (uint32_t)stream.count), (uint8_t)(1 + dnd_random(&seed) % 255));
+  }
+  dnd_stream_flag(&stream, 17);
+  dnd_stream_insert(&stream, 5000, 0x12, 0);
+  dnd_stream_from_block(geo, &block, &again);
+  again.count = 0;
+  for (int index = 0; index < stream.count; index++) {
+    dnd_stream_append(&again, stream.beat[index].data, stream.beat[index].user);
+    again.beat[index].position = stream.beat[index].position;
+  }
+  dnd_stream_close(&again);
+
+  dnd_stream_channel(geo, &block, &stream, 7);
+  int kept = stream.count == again.count;
+  for (int index = 0; kept && index < stream.count; index++) {
+    const dnd_beat_t *beat = &stream.beat[index];
+    kept &= beat->data == again.beat[index].data && beat->last == again.beat[index].last &&
+            (beat->user & ~DND_TUSER_RELIABILITY) == again.beat[index].user;
+    const int wrong = beat->position < 0 ||
+                      beat->data != block.byte[beat->position / geo->cols][beat->position % geo->cols];
+    const int reliability = dnd_user_reliability(beat->user);
+    if (wrong) {
+      errored++;
+      errored_low += reliability <= 2;
+      errored_high += reliability >= 4;
+    } else {
+      good++;
+      good_high += reliability >= 4;
+      good_low += reliability <= 2;
+    }
+  }
+  printf("  %ld errored bytes, %ld at 0..2; %ld good bytes, %ld at 4..7\n", errored, errored_low, good, good_high);
+  check(kept, "data, flags, marks and tlast unchanged");
+  check(errored > 2500 && errored_low * 10 > errored * 7 && good_high * 100 > good * 95,
+        "errored bytes mostly 0..2, good bytes mostly 4..7");
+  check(errored_high > 0 && good_low > 0, "the two populations overlap");
+  check(dnd_user_reliability(stream.beat[5000].user) <= DND_RELIABILITY_MAX && stream.beat[5000].position < 0,
+        "an inserted byte draws as errored");
+
+  dnd_stream_channel(geo, &block, &again, 7);
+  int same = 1;
+  for (int index = 0; index < stream.count; index++) same &= stream.beat[index].user == again.beat[index].user;
+  check(same, "the same seed gives the same reliabilities");
+  dnd_stream_channel(geo, &block, &again, 8);
+  int differ = 0;
+  for (int index = 0; index < stream.count; index++) differ += stream.beat[index].user != again.beat[index].user;
+  check(differ > stream.count / 4, "another seed gives other reliabilities");
+  dnd_stream_free(&stream);
+  dnd_stream_free(&again);
+}
+
+static void test_weighted(void) {
+  test_weighted_ranks();
+  test_weighted_selection();
+  test_weighted_cutoff_zero();
+  test_weighted_limits();
+  test_weighted_later_passes();
+  test_weighted_config();
+  test_channel();
+}
+
 int main(int argc, char **argv) {
   if (argc > 1 && strcmp(argv[1], "framing-gaps") == 0) {
     test_framing_gaps();
@@ -2789,6 +3379,7 @@ int main(int argc, char **argv) {
   test_memory_replay();
   test_memory_small();
   test_memory_system();
+  test_weighted();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
