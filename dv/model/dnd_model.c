@@ -537,21 +537,25 @@ void dnd_frame(const dnd_geometry_t *geometry, const dnd_stream_t *stream, dnd_f
 
 /* Erasure selection */
 
-void dnd_row_list(const dnd_geometry_t *geometry, const dnd_framed_t *framed, int row, int cutoff,
-                  dnd_row_list_t *list) {
+void dnd_rank_list(const uint8_t *rank, int length, int cutoff, int parity, dnd_row_list_t *list) {
   memset(list, 0, sizeof(*list));
-  for (int rank = 0; rank <= cutoff && rank <= DND_MAX_RANK; rank++) {
-    for (int col = 0; col < geometry->cols; col++) {
-      if (framed->rank[row][col] != rank) continue;
-      if (list->count < geometry->row_parity) {
+  for (int level = 0; level <= cutoff && level <= DND_MAX_RANK; level++) {
+    for (int col = 0; col < length; col++) {
+      if (rank[col] != level) continue;
+      if (list->count < parity) {
         list->pos[list->count] = (uint8_t)col;
-        list->rank[list->count] = (uint8_t)rank;
+        list->rank[list->count] = (uint8_t)level;
         list->count++;
       }
       list->candidates++;
     }
   }
-  list->overflow = list->candidates > geometry->row_parity;
+  list->overflow = list->candidates > parity;
+}
+
+void dnd_row_list(const dnd_geometry_t *geometry, const dnd_framed_t *framed, int row, int cutoff,
+                  dnd_row_list_t *list) {
+  dnd_rank_list(framed->rank[row], geometry->cols, cutoff, geometry->row_parity, list);
 }
 
 /* Erasures of a list of n suspects held up to the parity count: all n within the limit, else at

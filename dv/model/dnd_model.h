@@ -240,6 +240,7 @@ typedef struct {
 
 void dnd_row_list(const dnd_geometry_t *geometry, const dnd_framed_t *framed, int row, int cutoff,
                   dnd_row_list_t *list);
+void dnd_rank_list(const uint8_t *rank, int length, int cutoff, int parity, dnd_row_list_t *list);
 
 /* Erasures of a row word under a policy, or -1 for errors only. FAILED is not a row rule here. */
 int dnd_row_erasures(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,

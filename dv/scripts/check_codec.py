@@ -52,6 +52,108 @@ def load_codec(folder):
     return codec
 
 
+def load_model(folder):
+    header = (MODEL / "dnd_model.h").read_text()
+    max_parity = int(re.search(r"#define DND_MAX_PARITY (\d+)", header).group(1))
+    library = pathlib.Path(folder) / "libdnd_model.so"
+    command = ["cc", "-std=c11", "-O2", "-Wall", "-Werror", "-shared", "-fPIC",
+               str(MODEL / "dnd_model.c"), str(MODEL / "dnd_codec.c"), "-o", str(library)]
+    print("building:", " ".join(command[:-4]), "dnd_model.c dnd_codec.c", flush=True)
+    subprocess.run(command, check=True)
+
+    class Geometry(ctypes.Structure):
+        _fields_ = [("rows", ctypes.c_int),
+                    ("cols", ctypes.c_int),
+                    ("row_parity", ctypes.c_int),
+                    ("col_parity", ctypes.c_int),
+                    ("streams", ctypes.c_int)]
+
+    class Confidence(ctypes.Structure):
+        _fields_ = [("cutoff", ctypes.c_int),
+                    ("row_limit", ctypes.c_int),
+                    ("col_limit", ctypes.c_int)]
+
+    class RowList(ctypes.Structure):
+        _fields_ = [("candidates", ctypes.c_int),
+                    ("count", ctypes.c_int),
+                    ("overflow", ctypes.c_int),
+                    ("pos", ctypes.c_uint8 * max_parity),
+                    ("rank", ctypes.c_uint8 * max_parity)]
+
+    class FailedList(ctypes.Structure):
+        _fields_ = [("count", ctypes.c_int),
+                    ("held", ctypes.c_int),
+                    ("row", ctypes.c_uint8 * max_parity),
+                    ("key", ctypes.c_uint32 * max_parity)]
+
+    class WordResult(ctypes.Structure):
+        _fields_ = [("accept", ctypes.c_int),
+                    ("errors", ctypes.c_int),
+                    ("erasures", ctypes.c_int),
+                    ("reg_length", ctypes.c_int),
+                    ("fix_count", ctypes.c_int),
+                    ("fix_pos", ctypes.c_uint8 * max_parity),
+                    ("fix_value", ctypes.c_uint8 * max_parity)]
+
+    model = ctypes.CDLL(str(library))
+    model.Geometry = Geometry
+    model.Confidence = Confidence
+    model.RowList = RowList
+    model.FailedList = FailedList
+    model.WordResult = WordResult
+    model.max_dim = int(re.search(r"#define DND_MAX_DIM (\d+)", header).group(1))
+    model.policy = {name: int(value) for name, value in
+                    re.findall(r"DND_ERASE_(NONE|FLAGS|FAILED|WEIGHTED) = (\d+)", header)}
+    return model
+
+
+class Model:
+    def __init__(self, library, geometry):
+        self.library = library
+        self.geometry = library.Geometry(*geometry)
+
+    def confidence(self, cutoff, row_limit, col_limit):
+        return self.library.Confidence(cutoff, row_limit, col_limit)
+
+    def row_erasures(self, ranks, confidence, policy):
+        rank_array = (ctypes.c_uint8 * len(ranks))(*ranks)
+        row_list = self.library.RowList()
+        self.library.dnd_rank_list(rank_array, len(ranks), confidence.cutoff, self.geometry.row_parity,
+                                   ctypes.byref(row_list))
+        positions = (ctypes.c_uint8 * self.library.max_dim)()
+        count = self.library.dnd_row_erasures(ctypes.byref(self.geometry), ctypes.byref(confidence), policy,
+                                              ctypes.byref(row_list), positions)
+        return row_list, list(positions[:count])
+
+    def col_erasures(self, failed, confidence, policy):
+        size = self.library.max_dim
+        flags = (ctypes.c_uint8 * size)()
+        lost = (ctypes.c_uint8 * size)()
+        score = (ctypes.c_uint16 * size)()
+        for row, (row_lost, row_score) in failed.items():
+            flags[row] = 1
+            lost[row] = row_lost
+            score[row] = row_score
+        failed_list = self.library.FailedList()
+        self.library.dnd_failed_list(ctypes.byref(self.geometry), flags, lost, score, ctypes.byref(failed_list))
+        in_order = (ctypes.c_uint8 * size)(*sorted(failed))
+        positions = (ctypes.c_uint8 * size)()
+        count = self.library.dnd_col_erasures(ctypes.byref(self.geometry), ctypes.byref(confidence), policy,
+                                              ctypes.byref(failed_list), in_order, positions)
+        return failed_list, list(positions[:count])
+
+    def decode(self, n, parity, word, erasures):
+        source = (ctypes.c_uint8 * n)(*word)
+        positions = (ctypes.c_uint8 * max(1, len(erasures)))(*erasures)
+        result = self.library.WordResult()
+        self.library.dnd_word_decode(n, parity, source, positions, len(erasures), ctypes.byref(result))
+        corrected = list(word)
+        if result.accept:
+            for index in range(result.fix_count):
+                corrected[result.fix_pos[index]] ^= result.fix_value[index]
+        return result, corrected
+
+
 class Codec:
     def __init__(self, library):
         self.library = library
@@ -260,6 +362,147 @@ def check_directed(codec, tally, rng, n, parity):
                     f"{code} reedsolo decoded a shortened root at -{depth}")
 
 
+# Selection rules written apart from the model
+
+def weighted_count(suspects, limit, parity):
+    return suspects if suspects <= limit else min(limit, parity - 2)
+
+
+def rule_row_erasures(ranks, cutoff, row_limit, parity, policy):
+    candidates = sorted((rank, col) for col, rank in enumerate(ranks) if rank <= cutoff)
+    if policy == "FLAGS":
+        return [col for _, col in candidates] if len(candidates) <= parity else []
+    if policy == "WEIGHTED":
+        return [col for _, col in candidates[:weighted_count(len(candidates), row_limit, parity)]]
+    return []
+
+
+def rule_failed_order(failed):
+    def key(row):
+        lost, score = failed[row]
+        return (0, row) if lost else (1, -score, row)
+    return sorted(failed, key=key)
+
+
+def rule_col_erasures(failed, col_limit, parity, policy):
+    order = rule_failed_order(failed)
+    if policy == "FAILED":
+        return sorted(order) if len(order) <= parity else []
+    if policy == "WEIGHTED":
+        return order[:weighted_count(len(order), col_limit, parity)]
+    return []
+
+
+def compare_decodes(model, tally, rs, n, parity, codeword, word, erased, case, classes):
+    result, ours = model.decode(n, parity, word, erased)
+    theirs = reedsolo_decode(rs, word, erased)
+    errors = sum(1 for p in range(n) if word[p] != codeword[p] and p not in erased)
+    if 2 * errors + len(erased) <= parity:
+        classes["within capacity"] = classes.get("within capacity", 0) + 1
+        tally.check(result.accept == 1 and ours == codeword and theirs == codeword and
+                    result.errors == errors and result.erasures == len(erased),
+                    f"{case}: e={errors} f={len(erased)} not corrected alike")
+        return
+    if result.accept:
+        moved = sum(1 for p in range(n) if ours[p] != word[p] and p not in erased)
+        tally.check(2 * moved + len(erased) <= parity and ours == theirs,
+                    f"{case}: model accepted a word that reedsolo does not give")
+        kind = "past capacity, same miscorrection" if ours != codeword else "past capacity, corrected"
+    else:
+        tally.check(theirs is None or
+                    2 * sum(1 for p in range(n) if theirs[p] != word[p] and p not in erased) + len(erased) > parity,
+                    f"{case}: model missed a word inside the radius")
+        kind = "past capacity, both fail" if theirs is None else "past capacity, reedsolo only past 2e+f"
+    classes[kind] = classes.get(kind, 0) + 1
+
+
+def row_ranks(rng, n, cutoff, suspects):
+    # Suspects at or below the cutoff, every other byte above it, with reliable bytes most common
+    ranks = [8 if cutoff >= 8 or rng.random() < 0.7 else rng.randrange(cutoff + 1, 9) for _ in range(n)]
+    chosen = rng.sample(range(n), suspects)
+    for col in chosen:
+        ranks[col] = rng.randrange(min(cutoff, 8) + 1)
+    return ranks, chosen
+
+
+def check_weighted_rows(model, codec, tally, rng, count, classes):
+    n, parity = model.geometry.cols, model.geometry.row_parity
+    rs = reedsolo.RSCodec(parity, nsize=n, fcr=0, prim=0x11D, generator=2)
+    policy = model.library.policy
+    directed = [(11, 10, 3), (11, 10, 0), (10, 10, 2), (11, 9, 2), (12, 8, 1), (5, 0, 2), (0, 0, 0),
+                (14, 10, 3), (9, 10, 8), (3, 10, 8), (40, 10, 3)]
+    for trial in range(count):
+        if trial < len(directed) * 8:
+            suspects, limit, cutoff = directed[trial % len(directed)]
+        else:
+            cutoff = rng.choice((0, 1, 2, 3, 4, 8))
+            limit = rng.choice((0, 1, 5, 8, 9, 10, 10, 10))
+            suspects = rng.randrange(17)
+        name = "WEIGHTED" if trial % 4 else "FLAGS"
+        confidence = model.confidence(cutoff, limit, parity)
+        codeword = codec.encode(n, [rng.randrange(256) for _ in range(n - parity)])
+        ranks, chosen = row_ranks(rng, n, cutoff, suspects)
+
+        row_list, erased = model.row_erasures(ranks, confidence, policy[name])
+        expected = rule_row_erasures(ranks, cutoff, limit, parity, name)
+        case = f"row {name} cutoff {cutoff} k={limit} candidates {row_list.candidates}"
+        tally.check(erased == expected, f"{case}: model erased {erased}, rule gives {expected}")
+
+        # Errors on most suspects and now and then on a byte outside them
+        word = list(codeword)
+        for col in chosen:
+            if rng.random() < 0.75:
+                word[col] ^= rng.randrange(1, 256)
+        others = [col for col in range(n) if col not in chosen]
+        for col in rng.sample(others, rng.choice((0, 0, 1, 2))):
+            word[col] ^= rng.randrange(1, 256)
+        compare_decodes(model, tally, rs, n, parity, codeword, word, erased, case, classes)
+
+
+def failed_rows(rng, rows, count):
+    scores = [rng.randrange(0, 1457) if rng.random() < 0.6 else rng.choice((40, 41, 300)) for _ in range(count)]
+    return {row: (int(rng.random() < 0.15), score) for row, score in zip(rng.sample(range(rows), count), scores)}
+
+
+def check_weighted_cols(model, codec, tally, rng, count, classes):
+    n, parity = model.geometry.rows, model.geometry.col_parity
+    rs = reedsolo.RSCodec(parity, nsize=n, fcr=0, prim=0x11D, generator=2)
+    policy = model.library.policy
+    directed = [(17, 16), (16, 16), (16, 15), (17, 15), (15, 15), (20, 0), (5, 0), (24, 16), (14, 14), (15, 14),
+                (17, 1), (30, 16)]
+    for trial in range(count):
+        if trial < len(directed) * 8:
+            rows_failed, limit = directed[trial % len(directed)]
+        else:
+            rows_failed = rng.randrange(31)
+            limit = rng.choice((0, 1, 8, 14, 15, 16, 16, 16))
+        name = "WEIGHTED" if trial % 4 else "FAILED"
+        confidence = model.confidence(0, model.geometry.row_parity, limit)
+        failed = failed_rows(rng, n, rows_failed)
+
+        failed_list, erased = model.col_erasures(failed, confidence, policy[name])
+        order = rule_failed_order(failed)
+        held = min(len(order), parity)
+        case = f"column {name} F={limit} failed rows {rows_failed}"
+        tally.check(failed_list.count == rows_failed and failed_list.held == held and
+                    list(failed_list.row[:held]) == order[:held],
+                    f"{case}: ranked list {list(failed_list.row[:held])}, rule gives {order[:held]}")
+        expected = rule_col_erasures(failed, limit, parity, name)
+        tally.check(sorted(erased) == sorted(expected) and (name == "FAILED" or erased == expected),
+                    f"{case}: model erased {erased}, rule gives {expected}")
+
+        # Most failed rows hold an error in this column, and now and then a row that did not fail
+        codeword = codec.encode(n, [rng.randrange(256) for _ in range(n - parity)])
+        word = list(codeword)
+        for row in failed:
+            if rng.random() < 0.6:
+                word[row] ^= rng.randrange(1, 256)
+        others = [row for row in range(n) if row not in failed]
+        for row in rng.sample(others, rng.choice((0, 0, 0, 1))):
+            word[row] ^= rng.randrange(1, 256)
+        compare_decodes(model, tally, rs, n, parity, codeword, word, erased, case, classes)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Cross-check the C codec against reedsolo.")
     parser.add_argument("--seed", type=int, default=1)
@@ -287,6 +530,15 @@ def main():
             check_beyond(codec, tally, rng, n, parity, args.words, classes)
             for kind in sorted(classes):
                 print(f"  {kind:24s}{classes[kind]:6d}", flush=True)
+
+        model = Model(load_model(folder), (208, 182, 10, 16, 8))
+        for label, check in (("rows", check_weighted_rows), ("columns", check_weighted_cols)):
+            print(f"weighted {label}: {args.words} words with the erasures the model chooses", flush=True)
+            rng = random.Random(args.seed * 1000 + 7 + len(label))
+            classes = {}
+            check(model, codec, tally, rng, args.words, classes)
+            for kind in sorted(classes):
+                print(f"  {kind:40s}{classes[kind]:6d}", flush=True)
 
     print(f"{tally.passed} passed, {tally.failed} failed", flush=True)
     return 1 if tally.failed else 0
