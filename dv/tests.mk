@@ -293,3 +293,11 @@ test-model_framing_gaps:
 	@echo "[build] model framing gaps"
 	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/test_dnd_model_gaps dv/model/test_dnd_model.c $(MODEL_C)
 	$(BUILD_DIR)/test/test_dnd_model_gaps framing-gaps
+
+# Failed rows and columns left by flags-only and weighted settings on the same channel blocks
+.PHONY: weighted-comparison
+weighted-comparison:
+	@mkdir -p $(BUILD_DIR)/test
+	@echo "[build] weighted comparison"
+	$(CC) -std=c11 -O2 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/weighted_comparison dv/model/weighted_comparison.c $(MODEL_C)
+	$(BUILD_DIR)/test/weighted_comparison
