@@ -121,19 +121,25 @@ void dnd_policy_from_word(uint32_t word, dnd_config_t *config) {
   for (int pass = 0; pass < DND_MAX_PASSES; pass++) config->policy[pass] = (int)((word >> (2 * pass)) & 3);
 }
 
+/* CONFIDENCE fields, kept apart from the register header's names */
+enum { CUTOFF_SHIFT = 0, ROW_LIMIT_SHIFT = 8, COL_LIMIT_SHIFT = 16 };
+static const uint32_t cutoff_mask = 0x0000000fu;
+static const uint32_t row_limit_mask = 0x00001f00u;
+static const uint32_t col_limit_mask = 0x001f0000u;
+
 uint32_t dnd_confidence_word(const dnd_geometry_t *geometry, const dnd_confidence_t *value) {
   dnd_confidence_t resolved = *value;
   dnd_confidence_resolve(geometry, &resolved);
   const dnd_confidence_t *confidence = &resolved;
-  return (((uint32_t)confidence->cutoff << DND_CONFIDENCE_CUTOFF_SHIFT) & DND_CONFIDENCE_CUTOFF_MASK) |
-         (((uint32_t)confidence->row_limit << DND_CONFIDENCE_ROW_LIMIT_SHIFT) & DND_CONFIDENCE_ROW_LIMIT_MASK) |
-         (((uint32_t)confidence->col_limit << DND_CONFIDENCE_COL_LIMIT_SHIFT) & DND_CONFIDENCE_COL_LIMIT_MASK);
+  return (((uint32_t)confidence->cutoff << CUTOFF_SHIFT) & cutoff_mask) |
+         (((uint32_t)confidence->row_limit << ROW_LIMIT_SHIFT) & row_limit_mask) |
+         (((uint32_t)confidence->col_limit << COL_LIMIT_SHIFT) & col_limit_mask);
 }
 
 void dnd_confidence_from_word(uint32_t word, dnd_confidence_t *confidence) {
-  confidence->cutoff = (int)((word & DND_CONFIDENCE_CUTOFF_MASK) >> DND_CONFIDENCE_CUTOFF_SHIFT);
-  confidence->row_limit = (int)((word & DND_CONFIDENCE_ROW_LIMIT_MASK) >> DND_CONFIDENCE_ROW_LIMIT_SHIFT);
-  confidence->col_limit = (int)((word & DND_CONFIDENCE_COL_LIMIT_MASK) >> DND_CONFIDENCE_COL_LIMIT_SHIFT);
+  confidence->cutoff = (int)((word & cutoff_mask) >> CUTOFF_SHIFT);
+  confidence->row_limit = (int)((word & row_limit_mask) >> ROW_LIMIT_SHIFT);
+  confidence->col_limit = (int)((word & col_limit_mask) >> COL_LIMIT_SHIFT);
 }
 
 /* Field and codeword work, through the reference codec */

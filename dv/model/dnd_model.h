@@ -71,14 +71,6 @@ enum { DND_ERASE_NONE = 0, DND_ERASE_FLAGS = 1, DND_ERASE_FAILED = 2, DND_ERASE_
 #define DND_RANK_NONE 0xff
 #define DND_SCORE_BITS 11
 
-/* CONFIDENCE register fields */
-#define DND_CONFIDENCE_CUTOFF_SHIFT 0
-#define DND_CONFIDENCE_CUTOFF_MASK 0x0000000fu
-#define DND_CONFIDENCE_ROW_LIMIT_SHIFT 8
-#define DND_CONFIDENCE_ROW_LIMIT_MASK 0x00001f00u
-#define DND_CONFIDENCE_COL_LIMIT_SHIFT 16
-#define DND_CONFIDENCE_COL_LIMIT_MASK 0x001f0000u
-
 /* A limit of DND_LIMIT_BUILD stands for the build's parity count, the register's reset value */
 #define DND_LIMIT_BUILD (-1)
 
