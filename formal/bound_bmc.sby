@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 40
+timeout 300
 
 [engines]
 abc bmc3

@@ -1,6 +1,7 @@
 [options]
 mode prove
 depth 24
+timeout 300
 
 [engines]
 abc pdr
