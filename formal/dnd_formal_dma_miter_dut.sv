@@ -262,11 +262,11 @@ module dnd_formal_dma_miter_dut (
 
   always_comb begin
     fifo_array_match = 1'b1;
-    for (int entry = 0; entry < 2 ** u_reference.u_fetch.u_words.POINTER_W; entry++) begin
+    for (int entry = 0; entry < u_reference.u_fetch.u_words.DEPTH; entry++) begin
       fifo_array_match &=
           u_reference.u_fetch.u_words.storage[entry] == u_mutant.u_fetch.u_words.storage[entry];
     end
-    for (int entry = 0; entry < 2 ** u_reference.u_writer.u_bursts.POINTER_W; entry++) begin
+    for (int entry = 0; entry < u_reference.u_writer.u_bursts.DEPTH; entry++) begin
       fifo_array_match &=
           u_reference.u_writer.u_bursts.storage[entry] == u_mutant.u_writer.u_bursts.storage[entry];
     end

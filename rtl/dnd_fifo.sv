@@ -22,7 +22,8 @@ module dnd_fifo #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [POINTER_W-1:0] LAST = POINTER_W'(DEPTH - 1);
 
-  data_t                 storage [2**POINTER_W];
+  data_t                 storage [DEPTH];
+  data_t                 head;
   logic  [POINTER_W-1:0] write_q;
   logic  [POINTER_W-1:0] read_q;
   logic  [  COUNT_W-1:0] count_q;
@@ -33,13 +34,27 @@ module dnd_fifo #(
   assign pop_valid_o  = count_q != '0;
   assign push         = push_valid_i && push_ready_o;
   assign pop          = pop_valid_o && pop_ready_i;
-  assign pop_data_o   = storage[read_q];
+  assign pop_data_o   = head;
   assign count_o      = count_q;
 
   // Store the pushed word
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      storage[write_q] <= push_data_i;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (push && write_q == POINTER_W'(entry)) begin
+        storage[entry] <= push_data_i;
+      end
+    end
+  end
+
+  // Select the head by compares
+  // A pointer is wider than the entries it counts when DEPTH is not a power of two, so it never
+  // indexes the storage directly.
+  always_comb begin
+    head = storage[0];
+    for (int entry = 1; entry < DEPTH; entry++) begin
+      if (read_q == POINTER_W'(entry)) begin
+        head = storage[entry];
+      end
     end
   end
 
