@@ -131,8 +131,6 @@ module dnd_pass_scheduler #(
     passes = handoff_i.passes;
     if (passes == '0) begin
       passes = PASS_W'(1);
-    end else if (int'(passes) > BUILD_PASSES) begin
-      passes = PASS_W'(BUILD_PASSES);
     end
   end
 
@@ -717,10 +715,10 @@ module dnd_pass_scheduler #(
       !engine_release_o |-> !fire [* 2]);
   a_release_soon_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (timing_q || start) && engine_release_soon_o |-> ##[0:BUILD.rows * BUILD.cols + 1] fire);
+      (timing_q || start) && engine_release_soon_o |-> ##[0:SOON_SPAN] fire);
   a_release_soon_not_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !engine_release_soon_o |-> !fire [* BUILD.rows * BUILD.cols + 2]);
+      !engine_release_soon_o |-> !fire [* SOON_SPAN + 1]);
   // verilog_format: on
 `endif
 
