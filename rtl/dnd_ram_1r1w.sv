@@ -13,6 +13,7 @@ module dnd_ram_1r1w #(
     input  logic [        WIDTH-1:0] write_data_i
 );
 
+  localparam int unsigned ADDR_W = $clog2(WORDS);
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
   localparam bit USE_MACRO = WORDS * WIDTH > FLOP_LIMIT_BITS;
 
@@ -168,18 +169,30 @@ module dnd_ram_1r1w #(
   end else begin : g_flops
 
     logic [WIDTH-1:0] memory[WORDS];
+    logic [WIDTH-1:0] read_word;
     logic [WIDTH-1:0] read_data_q;
 
     // Write one word, read the old contents
     always_ff @(posedge clk_i) begin
-      if (write_i) begin
-        memory[write_addr_i] <= write_data_i;
+      for (int word = 0; word < WORDS; word++) begin
+        if (write_i && write_addr_i == ADDR_W'(word)) begin
+          memory[word] <= write_data_i;
+        end
+      end
+    end
+
+    // Select the read word by compares
+    // WORDS need not be a power of two, so an address never indexes the array directly.
+    always_comb begin
+      read_word = '0;
+      for (int word = 0; word < WORDS; word++) begin
+        read_word |= {WIDTH{read_addr_i == ADDR_W'(word)}} & memory[word];
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (read_i) begin
-        read_data_q <= memory[read_addr_i];
+        read_data_q <= read_word;
       end
     end
 
