@@ -1,6 +1,8 @@
-// Ingest test-flip reset equivalence
+// Ingest reset equivalence
 
-module dnd_formal_ingest_miter (
+module dnd_formal_ingest_miter #(
+    parameter bit COMPARE_ENGINE = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     input dnd_pkg::data_req_t data_req_i,
@@ -38,6 +40,7 @@ module dnd_formal_ingest_miter (
   logic [dnd_pkg::BANK_W-1:0] free_bank;
   dnd_pkg::inject_cfg_t [dnd_pkg::BANK_COUNT-1:0] reference_inject;
   dnd_pkg::inject_cfg_t [dnd_pkg::BANK_COUNT-1:0] mutant_inject;
+  logic [dnd_pkg::BANK_COUNT-1:0] timer_active;
   logic [dnd_pkg::BANK_COUNT-1:0] loaded_q;
   logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::ENGINE_W-1:0] reference_engine;
   logic [dnd_pkg::BANK_COUNT-1:0][dnd_pkg::ENGINE_W-1:0] mutant_engine;
@@ -78,7 +81,7 @@ module dnd_formal_ingest_miter (
       .free_bank_o          (free_bank),
       .reference_inject_o   (reference_inject),
       .mutant_inject_o      (mutant_inject),
-      .timer_active_o       (),
+      .timer_active_o       (timer_active),
       .reference_engine_o   (reference_engine),
       .mutant_engine_o      (mutant_engine)
   );
@@ -99,22 +102,12 @@ module dnd_formal_ingest_miter (
     if (!started_q) assume (storage_match);
   end
 
-  // Mark each bank once an admission has loaded its settings
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      loaded_q <= '0;
-    end else if (admit) begin
-      loaded_q[free_bank] <= 1'b1;
-    end
-  end
-
   always @(posedge clk_i) begin
     // Drive the same outputs and hold the same state, in reset as well
     // The storage has no reset, so a copy that differed there during a reset would differ after it.
     a_out_match : assert (out_match);
     a_storage_match : assert (storage_match);
     a_control_match : assert (control_match);
-    a_engine_match : assert (reference_engine == mutant_engine);
     a_admission_match : assert (admission_match);
     a_framer_match : assert (framer_match);
     a_row_syndrome_match : assert (row_syndrome_match);
@@ -124,21 +117,69 @@ module dnd_formal_ingest_miter (
     a_writer_match : assert (writer_match);
     a_lost_walker_match : assert (lost_walker_match);
     a_tally_match : assert (tally_match);
+  end
 
-    // Hold the same settings once loaded, and the two reset values before
-    // An all-ones setting names bit 255 twice, which lies past the 137 stored bits, so it flips
-    // nothing, like the disabled all-zero setting.
-    if (rst_ni) begin
-      a_inject_match_0 :
-      assert (loaded_q[0] ? reference_inject[0] == mutant_inject[0]
-                                 : reference_inject[0] == '0 && mutant_inject[0] == '1);
-      a_inject_match_1 :
-      assert (loaded_q[1] ? reference_inject[1] == mutant_inject[1]
-                                 : reference_inject[1] == '0 && mutant_inject[1] == '1);
-      a_inject_match_2 :
-      assert (loaded_q[2] ? reference_inject[2] == mutant_inject[2]
-                                 : reference_inject[2] == '0 && mutant_inject[2] == '1);
+  // Compare the engine choice or the test-flip settings
+  if (COMPARE_ENGINE) begin : g_engine
+
+    // Mark each bank once a tlast has loaded its engine choice
+    // The choice is loaded in the same edge that starts the bank's hand-off timer, and it is read only
+    // when the timer fires.
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        loaded_q <= '0;
+      end else begin
+        loaded_q <= loaded_q | timer_active;
+      end
     end
+
+    always @(posedge clk_i) begin
+      a_inject_match : assert (reference_inject == mutant_inject);
+
+      // Hold the same engine choice once loaded, and the two reset values before
+      if (rst_ni) begin
+        a_engine_match_0 :
+        assert (loaded_q[0] || timer_active[0] ? reference_engine[0] == mutant_engine[0]
+                                                  : reference_engine[0] == '0 && mutant_engine[0] == '1);
+        a_engine_match_1 :
+        assert (loaded_q[1] || timer_active[1] ? reference_engine[1] == mutant_engine[1]
+                                                  : reference_engine[1] == '0 && mutant_engine[1] == '1);
+        a_engine_match_2 :
+        assert (loaded_q[2] || timer_active[2] ? reference_engine[2] == mutant_engine[2]
+                                                  : reference_engine[2] == '0 && mutant_engine[2] == '1);
+      end
+    end
+
+  end else begin : g_inject
+
+    // Mark each bank once an admission has loaded its settings
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        loaded_q <= '0;
+      end else if (admit) begin
+        loaded_q[free_bank] <= 1'b1;
+      end
+    end
+
+    always @(posedge clk_i) begin
+      a_engine_match : assert (reference_engine == mutant_engine);
+
+      // Hold the same settings once loaded, and the two reset values before
+      // An all-ones setting names bit 255 twice, which lies past the 137 stored bits, so it flips
+      // nothing, like the disabled all-zero setting.
+      if (rst_ni) begin
+        a_inject_match_0 :
+        assert (loaded_q[0] ? reference_inject[0] == mutant_inject[0]
+                                   : reference_inject[0] == '0 && mutant_inject[0] == '1);
+        a_inject_match_1 :
+        assert (loaded_q[1] ? reference_inject[1] == mutant_inject[1]
+                                   : reference_inject[1] == '0 && mutant_inject[1] == '1);
+        a_inject_match_2 :
+        assert (loaded_q[2] ? reference_inject[2] == mutant_inject[2]
+                                   : reference_inject[2] == '0 && mutant_inject[2] == '1);
+      end
+    end
+
   end
 
 endmodule

@@ -8,7 +8,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions dnd_pkg.sv dnd_ingest_pkg.sv dnd_fifo.sv dnd_ram_1r1w.sv dnd_secded_encode.sv dnd_ingest_header.sv dnd_ingest_admission.sv dnd_ingest_framer.sv dnd_ingest_row_syndrome.sv dnd_ingest_first_pass.sv dnd_ingest_row_fifo.sv dnd_ingest_col_accum.sv dnd_ingest_writer.sv dnd_ingest_lost_walker.sv dnd_ingest_tally.sv dnd_ingest.sv dnd_ingest_mutant.sv dnd_formal_ingest_miter_dut.sv --top dnd_formal_ingest_miter_dut
-read_slang dnd_pkg.sv dnd_formal_ingest_miter.sv --top dnd_formal_ingest_miter
+read_slang dnd_pkg.sv dnd_formal_ingest_miter.sv --top dnd_formal_ingest_miter -G COMPARE_ENGINE=0
 prep -top dnd_formal_ingest_miter
 # Read the unused fourth entry of every three-bank lookup as zero in both copies
 setundef -zero
