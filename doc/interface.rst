@@ -1254,7 +1254,7 @@ Register map
      - BUILD_PORTS
      - RO
      - build
-     - Stream count and AXI data width.
+     - Stream count, decode engine count and AXI data width.
    * - 0x06C
      - RECORD_OFFSET
      - RO
@@ -1719,6 +1719,11 @@ Register map
      - 3:0
      - build
      - Streams
+   * - BUILD_PORTS
+     - ENGINES
+     - 9:8
+     - build
+     - Decode engines
    * - BUILD_PORTS
      - AXI_DATA_WIDTH
      - 25:16

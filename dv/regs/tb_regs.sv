@@ -4,7 +4,7 @@
 
 module tb_regs #(
     parameter int unsigned STREAMS = 8,
-    parameter int unsigned ENGINES = dnd_pkg::BUILD_DEFAULT.engines
+    parameter int unsigned ENGINES = 2
 );
 
   import dnd_pkg::*;
@@ -805,7 +805,14 @@ module tb_regs #(
                 "BUILD_CODE_COL_PARITY", BUILD.col_parity) | put(
                 "BUILD_CODE_CHIEN_LANES", BUILD.chien_lanes), "BUILD_CODE");
     expect_read(offset("BUILD_PORTS"), put("BUILD_PORTS_STREAMS", STREAMS) | put(
+                "BUILD_PORTS_ENGINES", ENGINES) | put(
                 "BUILD_PORTS_AXI_DATA_WIDTH", AXI_DATA_WIDTH), "BUILD_PORTS");
+
+    // Check the engine count field on its own
+    apb_read(offset("BUILD_PORTS"), data);
+    check(field_mask("BUILD_PORTS_ENGINES") == 32'h300 && get("BUILD_PORTS_ENGINES", data) == ENGINES,
+          $sformatf("BUILD_PORTS.ENGINES read %0d, expected %0d", get("BUILD_PORTS_ENGINES", data),
+                    ENGINES));
     expect_read(offset("RECORD_OFFSET"), record_offset_bytes(), "RECORD_OFFSET");
     expect_read(offset("MIN_SLOT_STRIDE"), min_stride_bytes(), "MIN_SLOT_STRIDE");
     foreach (counter_names[index]) expect_read(offset(counter_names[index]), 0, "counter reset");
