@@ -139,6 +139,7 @@ module dnd_ingest #(
   dnd_pkg::inject_cfg_t [BANKS-1:0] inject_q;
   logic [BANKS-1:0][dnd_pkg::PASS_W-1:0] passes_q;
   dnd_pkg::erasure_policy_e [BANKS-1:0][dnd_pkg::MAX_PASSES-1:0] policy_q;
+  dnd_pkg::confidence_cfg_t [BANKS-1:0] confidence_q;
   logic [BANKS-1:0] use_flags;
   logic [BANKS-1:0] timer_active_q;
   timer_t [BANKS-1:0] timer_q;
@@ -280,19 +281,21 @@ module dnd_ingest #(
   // Capture the configuration of an admitted block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buffer_q   <= '0;
-      raw_mode_q <= '0;
-      inject_q   <= '0;
-      passes_q   <= '0;
-      policy_q   <= '0;
+      buffer_q     <= '0;
+      raw_mode_q   <= '0;
+      inject_q     <= '0;
+      passes_q     <= '0;
+      policy_q     <= '0;
+      confidence_q <= '0;
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
         if (admit_bank[bank]) begin
-          buffer_q[bank]   <= free_buffer_i;
-          raw_mode_q[bank] <= cfg_i.raw_mode;
-          inject_q[bank]   <= cfg_i.inject;
-          passes_q[bank]   <= cfg_i.passes;
-          policy_q[bank]   <= cfg_i.policy;
+          buffer_q[bank]     <= free_buffer_i;
+          raw_mode_q[bank]   <= cfg_i.raw_mode;
+          inject_q[bank]     <= cfg_i.inject;
+          passes_q[bank]     <= cfg_i.passes;
+          policy_q[bank]     <= cfg_i.policy;
+          confidence_q[bank] <= cfg_i.confidence;
         end
       end
     end
@@ -591,6 +594,7 @@ module dnd_ingest #(
           handoff_o.raw_mode               <= raw_mode_q[bank];
           handoff_o.passes                 <= passes_q[bank];
           handoff_o.policy                 <= policy_q[bank];
+          handoff_o.confidence             <= confidence_q[bank];
           handoff_o.rows_received          <= rows_received[bank];
           handoff_o.over_length            <= block_over_length[bank];
           handoff_o.lost_rows              <= lost_rows[bank];

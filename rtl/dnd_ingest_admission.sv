@@ -108,6 +108,7 @@ module dnd_ingest_admission #(
         arrival_o.raw_mode <= cfg_i.raw_mode;
         arrival_o.passes <= cfg_i.passes;
         arrival_o.policy <= cfg_i.policy;
+        arrival_o.confidence <= cfg_i.confidence;
         arrival_o.ring <= cfg_i.ring[stream];
         arrival_o.ring_change <= ring_pending_i[stream];
         arrival_o.ring_epoch <= ring_epoch_i[stream];
