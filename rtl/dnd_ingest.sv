@@ -141,6 +141,7 @@ module dnd_ingest #(
   dnd_pkg::erasure_policy_e [BANKS-1:0][dnd_pkg::MAX_PASSES-1:0] policy_q;
   dnd_pkg::confidence_cfg_t [BANKS-1:0] confidence_q;
   logic [BANKS-1:0] use_flags;
+  rank_t [BANKS-1:0] cutoff;
   logic [BANKS-1:0] timer_active_q;
   timer_t [BANKS-1:0] timer_q;
   logic [BANKS-1:0] kept_q;
@@ -301,8 +302,9 @@ module dnd_ingest #(
     end
   end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_use_flags
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_first_pass_cfg
     assign use_flags[bank] = policy_q[bank][0] == dnd_pkg::ERASE_FLAGS;
+    assign cutoff[bank]    = confidence_q[bank].cutoff;
   end
 
   // Decode the bank of each event
@@ -385,6 +387,7 @@ module dnd_ingest #(
       .beat_valid_i       (beat),
       .beat_data_i        (data_req_i.tdata),
       .beat_erasure_i     (data_req_i.tuser[dnd_pkg::TUSER_ERASURE]),
+      .beat_reliability_i (data_req_i.tuser[dnd_pkg::TUSER_RELIABILITY+:dnd_pkg::RELIABILITY_W]),
       .beat_mark_i        (data_req_i.tuser[dnd_pkg::TUSER_ROW_START]),
       .beat_last_i        (data_req_i.tlast),
       .beat_first_i       (first),
@@ -401,7 +404,7 @@ module dnd_ingest #(
       .over_length_event_o(over_length_event)
   );
 
-  // Row syndromes and flags
+  // Row syndromes, candidates and scores
   dnd_ingest_row_syndrome #(
       .BUILD      (BUILD),
       .syndromes_t(syndromes_t),
@@ -411,6 +414,7 @@ module dnd_ingest #(
       .rst_ni        (rst_ni),
       .placed_valid_i(placed_valid),
       .placed_i      (placed),
+      .cutoff_i      (cutoff),
       .before_valid_i(before_valid),
       .before_i      (mark_end),
       .after_valid_i (after_valid),

@@ -3,7 +3,9 @@
 module dnd_ingest_framer #(
     parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT,
     parameter type placed_byte_t = dnd_ingest_pkg::placed_byte_t,
-    parameter type row_end_t = dnd_ingest_pkg::row_end_t
+    parameter type row_end_t = dnd_ingest_pkg::row_end_t,
+    parameter type reliability_t = dnd_ingest_pkg::reliability_t,
+    parameter type rank_t = dnd_ingest_pkg::rank_t
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -11,6 +13,7 @@ module dnd_ingest_framer #(
     input  logic                               beat_valid_i,
     input  logic         [ dnd_pkg::SYM_W-1:0] beat_data_i,
     input  logic                               beat_erasure_i,
+    input  reliability_t                       beat_reliability_i,
     input  logic                               beat_mark_i,
     input  logic                               beat_last_i,
     input  logic                               beat_first_i,
@@ -109,6 +112,11 @@ module dnd_ingest_framer #(
     return rounds == '0 ? CALC_W'(1) : CALC_W'(rounds);
   endfunction
 
+  // A flag ranks below every reliability
+  function automatic rank_t byte_rank(logic erasure, reliability_t reliability);
+    return erasure ? '0 : rank_t'(reliability) + 1'b1;
+  endfunction
+
   function automatic logic [COUNT_W-1:0] clip(logic [COUNT_W-1:0] count);
     return count > COUNT_W'(COLS) ? COUNT_W'(COLS) : count;
   endfunction
@@ -116,7 +124,7 @@ module dnd_ingest_framer #(
   // Registered beat
   logic                            valid_q;
   logic      [ dnd_pkg::SYM_W-1:0] data_q;
-  logic                            erasure_q;
+  rank_t                           rank_q;
   logic                            mark_q;
   logic                            last_q;
   logic                            first_q;
@@ -180,25 +188,25 @@ module dnd_ingest_framer #(
   // Capture the beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= 1'b0;
-      data_q    <= '0;
-      erasure_q <= 1'b0;
-      mark_q    <= 1'b0;
-      last_q    <= 1'b0;
-      first_q   <= 1'b0;
-      store_q   <= 1'b0;
-      bank_q    <= '0;
+      valid_q <= 1'b0;
+      data_q  <= '0;
+      rank_q  <= '0;
+      mark_q  <= 1'b0;
+      last_q  <= 1'b0;
+      first_q <= 1'b0;
+      store_q <= 1'b0;
+      bank_q  <= '0;
     end else begin
       valid_q <= beat_valid_i;
       if (beat_valid_i) begin
-        data_q    <= beat_data_i;
-        erasure_q <= beat_erasure_i;
+        data_q  <= beat_data_i;
+        rank_q  <= byte_rank(beat_erasure_i, beat_reliability_i);
         // Disregard a mark on the tlast beat, because the row it would open can receive no byte
-        mark_q    <= beat_mark_i && !beat_last_i;
-        last_q    <= beat_last_i;
-        first_q   <= beat_first_i;
-        store_q   <= beat_store_i;
-        bank_q    <= beat_bank_i;
+        mark_q  <= beat_mark_i && !beat_last_i;
+        last_q  <= beat_last_i;
+        first_q <= beat_first_i;
+        store_q <= beat_store_i;
+        bank_q  <= beat_bank_i;
       end
     end
   end
@@ -413,11 +421,11 @@ module dnd_ingest_framer #(
         over_length_bank_o <= bank;
       end
       if (place) begin
-        placed_o.bank    <= bank;
-        placed_o.row     <= row_d;
-        placed_o.col     <= place_col;
-        placed_o.data    <= data_q;
-        placed_o.erasure <= erasure_q;
+        placed_o.bank <= bank;
+        placed_o.row  <= row_d;
+        placed_o.col  <= place_col;
+        placed_o.data <= data_q;
+        placed_o.rank <= rank_q;
       end
       if (mark_end) begin
         before_o <= mark_row;
@@ -478,6 +486,9 @@ module dnd_ingest_framer #(
       !mark_end && !reanchor && row_d == row_q && intact_d == intact_q && held_d == held_q);
   a_one_row_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(mark_end && last_end));
+  a_rank_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      placed_valid_o |-> int'(placed_o.rank) <= dnd_pkg::MAX_RANK);
   a_stored_flag_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) over_length_o |-> over_length_event_o);
 

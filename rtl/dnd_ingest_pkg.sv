@@ -7,13 +7,17 @@ package dnd_ingest_pkg;
   localparam int unsigned LANE_W = $clog2(dnd_pkg::WORD_BYTES);
   localparam int unsigned BYTE_ADDR_W = dnd_pkg::BUF_ADDR_W + LANE_W;
 
+  // Byte reliability and rank
+  typedef logic [dnd_pkg::RELIABILITY_W-1:0] reliability_t;
+  typedef logic [dnd_pkg::BYTE_RANK_W-1:0] rank_t;
+
   // Byte placed by the framer
   typedef struct packed {
     logic [dnd_pkg::BANK_W-1:0]  bank;
     logic [dnd_pkg::INDEX_W-1:0] row;
     logic [dnd_pkg::INDEX_W-1:0] col;
     logic [dnd_pkg::SYM_W-1:0]   data;
-    logic                        erasure;
+    rank_t                       rank;
   } placed_byte_t;
 
   // End of a row as framed

@@ -1,4 +1,4 @@
-// Ingest row syndromes and flags
+// Ingest row syndromes and erasure candidates
 
 module dnd_ingest_row_syndrome #(
     parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT,
@@ -6,21 +6,23 @@ module dnd_ingest_row_syndrome #(
     parameter type row_end_t = dnd_ingest_pkg::row_end_t,
     parameter type row_event_t = dnd_ingest_pkg::row_event_t,
     parameter type syndromes_t = dnd_pkg::syndromes_t,
-    parameter type row_info_t = dnd_pkg::row_info_t
+    parameter type row_info_t = dnd_pkg::row_info_t,
+    parameter type rank_t = dnd_ingest_pkg::rank_t
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         placed_valid_i,
-    // Row and bank travel with the row ends instead.
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   placed_valid_i,
+    // The row travels with the row ends instead.
     // verilator lint_off UNUSEDSIGNAL
-    input  placed_byte_t placed_i,
+    input  placed_byte_t                           placed_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic         before_valid_i,
-    input  row_end_t     before_i,
-    input  logic         after_valid_i,
-    input  row_end_t     after_i,
-    output logic         event_valid_o,
-    output row_event_t   event_o
+    input  rank_t        [dnd_pkg::BANK_COUNT-1:0] cutoff_i,
+    input  logic                                   before_valid_i,
+    input  row_end_t                               before_i,
+    input  logic                                   after_valid_i,
+    input  row_end_t                               after_i,
+    output logic                                   event_valid_o,
+    output row_event_t                             event_o
 );
 
   localparam int unsigned COLS = BUILD.cols;
@@ -28,6 +30,11 @@ module dnd_ingest_row_syndrome #(
   localparam int unsigned LANES = dnd_pkg::MAX_PARITY;
   localparam int unsigned SYM_W = dnd_pkg::SYM_W;
   localparam int unsigned COUNT_W = dnd_pkg::COUNT_W;
+  localparam int unsigned INDEX_W = dnd_pkg::INDEX_W;
+  localparam int unsigned RANK_W = dnd_pkg::BYTE_RANK_W;
+  localparam int unsigned SCORE_W = dnd_pkg::SCORE_W;
+  localparam int unsigned LIST_COUNT_W = $clog2(PARITY + 1);
+  localparam int unsigned SCORE_MAX = dnd_pkg::MAX_RANK * COLS;
 
   typedef logic [LANES-1:0][SYM_W-1:0] lanes_t;
 
@@ -51,17 +58,29 @@ module dnd_ingest_row_syndrome #(
   localparam lanes_t FIRST_WEIGHT = first_weights();
   localparam lanes_t STEP_WEIGHT = step_weights();
 
-  logic       row_start;
-  lanes_t     weight;
-  lanes_t     weight_next_q;
-  lanes_t     product;
-  syndromes_t syndrome_q;
-  syndromes_t syndrome_d;
-  row_info_t  info_q;
-  row_info_t  info_d;
+  logic                                       row_start;
+  lanes_t                                     weight;
+  lanes_t                                     weight_next_q;
+  lanes_t                                     product;
+  syndromes_t                                 syndrome_q;
+  syndromes_t                                 syndrome_d;
+  row_info_t                                  info_q;
+  row_info_t                                  info_d;
 
-  row_event_t before_event;
-  row_event_t after_event;
+  rank_t                                      cutoff;
+  logic                                       candidate;
+  logic       [      PARITY-1:0][ RANK_W-1:0] list_rank;
+  logic       [      PARITY-1:0][INDEX_W-1:0] list_col;
+  logic       [LIST_COUNT_W-1:0]              list_count;
+  logic                                       list_overflow;
+  logic       [      PARITY-1:0][INDEX_W-1:0] list_col_next;
+  logic       [LIST_COUNT_W-1:0]              list_count_next;
+  logic                                       list_overflow_next;
+  logic       [     SCORE_W-1:0]              score_q;
+  logic       [     SCORE_W-1:0]              score_d;
+
+  row_event_t                                 before_event;
+  row_event_t                                 after_event;
 
   assign row_start = placed_valid_i && placed_i.col == '0;
 
@@ -73,24 +92,73 @@ module dnd_ingest_row_syndrome #(
     end
   end
 
-  // Accumulate syndromes and flags of the open row
+  // Accumulate the syndromes of the open row
   always_comb begin
     syndrome_d = syndrome_q;
-    info_d     = info_q;
     if (placed_valid_i) begin
       if (row_start) begin
         syndrome_d = '0;
-        info_d     = '0;
       end
       syndrome_d = syndrome_d ^ syndromes_t'(product);
-      if (placed_i.erasure) begin
-        if (info_d.flag_count < COUNT_W'(PARITY)) begin
-          info_d.flag_pos[info_d.flag_count] = placed_i.col;
-          info_d.flag_count = info_d.flag_count + 1'b1;
-        end else begin
-          info_d.overflow = 1'b1;
-        end
-      end
+    end
+  end
+
+  // Compare the byte with the cutoff of its block
+  always_comb begin
+    cutoff = '0;
+    for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
+      if (placed_i.bank == dnd_pkg::BANK_W'(bank)) cutoff = cutoff_i[bank];
+    end
+  end
+
+  assign candidate = placed_valid_i && placed_i.rank <= cutoff;
+
+  // Keep the lowest-ranked candidates, ties to the lower column
+  dnd_ranked_list #(
+      .DEPTH  (PARITY),
+      .KEY_W  (RANK_W),
+      .VALUE_W(INDEX_W)
+  ) u_candidates (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (row_start),
+      .insert_i       (candidate),
+      .key_i          (placed_i.rank),
+      .value_i        (placed_i.col),
+      .key_o          (list_rank),
+      .value_o        (list_col),
+      .count_o        (list_count),
+      .overflow_o     (list_overflow),
+      // The row info keeps the columns alone.
+      // verilator lint_off PINCONNECTEMPTY
+      .key_next_o     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .value_next_o   (list_col_next),
+      .count_next_o   (list_count_next),
+      .overflow_next_o(list_overflow_next)
+  );
+
+  // Add the byte to the row score
+  always_comb begin
+    score_d = score_q;
+    if (placed_valid_i) begin
+      score_d = (row_start ? '0 : score_q) + SCORE_W'(dnd_pkg::MAX_RANK) - SCORE_W'(placed_i.rank);
+    end
+  end
+
+  // Row info before and after this byte
+  always_comb begin
+    info_q            = '0;
+    info_q.score      = score_q;
+    info_q.overflow   = list_overflow;
+    info_q.flag_count = COUNT_W'(list_count);
+    info_d            = '0;
+    info_d.score      = score_d;
+    info_d.overflow   = list_overflow_next;
+    info_d.flag_count = COUNT_W'(list_count_next);
+    for (int entry = 0; entry < int'(PARITY); entry++) begin
+      info_q.flag_pos[entry] = list_col[entry];
+      info_d.flag_pos[entry] = list_col_next[entry];
     end
   end
 
@@ -98,13 +166,13 @@ module dnd_ingest_row_syndrome #(
     if (!rst_ni) begin
       weight_next_q <= '0;
       syndrome_q    <= '0;
-      info_q        <= '0;
+      score_q       <= '0;
     end else if (placed_valid_i) begin
       for (int lane = 0; lane < int'(LANES); lane++) begin
         weight_next_q[lane] <= dnd_pkg::gf_mul(weight[lane], STEP_WEIGHT[lane]);
       end
       syndrome_q <= syndrome_d;
-      info_q     <= info_d;
+      score_q    <= score_d;
     end
   end
 
@@ -132,6 +200,27 @@ module dnd_ingest_row_syndrome #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(before_valid_i && after_valid_i));
   a_flags_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(info_q.flag_count) <= PARITY);
+  a_overflow_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      list_overflow |-> int'(list_count) == PARITY);
+  a_score_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(score_q) <= SCORE_MAX);
+  a_candidates_within_cutoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      candidate |-> int'(placed_i.rank) <= dnd_pkg::MAX_RANK);
+
+  // Candidates in rank order, ties to the lower column, and zero past the count
+  for (genvar entry = 0; entry < PARITY; entry++) begin : g_list_checks
+    if (entry + 1 < PARITY) begin : g_order
+      a_list_in_order :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          entry + 1 < int'(list_count) |->
+          {list_rank[entry], list_col[entry]} < {list_rank[entry+1], list_col[entry+1]});
+    end
+    a_list_zero_past_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry >= int'(list_count) |-> list_rank[entry] == '0 && list_col[entry] == '0);
+  end
   a_before_not_placed_mid_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       before_valid_i && placed_valid_i |-> row_start);
