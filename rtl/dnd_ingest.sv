@@ -140,8 +140,9 @@ module dnd_ingest #(
   logic [BANKS-1:0][dnd_pkg::PASS_W-1:0] passes_q;
   dnd_pkg::erasure_policy_e [BANKS-1:0][dnd_pkg::MAX_PASSES-1:0] policy_q;
   dnd_pkg::confidence_cfg_t [BANKS-1:0] confidence_q;
-  logic [BANKS-1:0] use_flags;
+  dnd_pkg::erasure_policy_e [BANKS-1:0] first_policy;
   rank_t [BANKS-1:0] cutoff;
+  limit_t [BANKS-1:0] row_limit;
   logic [BANKS-1:0] timer_active_q;
   timer_t [BANKS-1:0] timer_q;
   logic [BANKS-1:0] kept_q;
@@ -303,8 +304,9 @@ module dnd_ingest #(
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_first_pass_cfg
-    assign use_flags[bank] = policy_q[bank][0] == dnd_pkg::ERASE_FLAGS;
-    assign cutoff[bank]    = confidence_q[bank].cutoff;
+    assign first_policy[bank] = policy_q[bank][0];
+    assign cutoff[bank]       = confidence_q[bank].cutoff;
+    assign row_limit[bank]    = confidence_q[bank].row_limit;
   end
 
   // Decode the bank of each event
@@ -436,7 +438,8 @@ module dnd_ingest #(
       .event_valid_i        (event_valid),
       .event_i              (row_event),
       .squash_i             (squash_q),
-      .use_flags_i          (use_flags),
+      .policy_i             (first_policy),
+      .row_limit_i          (row_limit),
       .job_valid_o          (first_job_valid_o),
       .job_ready_i          (first_job_ready_i),
       .job_o                (first_job_o),

@@ -10,6 +10,8 @@ module dnd_ingest_first_pass #(
     parameter type row_fix_t = dnd_ingest_pkg::row_fix_t,
     parameter type pending_row_t = dnd_ingest_pkg::pending_row_t,
     parameter type lost_range_t = dnd_ingest_pkg::lost_range_t,
+    parameter type policy_e = dnd_pkg::erasure_policy_e,
+    parameter type limit_t = dnd_ingest_pkg::limit_t,
     parameter int unsigned JOB_DEPTH = 2,
     parameter int unsigned PENDING_DEPTH = 4,
     parameter int unsigned FIX_DEPTH = 4
@@ -20,7 +22,8 @@ module dnd_ingest_first_pass #(
     input  logic                                  event_valid_i,
     input  row_event_t                            event_i,
     input  logic        [dnd_pkg::BANK_COUNT-1:0] squash_i,
-    input  logic        [dnd_pkg::BANK_COUNT-1:0] use_flags_i,
+    input  policy_e     [dnd_pkg::BANK_COUNT-1:0] policy_i,
+    input  limit_t      [dnd_pkg::BANK_COUNT-1:0] row_limit_i,
     // Engine
     output logic                                  job_valid_o,
     input  logic                                  job_ready_i,
@@ -62,6 +65,9 @@ module dnd_ingest_first_pass #(
   localparam int unsigned COUNT_W = dnd_ingest_pkg::COUNT_ROW_W;
   localparam int unsigned FIX_W = dnd_pkg::COUNT_W;
   localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
+  localparam int unsigned PARITY = BUILD.row_parity;
+  // A weighted job that leaves candidates out keeps two parity symbols free
+  localparam int unsigned PARTIAL_MAX = PARITY - 2;
 
   logic                                                        live;
   logic                                                        intact;
@@ -88,15 +94,51 @@ module dnd_ingest_first_pass #(
 
   logic         [dnd_pkg::BANK_COUNT-1:0][PENDING_COUNT_W-1:0] pending_count_q;
   logic                                                        event_squashed;
-  logic                                                        event_flags;
+  policy_e                                                     event_policy;
+  limit_t                                                      event_limit;
+  logic         [              FIX_W-1:0]                      all_or_none;
+  logic         [              FIX_W-1:0]                      weighted;
   logic                                                        result_squashed;
 
   assign event_squashed = dnd_ingest_pkg::bank_flag(squash_i, event_i.frame.bank);
-  assign event_flags = dnd_ingest_pkg::bank_flag(use_flags_i, event_i.frame.bank);
+
+  // Read the pass-1 policy and row limit of the event's block
+  always_comb begin
+    event_policy = dnd_pkg::ERASE_NONE;
+    event_limit  = '0;
+    for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
+      if (event_i.frame.bank == dnd_pkg::BANK_W'(bank)) begin
+        event_policy = policy_i[bank];
+        event_limit  = row_limit_i[bank];
+      end
+    end
+  end
+
   assign live = event_valid_i && !event_squashed;
   assign intact = !event_i.frame.lost;
   assign nonzero = event_i.syndrome != '0;
-  assign erasures = event_flags && !event_i.info.overflow ? event_i.info.flag_count : '0;
+
+  // Choose the erasures of the pass-1 job
+  assign all_or_none = event_i.info.overflow ? '0 : event_i.info.flag_count;
+
+  always_comb begin
+    if (!event_i.info.overflow && FIX_W'(event_i.info.flag_count) <= FIX_W'(event_limit)) begin
+      weighted = event_i.info.flag_count;
+    end else if (FIX_W'(event_limit) < FIX_W'(PARTIAL_MAX)) begin
+      weighted = FIX_W'(event_limit);
+    end else begin
+      weighted = FIX_W'(PARTIAL_MAX);
+    end
+  end
+
+  always_comb begin
+    case (event_policy)
+      dnd_pkg::ERASE_FLAGS:    erasures = all_or_none;
+      dnd_pkg::ERASE_WEIGHTED: erasures = weighted;
+      default:                 erasures = '0;
+    endcase
+  end
+
   assign next_row = (INDEX_W + 1)'(event_i.frame.row) + 1'b1;
 
   // Build the pass-1 job of an intact row
@@ -107,8 +149,10 @@ module dnd_ingest_first_pass #(
     job.force_fail    = 1'b0;
     job.index         = event_i.frame.row;
     job.erasure_count = erasures;
-    job.erasure_pos   = erasures != '0 ? event_i.info.flag_pos : '0;
-    job.syndrome      = event_i.syndrome;
+    for (int lane = 0; lane < dnd_pkg::MAX_PARITY; lane++) begin
+      job.erasure_pos[lane] = lane < int'(erasures) ? event_i.info.flag_pos[lane] : '0;
+    end
+    job.syndrome = event_i.syndrome;
   end
 
   assign pending = '{
@@ -346,6 +390,14 @@ module dnd_ingest_first_pass #(
   a_hold_not_overwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       result_live |-> !(hold_valid_q && lost_write));
+  a_erasures_within_list :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      live && intact |-> erasures <= event_i.info.flag_count && int'(erasures) <= PARITY);
+  a_weighted_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      live && intact && event_policy == dnd_pkg::ERASE_WEIGHTED |->
+      erasures == event_i.info.flag_count && !event_i.info.overflow
+      || int'(erasures) <= int'(event_limit) && int'(erasures) <= int'(PARTIAL_MAX));
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_o && !job_ready_i |=> job_valid_o && $stable(

@@ -7,9 +7,10 @@ package dnd_ingest_pkg;
   localparam int unsigned LANE_W = $clog2(dnd_pkg::WORD_BYTES);
   localparam int unsigned BYTE_ADDR_W = dnd_pkg::BUF_ADDR_W + LANE_W;
 
-  // Byte reliability and rank
+  // Byte reliability and rank, and the weighted erasure limit
   typedef logic [dnd_pkg::RELIABILITY_W-1:0] reliability_t;
   typedef logic [dnd_pkg::BYTE_RANK_W-1:0] rank_t;
+  typedef logic [dnd_pkg::LIMIT_W-1:0] limit_t;
 
   // Byte placed by the framer
   typedef struct packed {
