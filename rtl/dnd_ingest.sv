@@ -545,7 +545,9 @@ module dnd_ingest #(
   );
 
   // Statistics and failure list
-  dnd_ingest_tally u_tally (
+  dnd_ingest_tally #(
+      .BUILD(BUILD)
+  ) u_tally (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .bind_i            (bind_valid_o),

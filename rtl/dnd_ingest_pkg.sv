@@ -48,6 +48,7 @@ package dnd_ingest_pkg;
     logic                        lost;
     logic [COUNT_ROW_W-1:0]      skip;
     logic                        block_last;
+    logic [dnd_pkg::SCORE_W-1:0] score;
   } row_desc_t;
 
   // Pass-1 outcome of an intact row
@@ -84,6 +85,8 @@ package dnd_ingest_pkg;
     logic [dnd_pkg::BANK_W-1:0]  bank;
     logic [dnd_pkg::INDEX_W-1:0] row;
     logic                        failed;
+    logic                        lost;
+    logic [dnd_pkg::SCORE_W-1:0] score;
     logic [COUNT_ROW_W-1:0]      skip;
   } row_outcome_t;
 

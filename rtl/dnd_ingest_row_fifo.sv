@@ -93,7 +93,8 @@ module dnd_ingest_row_fifo #(
           stored: event_i.frame.stored,
           lost: event_i.frame.lost,
           skip: event_i.frame.skip,
-          block_last: event_i.frame.block_last
+          block_last: event_i.frame.block_last,
+          score: event_i.info.score
       };
 
   dnd_fifo #(
@@ -180,6 +181,8 @@ module dnd_ingest_row_fifo #(
         outcome_o.bank   <= head.bank;
         outcome_o.row    <= head.row;
         outcome_o.failed <= head.lost || !fix_i.accept;
+        outcome_o.lost   <= head.lost;
+        outcome_o.score  <= head.score;
         outcome_o.skip   <= head.skip;
       end
     end

@@ -1,6 +1,7 @@
 // Ingest block tallies and failure list
 
 module dnd_ingest_tally #(
+    parameter dnd_pkg::build_t BUILD = dnd_pkg::BUILD_DEFAULT,
     parameter int unsigned DEPTH = 4,
     parameter type row_outcome_t = dnd_ingest_pkg::row_outcome_t
 ) (
@@ -38,22 +39,32 @@ module dnd_ingest_tally #(
 
   localparam int unsigned INDEX_W = dnd_pkg::INDEX_W;
   localparam int unsigned STAT_W = dnd_pkg::STAT_W;
-  localparam int unsigned LIST = dnd_pkg::MAX_PARITY;
+  localparam int unsigned LIST = BUILD.col_parity;
+  localparam int unsigned KEY_W = $bits(dnd_pkg::fail_key_t);
+  localparam int unsigned LIST_COUNT_W = $clog2(LIST + 1);
   localparam int unsigned COUNT_W = dnd_ingest_pkg::COUNT_ROW_W;
   localparam int unsigned OUTCOME_COUNT_W = $clog2(DEPTH + 1);
 
-  logic                                                        push_ready;
-  logic                                                        head_valid;
-  row_outcome_t                                                head;
-  logic                                                        head_pop;
-  logic                                                        walking_q;
-  logic         [            COUNT_W-1:0]                      walk_row_q;
-  logic         [            COUNT_W-1:0]                      walk_left_q;
-  logic                                                        list_full;
-  logic                                                        append;
-  logic         [            INDEX_W-1:0]                      append_row;
-  logic         [            COUNT_W-1:0]                      count_add;
-  logic         [dnd_pkg::BANK_COUNT-1:0][OUTCOME_COUNT_W-1:0] outcomes_q;
+  logic                                                                           push_ready;
+  logic                                                                           head_valid;
+  row_outcome_t                                                                   head;
+  logic                                                                           head_pop;
+  logic                                                                           walking_q;
+  logic               [            COUNT_W-1:0]                                   walk_row_q;
+  logic               [            COUNT_W-1:0]                                   walk_left_q;
+  logic                                                                           list_full;
+  logic                                                                           append;
+  logic               [            INDEX_W-1:0]                                   append_row;
+  logic               [            COUNT_W-1:0]                                   count_add;
+  logic               [dnd_pkg::BANK_COUNT-1:0][OUTCOME_COUNT_W-1:0]              outcomes_q;
+  logic                                                                           append_lost;
+  dnd_pkg::fail_key_t                                                             append_key;
+  logic               [dnd_pkg::BANK_COUNT-1:0]                                   list_clear;
+  logic               [dnd_pkg::BANK_COUNT-1:0]                                   list_insert;
+  logic               [dnd_pkg::BANK_COUNT-1:0][           LIST-1:0][  KEY_W-1:0] list_key;
+  logic               [dnd_pkg::BANK_COUNT-1:0][           LIST-1:0][INDEX_W-1:0] list_row;
+  logic               [dnd_pkg::BANK_COUNT-1:0][   LIST_COUNT_W-1:0]              list_count;
+  logic               [dnd_pkg::BANK_COUNT-1:0]                                   list_lost_only;
 
   dnd_fifo #(
       .DEPTH (DEPTH),
@@ -73,23 +84,27 @@ module dnd_ingest_tally #(
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // List a failed row, then its skipped rows one per cycle until the list is full
+  // List a failed row, then its skipped rows one per cycle until the list holds only lost rows
+  // Skipped and missing rows come in row order behind every lost row already listed, so once the
+  // list is full of lost rows no later one can enter it and the rest are only counted.
   always_comb begin
     list_full = 1'b0;
     for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
-      list_full |= head.bank == dnd_pkg::BANK_W'(bank) && fail_count_o[bank] >= COUNT_W'(LIST);
+      list_full |= head.bank == dnd_pkg::BANK_W'(bank) && list_lost_only[bank];
     end
   end
 
   always_comb begin
-    append     = 1'b0;
-    append_row = head.row;
-    count_add  = '0;
-    head_pop   = 1'b0;
+    append      = 1'b0;
+    append_row  = head.row;
+    append_lost = 1'b1;
+    count_add   = '0;
+    head_pop    = 1'b0;
     if (head_valid && !walking_q) begin
-      append    = head.failed;
-      count_add = COUNT_W'(head.failed);
-      head_pop  = head.skip == '0;
+      append      = head.failed;
+      append_lost = head.lost;
+      count_add   = COUNT_W'(head.failed);
+      head_pop    = head.skip == '0;
     end else if (head_valid && list_full) begin
       count_add = walk_left_q;
       head_pop  = 1'b1;
@@ -98,6 +113,51 @@ module dnd_ingest_tally #(
       append_row = INDEX_W'(walk_row_q);
       count_add  = COUNT_W'(1);
       head_pop   = walk_left_q == COUNT_W'(1);
+    end
+  end
+
+  // Rank lost rows first by row, then intact rows by higher score
+  assign append_key = '{lost: append_lost, score: append_lost ? '0 : head.score};
+
+  // Keep each bank's failed rows ranked
+  for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_lists
+    assign list_clear[bank]  = bind_i && bind_bank_i == dnd_pkg::BANK_W'(bank);
+    assign list_insert[bank] = append && head.bank == dnd_pkg::BANK_W'(bank);
+
+    dnd_ranked_list #(
+        .DEPTH  (LIST),
+        .KEY_W  (KEY_W),
+        .VALUE_W(INDEX_W)
+    ) u_failed_rows (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (list_clear[bank]),
+        .insert_i       (list_insert[bank]),
+        .key_i          (~append_key),
+        .value_i        (append_row),
+        .key_o          (list_key[bank]),
+        .value_o        (list_row[bank]),
+        .count_o        (list_count[bank]),
+        // Only the registered list is read, and the count of every failed row is kept here.
+        // verilator lint_off PINCONNECTEMPTY
+        .overflow_o     (),
+        .key_next_o     (),
+        .value_next_o   (),
+        .count_next_o   (),
+        .overflow_next_o()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    // The last entry is lost when every entry is, because lost rows rank first
+    assign list_lost_only[bank] = list_count[bank] == LIST_COUNT_W'(LIST)
+        && !list_key[bank][LIST-1][KEY_W-1];
+
+    for (genvar entry = 0; entry < dnd_pkg::MAX_PARITY; entry++) begin : g_rows
+      if (entry < LIST) begin : g_kept
+        assign fail_rows_o[bank][entry] = list_row[bank][entry];
+      end else begin : g_unused
+        assign fail_rows_o[bank][entry] = '0;
+      end
     end
   end
 
@@ -130,7 +190,6 @@ module dnd_ingest_tally #(
       over_length_o   <= '0;
       rows_received_o <= '0;
       fail_count_o    <= '0;
-      fail_rows_o     <= '0;
     end else begin
       for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
         if (row_valid_i && row_bank_i == dnd_pkg::BANK_W'(bank)) begin
@@ -149,10 +208,7 @@ module dnd_ingest_tally #(
         if (over_length_i && over_length_bank_i == dnd_pkg::BANK_W'(bank)) begin
           over_length_o[bank] <= 1'b1;
         end
-        if (head.bank == dnd_pkg::BANK_W'(bank)) begin
-          if (append && !list_full) begin
-            fail_rows_o[bank][fail_count_o[bank][$clog2(LIST)-1:0]] <= append_row;
-          end
+        if (head_valid && head.bank == dnd_pkg::BANK_W'(bank)) begin
           fail_count_o[bank] <= fail_count_o[bank] + count_add;
         end
         if (bind_i && bind_bank_i == dnd_pkg::BANK_W'(bank)) begin
@@ -163,7 +219,6 @@ module dnd_ingest_tally #(
           over_length_o[bank]   <= 1'b0;
           rows_received_o[bank] <= '0;
           fail_count_o[bank]    <= '0;
-          fail_rows_o[bank]     <= '0;
         end
       end
     end
@@ -197,10 +252,28 @@ module dnd_ingest_tally #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bind_i |-> !bind_bank_busy && !(row_valid_i && row_bank_i == bind_bank_i)
                  && !(symbols_valid_i && symbols_bank_i == bind_bank_i));
+  a_one_insertion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(list_insert));
+  a_walk_after_intact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid && walking_q |-> append_lost);
+
   for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_bounded
     a_fail_count_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         int'(fail_count_o[bank]) <= dnd_pkg::MAX_DIM);
+    a_list_within_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(list_count[bank]) <= LIST && int'(list_count[bank]) <= int'(fail_count_o[bank]));
+    a_list_holds_first_failures :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(fail_count_o[bank]) <= LIST |-> int'(list_count[bank]) == int'(fail_count_o[bank]));
+    for (genvar entry = 0; entry + 1 < LIST; entry++) begin : g_order
+      a_list_in_order :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          entry + 1 < int'(list_count[bank]) |->
+          {list_key[bank][entry], list_row[bank][entry]}
+          < {list_key[bank][entry+1], list_row[bank][entry+1]});
+    end
   end
 
 endmodule
