@@ -43,7 +43,8 @@ endef
 
 CODEC_C := dv/model/dnd_codec.c
 
-# Ingest: the default build and a one-engine build, each with a second run of the engine choice cases
+# Ingest: the default build and a one-engine build, each with runs of the engine choice cases and the
+# confidence-weighted erasure cases
 define INGEST_ENGINE_CASES
 .PHONY: run-$(1)_engine_cases
 run-$(1)_engine_cases:
@@ -51,9 +52,15 @@ run-$(1)_engine_cases:
 	@mkdir -p $$(COVERAGE_DATA)
 	$$(BUILD_DIR)/test/$(1)/sim $$(VL_RUN_ARGS) +verilator+coverage+file+$$(COVERAGE_DATA)/$(1)_engine_cases.dat \
 	  +seed=$$(SEED) +engine_cases
+.PHONY: run-$(1)_weighted_cases
+run-$(1)_weighted_cases:
+	@echo "[run] $(1), confidence-weighted erasure cases"
+	@mkdir -p $$(COVERAGE_DATA)
+	$$(BUILD_DIR)/test/$(1)/sim $$(VL_RUN_ARGS) +verilator+coverage+file+$$(COVERAGE_DATA)/$(1)_weighted_cases.dat \
+	  +seed=$$(SEED) +weighted_cases
 endef
-$(eval $(call VL_TEST,ingest,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),,+seed=$(SEED),,run-ingest_engine_cases))
-$(eval $(call VL_TEST,ingest_one_engine,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),-GENGINES=1,+seed=$(SEED),,run-ingest_one_engine_engine_cases))
+$(eval $(call VL_TEST,ingest,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),,+seed=$(SEED),,run-ingest_engine_cases run-ingest_weighted_cases))
+$(eval $(call VL_TEST,ingest_one_engine,tb_ingest,dv/ingest/ingest.f,dv/ingest/ingest_ref.c $(CODEC_C),-GENGINES=1,+seed=$(SEED),,run-ingest_one_engine_engine_cases run-ingest_one_engine_weighted_cases))
 $(foreach name,ingest ingest_one_engine,$(eval $(call INGEST_ENGINE_CASES,$(name))))
 
 # Framing rules of the ingest reference against every single fault

@@ -24,6 +24,11 @@
 #define DATA_BITS 128
 #define CHECK_BITS 9
 #define CODE_BITS (DATA_BITS + CHECK_BITS)
+#define MAX_RANK 8
+#define FAIL_LIST COL_PARITY
+
+/* Pass-1 policies, in the POLICY register's codes */
+enum { POLICY_NONE = 0, POLICY_FLAGS = 1, POLICY_FAILED = 2, POLICY_WEIGHTED = 3 };
 
 /* Block kinds, kept in step with tb_ingest.sv */
 enum {
@@ -70,7 +75,10 @@ enum {
   KIND_LAST_ROW_FALSE_150 = 40,
   KIND_ONE_BEAT_OVER = 41,
   KIND_TIE_REANCHOR = 42,
-  KIND_JUMP_PAST_LAST = 43
+  KIND_JUMP_PAST_LAST = 43,
+  KIND_RANKED_ROWS = 44,
+  KIND_MANY_FAILED = 45,
+  KIND_LAST_ROW_FAILS = 46
 };
 
 /* Row states after framing */
@@ -91,6 +99,7 @@ enum {
 typedef struct {
   uint8_t data;
   uint8_t erasure;
+  uint8_t reliability;
   uint8_t mark;
   uint8_t last;
   int pause;
@@ -106,6 +115,15 @@ typedef struct {
   int flag_count[ROWS];
   int overflow[ROWS];
   uint8_t flag_pos[ROWS][ROW_PARITY];
+  int score[ROWS];
+  int candidates[ROWS];
+  int legacy_count[ROWS];
+  int legacy_overflow[ROWS];
+  uint8_t legacy_pos[ROWS][ROW_PARITY];
+  int policy;
+  int cutoff;
+  int row_limit;
+  int col_limit;
   uint8_t row_syndrome[ROWS][ROW_PARITY];
   uint8_t store_syndrome[ROWS][ROW_PARITY];
   uint8_t col_syndrome[COLS][COL_PARITY];
@@ -117,7 +135,7 @@ typedef struct {
   int over_length;
   int raw_mode;
   int handoff[HANDOFF_FAIL_ROW];
-  int fail_row[LIST];
+  int fail_row[FAIL_LIST];
   int inject_enable;
   int inject_word;
   int inject_bit_a;
@@ -128,6 +146,13 @@ static slot_t slot_table[SLOTS];
 static uint8_t clean[ROWS][COLS];
 static uint64_t random_state = 1;
 static uint16_t code_column[CODE_BITS];
+
+/* Settings of the next block built: cutoff, row limit, column limit, and the bytes kept of the last
+   row for the kinds that cut the block short */
+static int next_cutoff = 0;
+static int next_row_limit = ROW_PARITY;
+static int next_col_limit = COL_PARITY;
+static int next_cut = 60;
 
 /* Decoder stand-in state */
 static uint8_t decode_syndrome[DND_CODEC_MAX_PARITY];
@@ -191,26 +216,40 @@ static void make_clean_block(void) {
   }
 }
 
+/* Reliability of a byte received well, and of an errored one, which is biased low */
+static uint8_t good_reliability(void) { return (uint8_t)(pick(8) == 0 ? pick(8) : 4 + pick(4)); }
+
+static uint8_t bad_reliability(void) { return (uint8_t)(pick(5) == 0 ? pick(8) : pick(3)); }
+
 /* Stream building */
 static beat_t build_beat[MAX_BEATS];
 static int build_count;
 
-static void emit(uint8_t data, int erasure, int mark) {
+static void emit_with(uint8_t data, int erasure, int mark, uint8_t reliability) {
   beat_t *beat = &build_beat[build_count++];
   beat->data = data;
   beat->erasure = (uint8_t)erasure;
+  beat->reliability = reliability;
   beat->mark = (uint8_t)mark;
   beat->last = 0;
   beat->pause = 0;
 }
 
-static void emit_row(const uint8_t *row, int count, const uint8_t *flags) {
+static void emit(uint8_t data, int erasure, int mark) {
+  emit_with(data, erasure, mark, good_reliability());
+}
+
+static void emit_row(const uint8_t *row, int count, const uint8_t *flags,
+                     const uint8_t *reliability) {
   int col;
-  for (col = 0; col < count; col++) emit(row[col], flags ? flags[col] : 0, col == 0);
+  for (col = 0; col < count; col++) {
+    emit_with(row[col], flags ? flags[col] : 0, col == 0, reliability[col]);
+  }
 }
 
 /* Corrupt a row in place: errors at distinct positions, flags on some */
-static void corrupt_row(uint8_t *row, uint8_t *flags, int errors, int flagged, int extra_flags) {
+static void corrupt_row(uint8_t *row, uint8_t *flags, uint8_t *reliability, int errors, int flagged,
+                        int extra_flags) {
   int used[COLS];
   int count = 0;
   memset(used, 0, sizeof(used));
@@ -220,11 +259,46 @@ static void corrupt_row(uint8_t *row, uint8_t *flags, int errors, int flagged, i
     used[col] = 1;
     if (count < errors) {
       row[col] ^= (uint8_t)(1 + pick(255));
+      reliability[col] = bad_reliability();
       if (count < flagged) flags[col] = 1;
     } else {
       flags[col] = 1;
     }
     count++;
+  }
+}
+
+/* Give a row exactly n candidates under cutoff 3 (ranks 0 to 3, many tied), every other byte a rank
+   of 5 or more, and errors on some of the candidates */
+static void rank_row(uint8_t *row, uint8_t *flags, uint8_t *reliability, int candidates,
+                     int errors) {
+  int used[COLS];
+  int count = 0, col;
+  memset(used, 0, sizeof(used));
+  for (col = 0; col < COLS; col++) reliability[col] = (uint8_t)(4 + pick(4));
+  while (count < candidates) {
+    int rank = pick(4);
+    col = pick(COLS);
+    if (used[col]) continue;
+    used[col] = 1;
+    flags[col] = rank == 0;
+    reliability[col] = (uint8_t)(rank == 0 ? pick(8) : rank - 1);
+    if (count < errors) row[col] ^= (uint8_t)(1 + pick(255));
+    count++;
+  }
+}
+
+/* Candidate counts of the ranked rows, from row 10 on: none, one, around the row limit k and the
+   list depth, and far more than the list holds */
+static int ranked_candidates(int index, int limit) {
+  static const int fixed[] = {0, 1, 2, ROW_PARITY - 1, ROW_PARITY, ROW_PARITY + 1, 14, 30, 60};
+  const int count = (int)(sizeof(fixed) / sizeof(fixed[0]));
+  if (index < count) return fixed[index];
+  switch (index - count) {
+    case 0: return limit > 0 ? limit - 1 : 0;
+    case 1: return limit;
+    case 2: return limit + 1;
+    default: return -1;
   }
 }
 
@@ -270,6 +344,7 @@ static int stray_bytes(int kind) {
 static void build_stream(int kind) {
   uint8_t row_bytes[COLS];
   uint8_t flags[COLS];
+  uint8_t reliability[COLS];
   int row, col, k;
 
   build_count = 0;
@@ -277,108 +352,147 @@ static void build_stream(int kind) {
   for (row = 0; row < ROWS; row++) {
     memcpy(row_bytes, clean[row], COLS);
     memset(flags, 0, COLS);
+    for (col = 0; col < COLS; col++) reliability[col] = good_reliability();
 
     /* Errors and flags */
     if (kind == KIND_ERRORS || kind == KIND_MIXED) {
       int roll = pick(100);
-      if (roll < 25) corrupt_row(row_bytes, flags, 1 + pick(5), 0, 0);
-      else if (roll < 40) corrupt_row(row_bytes, flags, 2 + pick(4), 2, pick(3));
-      else if (roll < 44) corrupt_row(row_bytes, flags, 6 + pick(3), 0, 0);
+      if (roll < 25) corrupt_row(row_bytes, flags, reliability, 1 + pick(5), 0, 0);
+      else if (roll < 40) corrupt_row(row_bytes, flags, reliability, 2 + pick(4), 2, pick(3));
+      else if (roll < 44) corrupt_row(row_bytes, flags, reliability, 6 + pick(3), 0, 0);
     }
-    if (kind == KIND_FLAGS && row == 5) corrupt_row(row_bytes, flags, 4, 4, 6);
-    if (kind == KIND_FLAGS && row == 6) corrupt_row(row_bytes, flags, 3, 3, 8);
-    if (kind == KIND_FLAGS && row == 7) corrupt_row(row_bytes, flags, 2, 2, 8);
+    if (kind == KIND_FLAGS && row == 5) corrupt_row(row_bytes, flags, reliability, 4, 4, 6);
+    if (kind == KIND_FLAGS && row == 6) corrupt_row(row_bytes, flags, reliability, 3, 3, 8);
+    if (kind == KIND_FLAGS && row == 7) corrupt_row(row_bytes, flags, reliability, 2, 2, 8);
     if (kind == KIND_PAUSE && (row == 3 || row == 4)) row_bytes[0] ^= 0x5a;
+    if (kind == KIND_RANKED_ROWS && row >= 10 && ranked_candidates(row - 10, next_row_limit) >= 0) {
+      int candidates = ranked_candidates(row - 10, next_row_limit);
+      int errors = candidates < 5 ? candidates : 3 + pick(3);
+      rank_row(row_bytes, flags, reliability, candidates, errors);
+    }
+    if (kind == KIND_RANKED_ROWS && row >= 40 && row < 60) {
+      rank_row(row_bytes, flags, reliability, pick(20), pick(6));
+    }
+    /* Rows that fail pass 1 beside lost rows, and the row before a short last row */
+    if (kind == KIND_MANY_FAILED && row % 6 == 3) {
+      corrupt_row(row_bytes, flags, reliability, 6 + pick(3), 0, 0);
+    }
+    if (kind == KIND_LAST_ROW_FAILS && row >= 15 && row < 20) {
+      corrupt_row(row_bytes, flags, reliability, 7, 0, 0);
+    }
 
     /* Framing faults */
+    if (kind == KIND_MANY_FAILED && (row == 8 || row == 100)) {
+      for (col = 0; col < COLS; col++) {
+        emit_with(row_bytes[col], flags[col], col == 0 || col == 100, reliability[col]);
+      }
+      continue;
+    }
     if ((kind == KIND_INSERTED || kind == KIND_MIXED) && row == 50) {
-      emit_row(row_bytes, 120, flags);
+      emit_row(row_bytes, 120, flags, reliability);
       emit(0xa5, 0, 0);
-      for (col = 120; col < COLS; col++) emit(row_bytes[col], flags[col], 0);
+      for (col = 120; col < COLS; col++) emit_with(row_bytes[col], flags[col], 0, reliability[col]);
       continue;
     }
     if ((kind == KIND_DROPPED || kind == KIND_MIXED) && row == 55) {
-      emit_row(row_bytes, 77, flags);
-      for (col = 78; col < COLS; col++) emit(row_bytes[col], flags[col], 0);
+      emit_row(row_bytes, 77, flags, reliability);
+      for (col = 78; col < COLS; col++) emit_with(row_bytes[col], flags[col], 0, reliability[col]);
       continue;
     }
     if (kind == KIND_MISSING_MARK && row == 60) {
-      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], 0);
+      for (col = 0; col < COLS; col++) emit_with(row_bytes[col], flags[col], 0, reliability[col]);
       continue;
     }
     if ((kind == KIND_FALSE_MARK || kind == KIND_MIXED) && row == 70) {
-      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == 100);
+      for (col = 0; col < COLS; col++) {
+        emit_with(row_bytes[col], flags[col], col == 0 || col == 100, reliability[col]);
+      }
       continue;
     }
     if (false_mark_col(kind) > 0 && row == 70) {
       for (col = 0; col < COLS; col++) {
-        emit(row_bytes[col], flags[col], col == 0 || col == false_mark_col(kind));
+        emit_with(row_bytes[col], flags[col], col == 0 || col == false_mark_col(kind),
+                  reliability[col]);
       }
       continue;
     }
     if (kind == KIND_DOUBLE_MARK && (row == 0 || row == 150)) {
-      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col <= 1);
+      for (col = 0; col < COLS; col++) {
+        emit_with(row_bytes[col], flags[col], col <= 1, reliability[col]);
+      }
       continue;
     }
     if (kind == KIND_EARLY_DOUBLE && (row == 0 || row == 149)) {
-      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == COLS - 1);
+      for (col = 0; col < COLS; col++) {
+        emit_with(row_bytes[col], flags[col], col == 0 || col == COLS - 1, reliability[col]);
+      }
       continue;
     }
     if (kind == KIND_TIE_REANCHOR && row == 70) {
       for (col = 0; col < COLS; col++) {
         if (col == 100) emit(0xa5, 0, 0);
-        emit(row_bytes[col], flags[col], col == 0 || col == 180);
+        emit_with(row_bytes[col], flags[col], col == 0 || col == 180, reliability[col]);
       }
       continue;
     }
     if (kind == KIND_LAST_ROW_FALSE_150 && row == ROWS - 1) {
-      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == 150);
+      for (col = 0; col < COLS; col++) {
+        emit_with(row_bytes[col], flags[col], col == 0 || col == 150, reliability[col]);
+      }
       continue;
     }
     if (kind == KIND_JUMP_PAST_LAST && row >= ROWS - 2) {
       for (col = 0; col < COLS; col++) {
-        emit(row_bytes[col], flags[col], row == ROWS - 1 && col == 455 - 2 * COLS);
+        emit_with(row_bytes[col], flags[col], row == ROWS - 1 && col == 455 - 2 * COLS,
+                  reliability[col]);
       }
       continue;
     }
     if (kind == KIND_CUT_THEN_FALSE && row == 4) {
-      emit_row(row_bytes, 150, flags);
+      emit_row(row_bytes, 150, flags, reliability);
       continue;
     }
     if (kind == KIND_CUT_THEN_FALSE && row == 5) {
-      for (col = 0; col < COLS; col++) emit(row_bytes[col], flags[col], col == 0 || col == 60);
+      for (col = 0; col < COLS; col++) {
+        emit_with(row_bytes[col], flags[col], col == 0 || col == 60, reliability[col]);
+      }
       continue;
     }
     if (cut_length(kind) > 0 && row == 80) {
-      emit_row(row_bytes, cut_length(kind), flags);
+      emit_row(row_bytes, cut_length(kind), flags, reliability);
       continue;
     }
     if ((kind == KIND_CUT_50 || kind == KIND_MIXED) && row == 80) {
-      emit_row(row_bytes, 50, flags);
+      emit_row(row_bytes, 50, flags, reliability);
       continue;
     }
     if ((kind == KIND_CUT_100 || kind == KIND_MIXED) && row == 81) {
-      emit_row(row_bytes, 100, flags);
+      emit_row(row_bytes, 100, flags, reliability);
       continue;
     }
     if (kind == KIND_ONE_BYTE_ROWS && row == 31) {
-      emit_row(row_bytes, 60, flags);
+      emit_row(row_bytes, 60, flags, reliability);
       for (k = 0; k < 12; k++) emit((uint8_t)pick(256), 0, 1);
-      for (col = 60; col < COLS; col++) emit(row_bytes[col], flags[col], 0);
+      for (col = 60; col < COLS; col++) emit_with(row_bytes[col], flags[col], 0, reliability[col]);
       continue;
     }
     if (kind == KIND_PAUSE && (row == 3 || row == 4)) {
-      emit_row(row_bytes, COLS, flags);
+      emit_row(row_bytes, COLS, flags, reliability);
       build_beat[build_count - COLS + 90].pause = 200;
       continue;
     }
-    emit_row(row_bytes, COLS, flags);
+    emit_row(row_bytes, COLS, flags, reliability);
   }
 
   if (kind == KIND_OVER_LENGTH) {
-    for (k = 0; k < 3; k++) emit_row(clean[k], COLS, NULL);
+    for (k = 0; k < 3; k++) {
+      for (col = 0; col < COLS; col++) reliability[col] = good_reliability();
+      emit_row(clean[k], COLS, NULL, reliability);
+    }
   }
   if (kind == KIND_TRUNCATED) build_count = 150 * COLS + 40;
+  if (kind == KIND_MANY_FAILED && next_cut > 0) build_count = 200 * COLS + next_cut;
+  if (kind == KIND_LAST_ROW_FAILS) build_count = 20 * COLS + next_cut;
   if (kind == KIND_SHORT) build_count = 2 * COLS + 10;
   if (kind == KIND_TINY) build_count = 1;
   if (kind == KIND_TLAST_MARK) build_count = 150 * COLS + 1;
@@ -404,6 +518,38 @@ static int edge_gap(int x) {
   return rest < COLS - rest ? rest : COLS - rest;
 }
 
+/* Candidates of each row in column order, before ranking */
+static int candidate_count[ROWS];
+static uint8_t candidate_rank[ROWS][COLS];
+static uint8_t candidate_col[ROWS][COLS];
+
+static int byte_rank(const beat_t *beat) { return beat->erasure ? 0 : 1 + beat->reliability; }
+
+/* Rank each row's candidates by a stable sort on rank, so ties keep the lower column first, and
+   keep the first ROW_PARITY of them */
+static void rank_candidates(slot_t *slot) {
+  int row, index, entry;
+  for (row = 0; row < ROWS; row++) {
+    int n = candidate_count[row];
+    uint8_t rank[COLS], col[COLS];
+    memcpy(rank, candidate_rank[row], (size_t)n);
+    memcpy(col, candidate_col[row], (size_t)n);
+    for (index = 1; index < n; index++) {
+      uint8_t moving_rank = rank[index], moving_col = col[index];
+      for (entry = index; entry > 0 && rank[entry - 1] > moving_rank; entry--) {
+        rank[entry] = rank[entry - 1];
+        col[entry] = col[entry - 1];
+      }
+      rank[entry] = moving_rank;
+      col[entry] = moving_col;
+    }
+    slot->candidates[row] = n;
+    slot->flag_count[row] = n < ROW_PARITY ? n : ROW_PARITY;
+    slot->overflow[row] = n > ROW_PARITY;
+    for (entry = 0; entry < slot->flag_count[row]; entry++) slot->flag_pos[row][entry] = col[entry];
+  }
+}
+
 static void frame(slot_t *slot) {
   const int accept_distance = (3 * COLS + 3) / 4;
   int row = 0, count = 0, intact, open = 1, accepted_at = 0, accepted_row = 0, held_at = -1;
@@ -417,6 +563,11 @@ static void frame(slot_t *slot) {
   memset(slot->flag_count, 0, sizeof(slot->flag_count));
   memset(slot->overflow, 0, sizeof(slot->overflow));
   memset(slot->flag_pos, 0, sizeof(slot->flag_pos));
+  memset(slot->score, 0, sizeof(slot->score));
+  memset(slot->legacy_count, 0, sizeof(slot->legacy_count));
+  memset(slot->legacy_overflow, 0, sizeof(slot->legacy_overflow));
+  memset(slot->legacy_pos, 0, sizeof(slot->legacy_pos));
+  memset(candidate_count, 0, sizeof(candidate_count));
   slot->over_length = slot->beats > ROWS * COLS;
 
   intact = row_mark(&slot->beat[0]);
@@ -477,17 +628,24 @@ static void frame(slot_t *slot) {
     if (count < COLS) {
       slot->stored[row][count] = beat->data;
       slot->received[row][count] = 1;
+      slot->score[row] += MAX_RANK - byte_rank(beat);
+      if (byte_rank(beat) <= slot->cutoff) {
+        candidate_rank[row][candidate_count[row]] = (uint8_t)byte_rank(beat);
+        candidate_col[row][candidate_count[row]++] = (uint8_t)count;
+      }
+      /* The first ten flags in column order, as release 1.2 listed them */
       if (beat->erasure) {
-        if (slot->flag_count[row] < ROW_PARITY) {
-          slot->flag_pos[row][slot->flag_count[row]++] = (uint8_t)count;
+        if (slot->legacy_count[row] < ROW_PARITY) {
+          slot->legacy_pos[row][slot->legacy_count[row]++] = (uint8_t)count;
         } else {
-          slot->overflow[row] = 1;
+          slot->legacy_overflow[row] = 1;
         }
       }
     }
     if (count <= COLS) count++;
   }
   if (open) slot->state[row] = intact && count == COLS ? ROW_INTACT : ROW_LOST;
+  rank_candidates(slot);
 
   /* Rows up to the last accepted mark count as received, and rows never reached are missing */
   slot->rows_received = accepted_row + 1 < ROWS ? accepted_row + 1 : ROWS;
@@ -508,10 +666,31 @@ static void frame(slot_t *slot) {
 }
 
 /* Pass 1, the corrected block and the store contents */
-static void expect(slot_t *slot, int use_flags) {
+/* Erasures of a pass-1 job under the block's policy */
+static int job_erasures(const slot_t *slot, int row) {
+  int n = slot->flag_count[row];
+  int partial = slot->row_limit < ROW_PARITY - 2 ? slot->row_limit : ROW_PARITY - 2;
+  switch (slot->policy) {
+    case POLICY_FLAGS: return slot->overflow[row] ? 0 : n;
+    case POLICY_WEIGHTED: return !slot->overflow[row] && n <= slot->row_limit ? n : partial;
+    default: return 0;
+  }
+}
+
+/* Failed-row order: lost and missing rows first by row, then intact rows by higher score, ties to
+   the lower row */
+static int fail_before(const slot_t *slot, int a, int b) {
+  int lost_a = slot->state[a] != ROW_INTACT, lost_b = slot->state[b] != ROW_INTACT;
+  if (lost_a != lost_b) return lost_a;
+  if (!lost_a && slot->score[a] != slot->score[b]) return slot->score[a] > slot->score[b];
+  return a < b;
+}
+
+static void expect(slot_t *slot) {
   uint8_t column[ROWS];
   int row, col, fix;
   int fail_count = 0;
+  int failed_rows[ROWS];
 
   memset(slot->handoff, 0, sizeof(slot->handoff));
   memset(slot->fail_row, 0, sizeof(slot->fail_row));
@@ -527,7 +706,7 @@ static void expect(slot_t *slot, int use_flags) {
     if (state == ROW_INTACT) {
       int nonzero = 0;
       for (fix = 0; fix < ROW_PARITY; fix++) nonzero |= slot->row_syndrome[row][fix];
-      slot->job_erasures[row] = use_flags && !slot->overflow[row] ? slot->flag_count[row] : 0;
+      slot->job_erasures[row] = job_erasures(slot, row);
       dnd_codec_decode(COLS, ROW_PARITY, slot->row_syndrome[row], slot->job_erasures[row],
                        slot->flag_pos[row], &slot->result[row]);
       failed = !slot->result[row].accept;
@@ -545,10 +724,19 @@ static void expect(slot_t *slot, int use_flags) {
       slot->handoff[HANDOFF_LOST_ROWS] = 1;
       if (state == ROW_LOST) memcpy(slot->store_syndrome[row], slot->row_syndrome[row], ROW_PARITY);
     }
-    if (failed) {
-      if (fail_count < LIST) slot->fail_row[fail_count] = row;
-      fail_count++;
+    if (failed) failed_rows[fail_count++] = row;
+  }
+
+  /* Rank the failed rows by selection, keeping the first FAIL_LIST */
+  for (fix = 0; fix < fail_count && fix < FAIL_LIST; fix++) {
+    int best = fix, swap;
+    for (row = fix + 1; row < fail_count; row++) {
+      if (fail_before(slot, failed_rows[row], failed_rows[best])) best = row;
     }
+    swap = failed_rows[fix];
+    failed_rows[fix] = failed_rows[best];
+    failed_rows[best] = swap;
+    slot->fail_row[fix] = failed_rows[fix];
   }
 
   for (col = 0; col < COLS; col++) {
@@ -562,7 +750,17 @@ static void expect(slot_t *slot, int use_flags) {
 }
 
 /* Build a block into a slot and return its beat count */
-DPI_EXPORT int ingest_ref_block(int slot_index, int kind, int use_flags, int raw_mode) {
+/* Cutoff, row limit and column limit of the blocks built from now on, and the bytes of the short
+   last row of the kinds cut short (0 keeps the many-failed block whole) */
+DPI_EXPORT void ingest_ref_settings(int cutoff, int row_limit, int col_limit, int cut) {
+  next_cutoff = cutoff;
+  next_row_limit = row_limit;
+  next_col_limit = col_limit;
+  next_cut = cut;
+}
+
+/* Build a block into a slot under a pass-1 policy and return its beat count */
+DPI_EXPORT int ingest_ref_block(int slot_index, int kind, int policy, int raw_mode) {
   slot_t *slot = &slot_table[slot_index % SLOTS];
 
   make_clean_block();
@@ -571,15 +769,53 @@ DPI_EXPORT int ingest_ref_block(int slot_index, int kind, int use_flags, int raw
   memcpy(slot->beat, build_beat, sizeof(beat_t) * (size_t)build_count);
   slot->raw_mode = raw_mode;
   slot->inject_enable = 0;
+  slot->policy = policy;
+  slot->cutoff = next_cutoff;
+  slot->row_limit = next_row_limit;
+  slot->col_limit = next_col_limit;
   frame(slot);
-  expect(slot, use_flags);
+  expect(slot);
   return slot->beats;
 }
 
-/* Beat: data, erasure flag at bit 8, row mark at bit 9, tlast at bit 10 */
+/* Beat: data, erasure flag at bit 8, row mark at bit 9, tlast at bit 10, reliability from bit 11 */
 DPI_EXPORT int ingest_ref_beat(int slot_index, int index) {
   const beat_t *beat = &slot_table[slot_index % SLOTS].beat[index];
-  return beat->data | beat->erasure << 8 | beat->mark << 9 | beat->last << 10;
+  return beat->data | beat->erasure << 8 | beat->mark << 9 | beat->last << 10 |
+         beat->reliability << 11;
+}
+
+/* Captured CONFIDENCE value of a block, in the register layout */
+DPI_EXPORT int ingest_ref_confidence(int slot_index) {
+  const slot_t *slot = &slot_table[slot_index % SLOTS];
+  return slot->cutoff | slot->row_limit << 8 | slot->col_limit << 16;
+}
+
+/* Row score, for rows that end in the store */
+DPI_EXPORT int ingest_ref_row_score(int slot_index, int row) {
+  const slot_t *slot = &slot_table[slot_index % SLOTS];
+  if (slot->state[row] != ROW_INTACT && slot->state[row] != ROW_LOST) return 0;
+  return slot->score[row];
+}
+
+/* Rows whose candidates differ from the first ten flags of release 1.2 */
+DPI_EXPORT int ingest_ref_legacy_differences(int slot_index) {
+  const slot_t *slot = &slot_table[slot_index % SLOTS];
+  int row, entry, differences = 0;
+  for (row = 0; row < ROWS; row++) {
+    int differ = slot->flag_count[row] != slot->legacy_count[row] ||
+                 slot->overflow[row] != slot->legacy_overflow[row];
+    for (entry = 0; entry < slot->legacy_count[row] && !differ; entry++) {
+      differ = slot->flag_pos[row][entry] != slot->legacy_pos[row][entry];
+    }
+    differences += differ;
+  }
+  return differences;
+}
+
+/* Candidate count of a row before the list is cut to ROW_PARITY */
+DPI_EXPORT int ingest_ref_candidates(int slot_index, int row) {
+  return slot_table[slot_index % SLOTS].candidates[row];
 }
 
 DPI_EXPORT int ingest_ref_pause(int slot_index, int index) {
@@ -697,7 +933,7 @@ DPI_EXPORT int ingest_ref_job_erasures(int slot_index, int row) {
 
 DPI_EXPORT int ingest_ref_handoff(int slot_index, int field) {
   const slot_t *slot = &slot_table[slot_index % SLOTS];
-  if (field >= HANDOFF_FAIL_ROW) return slot->fail_row[(field - HANDOFF_FAIL_ROW) % LIST];
+  if (field >= HANDOFF_FAIL_ROW) return slot->fail_row[(field - HANDOFF_FAIL_ROW) % FAIL_LIST];
   return slot->handoff[field];
 }
 

@@ -70,6 +70,14 @@ module tb_ingest #(
   localparam int KIND_ONE_BEAT_OVER = 41;
   localparam int KIND_TIE_REANCHOR = 42;
   localparam int KIND_JUMP_PAST_LAST = 43;
+  localparam int KIND_RANKED_ROWS = 44;
+  localparam int KIND_MANY_FAILED = 45;
+  localparam int KIND_LAST_ROW_FAILS = 46;
+
+  // Pass-1 policies by their POLICY codes
+  localparam int POLICY_NONE = 0;
+  localparam int POLICY_FLAGS = 1;
+  localparam int POLICY_WEIGHTED = 3;
 
   localparam int ROW_INTACT = 1;
   localparam int ROW_LOST = 2;
@@ -97,11 +105,27 @@ module tb_ingest #(
 
   import "DPI-C" function void ingest_ref_seed(input int seed);
   import "DPI-C" function int ingest_ref_random(input int bound);
+  import "DPI-C" function void ingest_ref_settings(
+    input int cutoff,
+    input int row_limit,
+    input int col_limit,
+    input int cut
+  );
   import "DPI-C" function int ingest_ref_block(
     input int slot,
     input int kind,
-    input int use_flags,
+    input int policy,
     input int raw_mode
+  );
+  import "DPI-C" function int ingest_ref_confidence(input int slot);
+  import "DPI-C" function int ingest_ref_row_score(
+    input int slot,
+    input int row
+  );
+  import "DPI-C" function int ingest_ref_legacy_differences(input int slot);
+  import "DPI-C" function int ingest_ref_candidates(
+    input int slot,
+    input int row
   );
   import "DPI-C" function int ingest_ref_beat(
     input int slot,
@@ -334,6 +358,12 @@ module tb_ingest #(
     end
   endfunction
 
+  // Confidence settings in the CONFIDENCE register layout
+  function automatic int confidence_word(input confidence_cfg_t confidence);
+    return int'(confidence.cutoff) | int'(confidence.row_limit) << 8
+        | int'(confidence.col_limit) << 16;
+  endfunction
+
   // Stored word of the reference, with or without the block's test flip
   function automatic logic [BUF_CODE_W-1:0] reference_word(input int slot, input int word,
                                                            input bit flipped);
@@ -495,6 +525,8 @@ module tb_ingest #(
     longint              span;
     longint              free_from;
     int                  tune[MAX_ENGINES];
+    int                  policy;
+    confidence_cfg_t     confidence;
   } block_t;
 
   block_t blocks          [$];
@@ -647,6 +679,14 @@ module tb_ingest #(
   // Span of the next block sent, and the decode-complete cycles relative to its tlast that the engines
   // are moved to one cycle before it (-1 leaves an engine alone)
   longint next_span = 0;
+
+  // Confidence settings of the blocks sent from now on, and the bytes of a short last row
+  confidence_cfg_t next_confidence = '{
+      col_limit: LIMIT_W'(BUILD.col_parity),
+      row_limit: LIMIT_W'(BUILD.row_parity),
+      cutoff: '0
+  };
+  int next_cut = 60;
   int     next_tune [MAX_ENGINES] = '{default: -1};
 
   // Whether a bank is held in cycle at, by blocks admitted before it and not yet free
@@ -807,8 +847,11 @@ module tb_ingest #(
 
   answer_t answers[$];
 
+  // The engine takes a job in 85 of 100 cycles, or in every cycle where a case needs exact timing
+  bit job_ready_always = 1'b0;
+
   always @(posedge clk) begin
-    first_job_ready <= rst_n && ingest_ref_random(100) < 85;
+    first_job_ready <= rst_n && (ingest_ref_random(100) < 85 || job_ready_always);
   end
 
   always @(posedge clk) begin
@@ -864,6 +907,8 @@ module tb_ingest #(
           ok &= int'(job.syndrome[lane]) == ingest_ref_raw_syndrome(slot, row, lane);
           if (lane < int'(job.erasure_count)) begin
             ok &= int'(job.erasure_pos[lane]) == ingest_ref_row_info(slot, row, 2 + lane);
+          end else begin
+            ok &= job.erasure_pos[lane] == '0;
           end
         end
         blocks[index].next_job_row = row + 1;
@@ -909,6 +954,7 @@ module tb_ingest #(
                 && arrival.arrival_time == now - 1'b1
                 && arrival.ring_change == blocks[index].ring_change
                 && arrival.ring_epoch == blocks[index].ring_epoch
+                && confidence_word(arrival.confidence) == ingest_ref_confidence(blocks[index].slot)
                 && (reason != DROP_NONE || int'(arrival.bank) == blocks[index].expect_bank)
                 && capture_last == (blocks[index].ring_change
                     && (reason == DROP_NONE || drop_room_last) ?
@@ -995,6 +1041,7 @@ module tb_ingest #(
 
     // Hand-off fields
     errors = 0;
+    if (confidence_word(handoff.confidence) != ingest_ref_confidence(slot)) errors++;
     if (int'(handoff.rows_received) != ingest_ref_handoff(slot, HANDOFF_ROWS_RECEIVED)) errors++;
     if (int'(handoff.over_length) != ingest_ref_handoff(slot, HANDOFF_OVER_LENGTH)) errors++;
     if (int'(handoff.lost_rows) != ingest_ref_handoff(slot, HANDOFF_LOST_ROWS)) errors++;
@@ -1129,6 +1176,7 @@ module tb_ingest #(
       end
       if (int'(info.flag_count) != ingest_ref_row_info(slot, row, 0)) errors++;
       if (int'(info.overflow) != ingest_ref_row_info(slot, row, 1)) errors++;
+      if (int'(info.score) != ingest_ref_row_score(slot, row)) errors++;
       for (int lane = 0; lane < MAX_PARITY; lane++) begin
         if (int'(info.flag_pos[lane]) != ingest_ref_row_info(slot, row, 2 + lane)) errors++;
       end
@@ -1150,7 +1198,7 @@ module tb_ingest #(
   endtask
 
   // Drive one block: header first, beats with pauses and short random gaps
-  task automatic send_block(input int kind, input int gap, input bit use_flags, input bit raw_mode,
+  task automatic send_block(input int kind, input int gap, input int policy, input bit raw_mode,
                             input bit header_with_first_beat, input bit random_gaps,
                             input bit from_reset = 1'b0, input int first_outcome = FIRST_ADMIT);
     block_t block;
@@ -1158,7 +1206,11 @@ module tb_ingest #(
     int beats;
     bit send_header = first_outcome != FIRST_NO_HEADER;
     bit leaves_record = first_outcome inside {FIRST_ADMIT, FIRST_NO_BUFFER, FIRST_NO_BANK};
-    beats = ingest_ref_block(slot, kind, int'(use_flags), int'(raw_mode));
+    ingest_ref_settings(int'(next_confidence.cutoff), int'(next_confidence.row_limit),
+                        int'(next_confidence.col_limit), next_cut);
+    beats = ingest_ref_block(slot, kind, policy, int'(raw_mode));
+    block.policy = policy;
+    block.confidence = next_confidence;
     block.slot = slot;
     block.kind = kind;
     block.number = block_count;
@@ -1210,6 +1262,11 @@ module tb_ingest #(
     ingest_ref_inject(slot, int'(block.inject.enable), int'(block.inject.word),
                       int'(block.inject.bit_a), int'(block.inject.bit_b));
     check_fault_cost(slot, kind, block.number);
+    if (block.confidence.cutoff == '0) begin
+      check(ingest_ref_legacy_differences(slot) == 0, $sformatf(
+            "block %0d at cutoff 0: %0d rows whose candidates are not the first ten flags",
+            block.number, ingest_ref_legacy_differences(slot)));
+    end
     check_rule_case(slot, kind, block.number);
 
     // Mark a ring change on the block's stream, and noise on the others
@@ -1222,7 +1279,8 @@ module tb_ingest #(
 
     cfg.raw_mode <= raw_mode;
     cfg.inject <= block.inject;
-    cfg.policy[0] <= use_flags ? ERASE_FLAGS : ERASE_NONE;
+    cfg.policy[0] <= erasure_policy_e'(policy);
+    cfg.confidence <= block.confidence;
     cfg.enable <= first_outcome != FIRST_DISABLED;
     buffers_withheld = first_outcome == FIRST_NO_BUFFER;
 
@@ -1247,6 +1305,7 @@ module tb_ingest #(
       data_req.tdata <= 8'(value);
       data_req.tuser[TUSER_ERASURE] <= value[8];
       data_req.tuser[TUSER_ROW_START] <= value[9];
+      data_req.tuser[TUSER_RELIABILITY+:RELIABILITY_W] <= value[13:11];
       data_req.tlast <= value[10];
       header_req.tvalid <= 1'b1;
       header_req.tdata <= block.header;
@@ -1267,6 +1326,7 @@ module tb_ingest #(
       data_req.tdata <= 8'(value);
       data_req.tuser[TUSER_ERASURE] <= value[8];
       data_req.tuser[TUSER_ROW_START] <= value[9];
+      data_req.tuser[TUSER_RELIABILITY+:RELIABILITY_W] <= value[13:11];
       data_req.tlast <= value[10];
       header_req.tvalid <= index == 0 && header_with_first_beat && send_header;
       header_req.tdata <= block.header;
@@ -1549,6 +1609,82 @@ module tb_ingest #(
     wait_engines_idle();
   endtask
 
+  // Settings of the blocks sent from now on
+  task automatic set_confidence(input int cutoff, input int row_limit, input int cut = 60);
+    next_confidence.cutoff = BYTE_RANK_W'(cutoff);
+    next_confidence.row_limit = LIMIT_W'(row_limit);
+    next_confidence.col_limit = LIMIT_W'(BUILD.col_parity - cutoff % 3);
+    next_cut = cut;
+  endtask
+
+  // Rows of the last block sent whose candidates number exactly n, or more than the list holds
+  function automatic int rows_with_candidates(input int n);
+    int slot = blocks[blocks.size()-1].slot;
+    int rows = 0;
+    for (int row = 0; row < ROWS; row++) begin
+      int count = ingest_ref_candidates(slot, row);
+      if (n < 0 ? count > int'(BUILD.row_parity) : count == n) rows++;
+    end
+    return rows;
+  endfunction
+
+  // A block whose rows hold 0 to 60 candidates under cutoff 3, with exactly k - 1, k and k + 1
+  task automatic ranked_rows(input int policy, input int row_limit);
+    set_confidence(3, row_limit);
+    send_block(KIND_RANKED_ROWS, 64, policy, 0, 0, 1);
+    $display("[ingest] ranked rows, policy %0d, k = %0d: %0d rows with k, %0d with k + 1, %0d longer",
+             policy, row_limit, rows_with_candidates(row_limit),
+             rows_with_candidates(row_limit + 1), rows_with_candidates(-1));
+    check(rows_with_candidates(row_limit) > 0 && rows_with_candidates(row_limit + 1) > 0
+            && rows_with_candidates(-1) > 0,
+          $sformatf("ranked rows at k = %0d lack a row with k or k + 1 candidates or a long row",
+                    row_limit));
+    drain();
+  endtask
+
+  // The last block sent fails more rows than the list holds, and lists lost and intact rows
+  task automatic check_many_failed();
+    int slot = blocks[blocks.size()-1].slot;
+    int listed_lost = 0;
+    for (int entry = 0; entry < int'(BUILD.col_parity); entry++) begin
+      int row = ingest_ref_handoff(slot, HANDOFF_FAIL_ROW + entry);
+      if (ingest_ref_row_state(slot, row) != ROW_INTACT) listed_lost++;
+    end
+    $display("[ingest] block %0d fails %0d rows, %0d lost or missing rows lead its list",
+             blocks[blocks.size()-1].number, ingest_ref_handoff(slot, HANDOFF_FAIL_COUNT),
+             listed_lost);
+    check(ingest_ref_handoff(slot, HANDOFF_FAIL_COUNT) > int'(BUILD.col_parity) && listed_lost > 0
+            && listed_lost < int'(BUILD.col_parity),
+          "the many-failed block does not list lost rows beside more than COL_PARITY failed rows");
+  endtask
+
+  // Lost-row writes that meet a failed pass-1 result in one cycle
+  int lost_meets_result = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_first_pass.lost_write && u_dut.u_first_pass.result_live
+        && !u_dut.u_first_pass.result_q.accept) begin
+      lost_meets_result++;
+    end
+  end
+
+  // Short blocks whose failing row 19 is followed by a lost last row of cut bytes, so that its lost
+  // write meets the result of row 19 at one of the cut lengths. The engine takes every job at once,
+  // so the two move one cycle closer with each cut.
+  task automatic lost_row_meets_result();
+    int earlier = lost_meets_result;
+    job_ready_always = 1'b1;
+    for (int cut = 50; cut <= 80; cut++) begin
+      set_confidence(0, int'(BUILD.row_parity), cut);
+      send_block(KIND_LAST_ROW_FAILS, 64, POLICY_NONE, 0, 0, 0);
+      wait_engines_idle();
+    end
+    job_ready_always = 1'b0;
+    $display("[ingest] a lost row and a failed pass-1 result in one cycle %0d times",
+             lost_meets_result - earlier);
+    check(lost_meets_result > earlier, "no lost row met a failed pass-1 result in one cycle");
+  endtask
+
   // Check the run's totals and end it
   task automatic finish_run(input int flips_expected);
     repeat (50) @(posedge clk);
@@ -1610,6 +1746,55 @@ module tb_ingest #(
         for (int late = 0; late <= 1; late++) completion_at_tlast(100, 3000, -1, late);
         for (int late = 1; late <= 2; late++) completion_at_tlast(3000, 100, late, -1);
       end
+      finish_run(0);
+    end
+
+    // Confidence cases in a run of their own
+    if ($test$plusargs("weighted_cases")) begin
+      $display("[ingest] confidence-weighted erasure cases with %0d engines", ENGINES);
+
+      // Back-to-back blocks with different cutoffs and limits
+      set_confidence(2, int'(BUILD.row_parity));
+      send_block(KIND_ERRORS, 64, POLICY_FLAGS, 0, 0, 1);
+      set_confidence(5, 6);
+      send_block(KIND_ERRORS, 1, POLICY_WEIGHTED, 0, 1, 0);
+      drain();
+      repeat (decode_cycles + 200) @(posedge clk);
+      set_confidence(7, 3);
+      send_block(KIND_ERRORS, 64, POLICY_WEIGHTED, 0, 0, 0);
+      set_confidence(0, int'(BUILD.row_parity));
+      send_block(KIND_ERRORS, 1, POLICY_WEIGHTED, 0, 1, 0);
+      drain();
+      wait_engines_idle();
+
+      // Cutoff 8 makes every stored byte a candidate
+      set_confidence(8, int'(BUILD.row_parity));
+      send_block(KIND_ERRORS, 64, POLICY_WEIGHTED, 0, 0, 1);
+      set_confidence(8, int'(BUILD.row_parity));
+      send_block(KIND_MIXED, 64, POLICY_FLAGS, 0, 0, 1);
+      drain();
+
+      // Candidate lists past the list depth with tied ranks, at k = 0, k = ROW_PARITY and between
+      ranked_rows(POLICY_WEIGHTED, 0);
+      ranked_rows(POLICY_WEIGHTED, 1);
+      ranked_rows(POLICY_WEIGHTED, 5);
+      ranked_rows(POLICY_WEIGHTED, int'(BUILD.row_parity) - 2);
+      ranked_rows(POLICY_WEIGHTED, int'(BUILD.row_parity) - 1);
+      ranked_rows(POLICY_WEIGHTED, int'(BUILD.row_parity));
+      ranked_rows(POLICY_FLAGS, int'(BUILD.row_parity));
+      ranked_rows(POLICY_NONE, 4);
+
+      // More than COL_PARITY failed rows beside lost rows, whole and with missing rows at the end
+      set_confidence(4, int'(BUILD.row_parity), 0);
+      send_block(KIND_MANY_FAILED, 64, POLICY_NONE, 0, 0, 1);
+      check_many_failed();
+      set_confidence(1, 2, 60);
+      send_block(KIND_MANY_FAILED, 64, POLICY_WEIGHTED, 0, 0, 1);
+      check_many_failed();
+      drain();
+      wait_engines_idle();
+
+      lost_row_meets_result();
       finish_run(0);
     end
 
