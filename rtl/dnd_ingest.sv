@@ -140,9 +140,6 @@ module dnd_ingest #(
   logic [BANKS-1:0][dnd_pkg::PASS_W-1:0] passes_q;
   dnd_pkg::erasure_policy_e [BANKS-1:0][dnd_pkg::MAX_PASSES-1:0] policy_q;
   dnd_pkg::confidence_cfg_t [BANKS-1:0] confidence_q;
-  dnd_pkg::erasure_policy_e [BANKS-1:0] first_policy;
-  rank_t [BANKS-1:0] cutoff;
-  limit_t [BANKS-1:0] row_limit;
   logic [BANKS-1:0] timer_active_q;
   timer_t [BANKS-1:0] timer_q;
   logic [BANKS-1:0] kept_q;
@@ -302,6 +299,11 @@ module dnd_ingest #(
       end
     end
   end
+
+  // Pass-1 settings of each bank
+  dnd_pkg::erasure_policy_e [BANKS-1:0] first_policy;
+  rank_t [BANKS-1:0] cutoff;
+  limit_t [BANKS-1:0] row_limit;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_first_pass_cfg
     assign first_policy[bank] = policy_q[bank][0];
