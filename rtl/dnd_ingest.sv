@@ -300,7 +300,7 @@ module dnd_ingest #(
     end
   end
 
-  // Pass-1 settings of each bank
+  // Erasure settings of each bank
   dnd_pkg::erasure_policy_e [BANKS-1:0] first_policy;
   rank_t [BANKS-1:0] cutoff;
   limit_t [BANKS-1:0] row_limit;

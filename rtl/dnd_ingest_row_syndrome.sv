@@ -205,9 +205,9 @@ module dnd_ingest_row_syndrome #(
       list_overflow |-> int'(list_count) == PARITY);
   a_score_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(score_q) <= SCORE_MAX);
-  a_candidates_within_cutoff :
+  a_cutoff_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      candidate |-> int'(placed_i.rank) <= dnd_pkg::MAX_RANK);
+      placed_valid_i |-> int'(cutoff) <= dnd_pkg::MAX_RANK);
 
   // Candidates in rank order, ties to the lower column, and zero past the count
   for (genvar entry = 0; entry < PARITY; entry++) begin : g_list_checks
