@@ -1,16 +1,17 @@
 // Framer reset-value equivalence
 
 module dnd_formal_framer_miter (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       beat_valid_i,
-    input logic [ dnd_pkg::SYM_W-1:0] beat_data_i,
-    input logic                       beat_erasure_i,
-    input logic                       beat_mark_i,
-    input logic                       beat_last_i,
-    input logic                       beat_first_i,
-    input logic                       beat_store_i,
-    input logic [dnd_pkg::BANK_W-1:0] beat_bank_i
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              beat_valid_i,
+    input logic [        dnd_pkg::SYM_W-1:0] beat_data_i,
+    input logic                              beat_erasure_i,
+    input logic [dnd_pkg::RELIABILITY_W-1:0] beat_reliability_i,
+    input logic                              beat_mark_i,
+    input logic                              beat_last_i,
+    input logic                              beat_first_i,
+    input logic                              beat_store_i,
+    input logic [       dnd_pkg::BANK_W-1:0] beat_bank_i
 );
 
   logic placed_match;
@@ -36,6 +37,7 @@ module dnd_formal_framer_miter (
       .beat_valid_i       (beat_valid_i),
       .beat_data_i        (beat_data_i),
       .beat_erasure_i     (beat_erasure_i),
+      .beat_reliability_i (beat_reliability_i),
       .beat_mark_i        (beat_mark_i),
       .beat_last_i        (beat_last_i),
       .beat_first_i       (beat_first_i),

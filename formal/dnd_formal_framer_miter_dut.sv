@@ -1,32 +1,33 @@
 // Framer and its planted fault side by side
 
 module dnd_formal_framer_miter_dut (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       beat_valid_i,
-    input  logic [ dnd_pkg::SYM_W-1:0] beat_data_i,
-    input  logic                       beat_erasure_i,
-    input  logic                       beat_mark_i,
-    input  logic                       beat_last_i,
-    input  logic                       beat_first_i,
-    input  logic                       beat_store_i,
-    input  logic [dnd_pkg::BANK_W-1:0] beat_bank_i,
-    output logic                       placed_match_o,
-    output logic                       before_match_o,
-    output logic                       after_match_o,
-    output logic                       over_length_match_o,
-    output logic                       beat_match_o,
-    output logic                       valid_match_o,
-    output logic                       mutant_reset_beat_o,
-    output logic                       frame_match_o,
-    output logic                       reference_legal_o,
-    output logic                       mutant_legal_o,
-    output logic                       open_o,
-    output logic                       held_o,
-    output logic                       has_previous_o,
-    output logic                       accepted_match_o,
-    output logic                       held_match_o,
-    output logic                       previous_match_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              beat_valid_i,
+    input  logic [        dnd_pkg::SYM_W-1:0] beat_data_i,
+    input  logic                              beat_erasure_i,
+    input  logic [dnd_pkg::RELIABILITY_W-1:0] beat_reliability_i,
+    input  logic                              beat_mark_i,
+    input  logic                              beat_last_i,
+    input  logic                              beat_first_i,
+    input  logic                              beat_store_i,
+    input  logic [       dnd_pkg::BANK_W-1:0] beat_bank_i,
+    output logic                              placed_match_o,
+    output logic                              before_match_o,
+    output logic                              after_match_o,
+    output logic                              over_length_match_o,
+    output logic                              beat_match_o,
+    output logic                              valid_match_o,
+    output logic                              mutant_reset_beat_o,
+    output logic                              frame_match_o,
+    output logic                              reference_legal_o,
+    output logic                              mutant_legal_o,
+    output logic                              open_o,
+    output logic                              held_o,
+    output logic                              has_previous_o,
+    output logic                              accepted_match_o,
+    output logic                              held_match_o,
+    output logic                              previous_match_o
 );
 
   typedef struct packed {
@@ -54,6 +55,7 @@ module dnd_formal_framer_miter_dut (
       .beat_valid_i       (beat_valid_i),
       .beat_data_i        (beat_data_i),
       .beat_erasure_i     (beat_erasure_i),
+      .beat_reliability_i (beat_reliability_i),
       .beat_mark_i        (beat_mark_i),
       .beat_last_i        (beat_last_i),
       .beat_first_i       (beat_first_i),
@@ -78,6 +80,7 @@ module dnd_formal_framer_miter_dut (
       .beat_valid_i       (beat_valid_i),
       .beat_data_i        (beat_data_i),
       .beat_erasure_i     (beat_erasure_i),
+      .beat_reliability_i (beat_reliability_i),
       .beat_mark_i        (beat_mark_i),
       .beat_last_i        (beat_last_i),
       .beat_first_i       (beat_first_i),
@@ -107,7 +110,7 @@ module dnd_formal_framer_miter_dut (
 
   // Tap the registered beat of both copies
   assign beat_match_o = u_reference.data_q == u_mutant.data_q
-                     && u_reference.erasure_q == u_mutant.erasure_q
+                     && u_reference.rank_q == u_mutant.rank_q
                      && u_reference.mark_q == u_mutant.mark_q
                      && u_reference.last_q == u_mutant.last_q
                      && u_reference.first_q == u_mutant.first_q
