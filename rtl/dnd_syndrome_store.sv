@@ -74,7 +74,7 @@ module dnd_syndrome_store #(
   localparam int unsigned COL_PARITY = BUILD.col_parity;
   localparam int unsigned COL_SYNDROME_W = COL_PARITY * SYM_W;
   localparam int unsigned ROW_SYNDROME_W = ROW_PARITY * SYM_W;
-  localparam int unsigned ROW_INFO_W = 1 + COUNT_W + ROW_PARITY * INDEX_W;
+  localparam int unsigned ROW_INFO_W = SCORE_W + 1 + COUNT_W + ROW_PARITY * INDEX_W;
   localparam int unsigned SYNDROMES_W = $bits(syndromes_t);
   localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
   localparam int unsigned COL_ADDR_W = $clog2(COLS);
@@ -105,14 +105,15 @@ module dnd_syndrome_store #(
     for (int lane = 0; lane < ROW_PARITY; lane++) begin
       positions[lane*INDEX_W+:INDEX_W] = info.flag_pos[lane];
     end
-    return {info.overflow, info.flag_count, positions};
+    return {info.score, info.overflow, info.flag_count, positions};
   endfunction
 
   function automatic row_info_t info_unpack(info_word_t word);
     row_info_t info;
     info = '0;
-    info.overflow = word[ROW_INFO_W-1];
-    info.flag_count = word[ROW_INFO_W-2-:COUNT_W];
+    info.score = word[ROW_INFO_W-1-:SCORE_W];
+    info.overflow = word[ROW_INFO_W-1-SCORE_W];
+    info.flag_count = word[ROW_INFO_W-2-SCORE_W-:COUNT_W];
     for (int lane = 0; lane < ROW_PARITY; lane++) begin
       info.flag_pos[lane] = word[lane*INDEX_W+:INDEX_W];
     end
@@ -574,6 +575,15 @@ module dnd_syndrome_store #(
   a_lost_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_lost_valid_i |-> int'(fill_lost_index_i) < ROWS);
+
+  // Legal row info
+  a_info_count_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_row_wr_valid_i |-> int'(fill_row_wr_info_i.flag_count) <= ROW_PARITY
+      && (!fill_row_wr_info_i.overflow || int'(fill_row_wr_info_i.flag_count) == ROW_PARITY));
+  a_info_score_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_row_wr_valid_i |-> int'(fill_row_wr_info_i.score) <= MAX_RANK * COLS);
 
   for (genvar engine = 0; engine < MAX_ENGINES; engine++) begin : g_engine_check
     if (engine < ENGINES) begin : g_built

@@ -198,6 +198,7 @@ module tb_syndrome_store #(
 
   function automatic row_info_t keep_info(row_info_t value);
     row_info_t kept = '0;
+    kept.score      = value.score;
     kept.overflow   = value.overflow;
     kept.flag_count = value.flag_count;
     for (int lane = 0; lane < BUILD.row_parity; lane++) begin
@@ -220,13 +221,22 @@ module tb_syndrome_store #(
     return value;
   endfunction
 
+  // Row info as the ingest writes it: at most the row parity of candidates, a full list under an
+  // overflow, and a score from zero to its largest value, the ends now and then
   function automatic row_info_t random_info();
     row_info_t value;
-    value.overflow   = 1'($urandom());
-    value.flag_count = COUNT_W'($urandom());
+    automatic int unsigned score_max = MAX_RANK * BUILD.cols;
+    value.overflow   = $urandom_range(3) == 0;
+    value.flag_count = value.overflow ? COUNT_W'(BUILD.row_parity) :
+        COUNT_W'($urandom_range(BUILD.row_parity));
     for (int lane = 0; lane < MAX_PARITY; lane++) begin
       value.flag_pos[lane] = INDEX_W'($urandom());
     end
+    case ($urandom_range(7))
+      0: value.score = '0;
+      1: value.score = SCORE_W'(score_max);
+      default: value.score = SCORE_W'($urandom_range(score_max));
+    endcase
     return value;
   endfunction
 
