@@ -61,6 +61,12 @@ module dnd_pass_scheduler #(
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
   localparam int unsigned BITMAP_COUNT_W = $clog2(MAX_DIM + 1);
   localparam int unsigned D0 = handoff_delay(BUILD);
+  localparam int unsigned ROW_PARITY = BUILD.row_parity;
+  localparam int unsigned COL_PARITY = BUILD.col_parity;
+  localparam int unsigned FAIL_KEY_W = $bits(fail_key_t);
+  localparam int unsigned LIST_COUNT_W = $clog2(COL_PARITY + 1);
+  localparam int unsigned KEY_SLOTS = 8;
+  localparam int unsigned KEY_SLOT_W = $clog2(KEY_SLOTS);
 
   localparam int unsigned PASS_SLOTS = 2 ** PASS_W;
 
@@ -107,6 +113,12 @@ module dnd_pass_scheduler #(
 
   localparam bitmap_t ROW_MASK = low_ones(BUILD.rows);
   localparam bitmap_t COL_MASK = low_ones(BUILD.cols);
+
+  // Size of a cut erasure list
+  function automatic logic [COUNT_W-1:0] cut_size(input logic [LIMIT_W-1:0] limit,
+                                                  input int unsigned parity);
+    return int'(limit) < int'(parity) - 2 ? COUNT_W'(limit) : COUNT_W'(parity - 2);
+  endfunction
 
   // Hold the block state
   sched_state_e                     state_q;
@@ -157,16 +169,39 @@ module dnd_pass_scheduler #(
   assign policy      = policy_slots[pass_q-1'b1];
   assign kind_parity = kind == CW_ROW ? BUILD.row_parity : BUILD.col_parity;
 
-  // Keep the previous pass's failures for erasures and build the current pass's
+  // Weighted limits
+  logic [LIMIT_W-1:0] row_limit_q;
+  logic [LIMIT_W-1:0] col_limit_q;
+  logic [COUNT_W-1:0] row_take_q;
+  logic [COUNT_W-1:0] col_take_q;
+
+  // Keep the previous pass's failures for erasures and count the current pass's
   counter_t   previous_count_q;
   positions_t previous_pos_q;
   counter_t   current_count_q;
-  positions_t current_pos_q;
-  logic       use_list;
-  logic       use_flags;
 
-  assign use_list  = policy == ERASE_FAILED && int'(previous_count_q) <= kind_parity;
-  assign use_flags = policy == ERASE_FLAGS && kind == CW_ROW;
+  // Choose each job's erasures
+  logic               weighted_rows;
+  logic [COUNT_W-1:0] flag_limit;
+  logic               list_whole;
+  logic               list_cut;
+  logic               flags_whole;
+  logic               flags_cut;
+
+  assign weighted_rows = policy == ERASE_WEIGHTED && kind == CW_ROW;
+  assign flag_limit = weighted_rows ? COUNT_W'(row_limit_q) : COUNT_W'(ROW_PARITY);
+  assign flags_whole = (weighted_rows || policy == ERASE_FLAGS && kind == CW_ROW)
+      && !row_rd_info_i.overflow && row_rd_info_i.flag_count <= flag_limit;
+  assign flags_cut = weighted_rows && !flags_whole;
+
+  always_comb begin
+    list_whole = policy == ERASE_FAILED && int'(previous_count_q) <= kind_parity;
+    list_cut   = 1'b0;
+    if (policy == ERASE_WEIGHTED && kind == CW_COL) begin
+      list_whole = previous_count_q <= counter_t'(col_limit_q);
+      list_cut   = !list_whole;
+    end
+  end
 
   // Issue one store read per job
   counter_t           issue_index_q;
@@ -191,28 +226,36 @@ module dnd_pass_scheduler #(
                          && !job_valid_q && done_count_q == codewords && corrector_idle_i;
 
   // Build the job from the store data, which arrives the cycle after the read
+  logic       row_lost;
+  positions_t erasure_source;
+
+  assign row_lost = kind == CW_ROW && row_lost_i[read_index_q];
+
   always_comb begin
     job_next               = '0;
     job_next.kind          = kind;
     job_next.first_pass    = 1'b0;
     job_next.index         = read_index_q;
-    job_next.force_fail    = kind == CW_ROW && row_lost_i[read_index_q];
+    job_next.force_fail    = row_lost;
     job_next.syndrome      = kind == CW_ROW ? row_rd_syndrome_i : col_rd_data_i;
     job_next.erasure_count = '0;
-    job_next.erasure_pos   = '0;
+    erasure_source         = kind == CW_ROW && !list_whole ? row_rd_info_i.flag_pos : previous_pos_q;
     if (job_next.force_fail) begin
       job_next.erasure_count = '0;
-    end else if (use_list) begin
+    end else if (list_whole) begin
       job_next.erasure_count = COUNT_W'(previous_count_q);
-      job_next.erasure_pos   = previous_pos_q;
-    end else if (use_flags && !row_rd_info_i.overflow
-                 && int'(row_rd_info_i.flag_count) <= BUILD.row_parity) begin
+    end else if (list_cut) begin
+      job_next.erasure_count = col_take_q;
+    end else if (flags_whole) begin
       job_next.erasure_count = row_rd_info_i.flag_count;
-      for (int entry = 0; entry < MAX_PARITY; entry++) begin
-        if (COUNT_W'(entry) < row_rd_info_i.flag_count) begin
-          job_next.erasure_pos[entry] = row_rd_info_i.flag_pos[entry];
-        end
-      end
+    end else if (flags_cut) begin
+      job_next.erasure_count = row_take_q;
+    end
+
+    // Zero the positions past the count, because a cut list still holds the rest
+    for (int entry = 0; entry < MAX_PARITY; entry++) begin
+      job_next.erasure_pos[entry] = COUNT_W'(entry) < job_next.erasure_count ?
+          erasure_source[entry] : '0;
     end
   end
 
@@ -241,6 +284,23 @@ module dnd_pass_scheduler #(
 
   assign job_valid_o = job_valid_q;
   assign job_o       = job_q;
+
+  // Keep each row's fail key until its result returns
+  // Results return in job order with at most eight codewords between the store read and the
+  // result, so the low bits of the index name a slot whose earlier key has been used.
+  fail_key_t [KEY_SLOTS-1:0] key_slots_q;
+  fail_key_t                 job_key;
+  fail_key_t                 result_key;
+
+  assign job_key.lost  = row_lost;
+  assign job_key.score = row_lost ? '0 : row_rd_info_i.score;
+  assign result_key    = key_slots_q[done_i.index[KEY_SLOT_W-1:0]];
+
+  always_ff @(posedge clk_i) begin
+    if (read_pending_q && kind == CW_ROW) begin
+      key_slots_q[read_index_q[KEY_SLOT_W-1:0]] <= job_key;
+    end
+  end
 
   // Sample the store flags after the hand-off
   // The store flags follow decode_bank_o, which changes at the start edge, so they are sampled one
@@ -370,20 +430,53 @@ module dnd_pass_scheduler #(
     end
   end
 
-  // Record failed codewords as their results arrive
+  // Rank failed codewords as their results arrive
+  // A failed row goes in by its key, inverted so that the list puts higher keys first. A failed
+  // column goes in with key zero, which keeps the list in column order.
+  logic                                         failure;
+  fail_key_t                                    failure_key;
+  logic      [  COL_PARITY-1:0][FAIL_KEY_W-1:0] failed_key;
+  logic      [  COL_PARITY-1:0][   INDEX_W-1:0] failed_index;
+  logic      [LIST_COUNT_W-1:0]                 failed_listed;
+
+  assign failure     = state_q == SCHED_PASS && done_valid_i && !done_i.accept;
+  assign failure_key = kind == CW_ROW ? ~result_key : '0;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  dnd_ranked_list #(
+      .DEPTH  (COL_PARITY),
+      .KEY_W  (FAIL_KEY_W),
+      .VALUE_W(INDEX_W)
+  ) u_failed_list (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (state_q == SCHED_BARRIER),
+      .insert_i       (failure),
+      .key_i          (failure_key),
+      .value_i        (done_i.index),
+      .key_o          (failed_key),
+      .value_o        (failed_index),
+      .count_o        (failed_listed),
+      .overflow_o     (),
+      .key_next_o     (),
+      .value_next_o   (),
+      .count_next_o   (),
+      .overflow_next_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Load the erasure list
   always_ff @(posedge clk_i) begin
     if (state_q == SCHED_IDLE && start) begin
       for (int entry = 0; entry < MAX_PARITY; entry++) begin
         previous_pos_q[entry] <= counter_t'(entry) < handoff_i.fail_count ?
             handoff_i.fail_rows[entry] : '0;
       end
-      current_pos_q <= '0;
     end else if (state_q == SCHED_BARRIER) begin
-      previous_pos_q <= current_pos_q;
-      current_pos_q  <= '0;
-    end else if (state_q == SCHED_PASS && done_valid_i && !done_i.accept
-                 && current_count_q < counter_t'(MAX_PARITY)) begin
-      current_pos_q[current_count_q[$clog2(MAX_PARITY)-1:0]] <= done_i.index;
+      previous_pos_q <= '0;
+      for (int entry = 0; entry < COL_PARITY; entry++) begin
+        previous_pos_q[entry] <= failed_index[entry];
+      end
     end
   end
 
@@ -418,6 +511,10 @@ module dnd_pass_scheduler #(
   always_ff @(posedge clk_i) begin
     if (state_q == SCHED_IDLE && start) begin
       policy_q        <= handoff_i.policy;
+      row_limit_q     <= handoff_i.confidence.row_limit;
+      col_limit_q     <= handoff_i.confidence.col_limit;
+      row_take_q      <= cut_size(handoff_i.confidence.row_limit, ROW_PARITY);
+      col_take_q      <= cut_size(handoff_i.confidence.col_limit, COL_PARITY);
       rows_received_q <= handoff_i.rows_received;
       over_length_q   <= handoff_i.over_length;
       lost_rows_q     <= handoff_i.lost_rows;
@@ -687,6 +784,64 @@ module dnd_pass_scheduler #(
       int'(memory_q.corrected) + int'(done_i.memory_corrected) < 2 ** STAT_W
       && int'(memory_q.uncorrectable) + int'(done_i.memory_uncorrectable) < 2 ** STAT_W);
   // verilog_format: on
+
+  // Jobs that leave a suspect out
+  logic job_cut_q;
+
+  always_ff @(posedge clk_i) begin
+    if (read_pending_q) begin
+      job_cut_q <= !job_next.force_fail && (list_cut || flags_cut);
+    end
+  end
+
+  // verilog_format: off
+  a_limits_legal :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    start |-> int'(handoff_i.confidence.row_limit) <= ROW_PARITY
+      && int'(handoff_i.confidence.col_limit) <= COL_PARITY);
+
+  a_weighted_within_limit :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    job_valid_o && policy == ERASE_WEIGHTED |->
+      job_o.erasure_count <= (kind == CW_ROW ? COUNT_W'(row_limit_q) : COUNT_W'(col_limit_q)));
+
+  a_cut_leaves_two_free :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    job_valid_o && job_cut_q |-> int'(job_o.erasure_count) + 2 <= kind_parity);
+
+  a_cut_only_weighted :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    job_valid_o && job_cut_q |-> policy == ERASE_WEIGHTED && !job_o.force_fail);
+
+  a_key_slot_free :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    state_q == SCHED_PASS |-> int'(issue_index_q) - int'(done_count_q) <= KEY_SLOTS);
+
+  a_list_counts_failures :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    state_q == SCHED_PASS || state_q == SCHED_BARRIER |->
+      int'(failed_listed) == (int'(current_count_q) < COL_PARITY ?
+                              int'(current_count_q) : COL_PARITY));
+
+  a_failed_columns_in_order :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    kind == CW_COL && (state_q == SCHED_PASS || state_q == SCHED_BARRIER) |-> failed_key == '0);
+  // verilog_format: on
+
+  // Failed rows in rank order
+  for (genvar entry = 0; entry + 1 < COL_PARITY; entry++) begin : g_rank_checks
+    fail_key_t ahead;
+    fail_key_t behind;
+
+    assign ahead  = ~failed_key[entry];
+    assign behind = ~failed_key[entry+1];
+
+    a_failed_rows_ranked :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      int'(failed_listed) > entry + 1 |->
+        ahead > behind
+        || ahead == behind && failed_index[entry] < failed_index[entry+1]);
+  end
 `endif
 
 `ifndef SYNTHESIS
