@@ -19,11 +19,19 @@ enum {
   SCENARIO_17_LOST_ROWS = 10,
   SCENARIO_SHIFTED = 11,
   SCENARIO_LOST_UNDER_ERRORS = 12,
-  SCENARIO_COUNT = 13
+  SCENARIO_16_FAILED_ROWS = 13,
+  SCENARIO_40_FAILED_ROWS = 14,
+  SCENARIO_ROWS_OF_11_CANDIDATES = 15,
+  SCENARIO_LOST_BESIDE_FAILED = 16,
+  SCENARIO_COUNT = 17
 };
 
 /* Pass counts of a two-engine build, which the block model may not reach */
 #define SCHED_MAX_PASSES 12
+
+/* Erasure policy codes, WEIGHTED beside the model's three */
+#define SCHED_ERASE_WEIGHTED 3
+#define SCHED_MAX_RANK 8
 
 /* Outcome of every pass, corrected mode */
 typedef struct {
@@ -38,7 +46,8 @@ static dnd_geometry_t geometry;
 static dnd_config_t config;
 static int policy[SCHED_MAX_PASSES];
 static dnd_framed_t framed;
-static dnd_decoded_t first;
+static outcome_t first;
+static uint8_t first_failed[DND_MAX_DIM];
 static dnd_decoded_t model_state;
 static outcome_t final_state;
 static int model_agrees;
@@ -52,6 +61,31 @@ static uint8_t handoff_row_failed[DND_MAX_DIM];
 static uint8_t handoff_col_failed[DND_MAX_DIM];
 static uint64_t random_state;
 
+/* Confidence settings, kept from one block to the next */
+static int cutoff = 0;
+static int row_limit = 10;
+static int col_limit = 16;
+
+/* Byte ranks and what the ingest keeps of each row */
+static uint64_t reliability_state;
+static uint8_t flagged[DND_MAX_DIM][DND_MAX_DIM];
+static uint8_t errored[DND_MAX_DIM][DND_MAX_DIM];
+static uint8_t byte_rank[DND_MAX_DIM][DND_MAX_DIM];
+static int stored_cols[DND_MAX_DIM];
+static int row_score[DND_MAX_DIM];
+static int list_count[DND_MAX_DIM];
+static int list_overflow[DND_MAX_DIM];
+static uint8_t list_pos[DND_MAX_DIM][DND_MAX_PARITY];
+
+/* Erasures of every job of the later passes, and weighted cuts seen */
+static int job_count[SCHED_MAX_PASSES + 1][DND_MAX_DIM];
+static uint8_t job_pos[SCHED_MAX_PASSES + 1][DND_MAX_DIM][DND_MAX_PARITY];
+static uint8_t job_lost[SCHED_MAX_PASSES + 1][DND_MAX_DIM];
+static int row_cuts;
+static int column_cuts;
+static int reordered_cuts;
+static int lost_rows_chosen;
+
 static int below(int limit) {
   return (int)(dnd_random(&random_state) % (uint32_t)limit);
 }
@@ -63,30 +97,16 @@ static int nonzero_byte(void) {
 /* Flip one byte, and flag it as an erasure now and then */
 static void damage(int row, int col, int flag_percent) {
   framed.stored.byte[row][col] ^= (uint8_t)nonzero_byte();
-  if (below(100) < flag_percent) {
-    if (framed.flag_count[row] < DND_MAX_PARITY && framed.flag_count[row] < geometry.row_parity) {
-      int count = framed.flag_count[row];
-      int slot = count;
-      for (int entry = 0; entry < count; entry++) {
-        if (framed.flag_pos[row][entry] == col) return;
-      }
-      /* Keep the flags in column order, as the ingest collects them */
-      while (slot > 0 && framed.flag_pos[row][slot - 1] > col) {
-        framed.flag_pos[row][slot] = framed.flag_pos[row][slot - 1];
-        slot--;
-      }
-      framed.flag_pos[row][slot] = (uint8_t)col;
-      framed.flag_count[row]++;
-    } else {
-      framed.flag_overflow[row] = 1;
-    }
-  }
+  errored[row][col] = 1;
+  if (below(100) < flag_percent) flagged[row][col] = 1;
 }
 
+/* A row that never reached the buffer, so none of its bytes is stored */
 static void lose_row(int row) {
   memset(framed.stored.byte[row], 0, (size_t)geometry.cols);
   framed.lost[row] = 1;
   framed.any_lost = 1;
+  stored_cols[row] = 0;
 }
 
 /* A lost row that still holds the bytes that reached it, as after an ignored mark */
@@ -102,6 +122,17 @@ static void lose_spread_rows(int count) {
     int row = index * step + below(step);
     mark_lost(row);
     for (int error = 0; error < 2; error++) damage(row, below(geometry.cols), 0);
+  }
+}
+
+/* Rows that fail pass 1 on errors alone, spread over the block, each with seven errors in distinct
+   columns */
+static void fail_spread_rows(int count) {
+  const int step = geometry.rows / count;
+  for (int index = 0; index < count; index++) {
+    int row = index * step + below(step);
+    int start = below(geometry.cols);
+    for (int error = 0; error < 7; error++) damage(row, (start + 25 * error) % geometry.cols, 0);
   }
 }
 
@@ -168,6 +199,7 @@ static void damage_block(int scenario) {
       for (int row = received; row < rows; row++) lose_row(row);
       memset(framed.stored.byte[received - 1] + kept, 0, (size_t)(cols - kept));
       mark_lost(received - 1);
+      stored_cols[received - 1] = kept;
       framed.rows_received = received;
       break;
     }
@@ -204,6 +236,30 @@ static void damage_block(int scenario) {
       }
       break;
     }
+    case SCENARIO_16_FAILED_ROWS:
+      fail_spread_rows(16);
+      break;
+    case SCENARIO_40_FAILED_ROWS:
+      fail_spread_rows(40);
+      break;
+    case SCENARIO_ROWS_OF_11_CANDIDATES:
+      /* Rows of ten and of eleven flagged errors, and scattered errors around them */
+      for (int count = 0; count < 8; count++) {
+        int row = count * (rows / 8) + below(rows / 8);
+        int flags = 10 + count % 2;
+        int start = below(cols - 3 * flags);
+        for (int error = 0; error < flags; error++) damage(row, start + 3 * error, 100);
+      }
+      for (int count = 0; count < 60; count++) damage(below(rows), below(cols), 0);
+      break;
+    case SCENARIO_LOST_BESIDE_FAILED: {
+      /* Eighteen rows that fail on errors, and a lost row with its bytes below all of them */
+      int lost = rows - 1 - below(rows - 18 * (rows / 18));
+      fail_spread_rows(18);
+      mark_lost(lost);
+      damage(lost, below(cols), 0);
+      break;
+    }
     case SCENARIO_TRUNCATED:
     default: {
       int received = rows - 1 - below(12);
@@ -215,6 +271,77 @@ static void damage_block(int scenario) {
   }
 }
 
+
+/* Reliability of every stored byte, low on most errored bytes and now and then on a good one. The
+   draws come from a generator of their own, so the damage of a scenario does not depend on them. */
+static int reliability_below(int limit) {
+  return (int)(dnd_random(&reliability_state) % (uint32_t)limit);
+}
+
+static void assign_ranks(void) {
+  for (int row = 0; row < geometry.rows; row++) {
+    for (int col = 0; col < geometry.cols; col++) {
+      int reliability;
+      if (errored[row][col]) {
+        reliability = reliability_below(8) == 0 ? 4 + reliability_below(4) : reliability_below(4);
+      } else {
+        reliability = reliability_below(64) == 0 ? reliability_below(4) : 4 + reliability_below(4);
+      }
+      byte_rank[row][col] = (uint8_t)(flagged[row][col] ? 0 : 1 + reliability);
+    }
+  }
+}
+
+/* Build each row's list of its lowest-ranked candidates, and its score */
+static void build_row_lists(void) {
+  for (int row = 0; row < geometry.rows; row++) {
+    int candidates = 0;
+    row_score[row] = 0;
+    list_count[row] = 0;
+    memset(list_pos[row], 0, sizeof(list_pos[row]));
+    for (int col = 0; col < stored_cols[row]; col++) {
+      row_score[row] += SCHED_MAX_RANK - byte_rank[row][col];
+    }
+    for (int rank = 0; rank <= cutoff; rank++) {
+      for (int col = 0; col < stored_cols[row]; col++) {
+        if (byte_rank[row][col] != rank) continue;
+        if (candidates < geometry.row_parity) list_pos[row][candidates] = (uint8_t)col;
+        candidates++;
+      }
+    }
+    list_count[row] = candidates < geometry.row_parity ? candidates : geometry.row_parity;
+    list_overflow[row] = candidates > geometry.row_parity;
+
+    /* The block model takes these as its flags */
+    framed.flag_count[row] = (uint8_t)list_count[row];
+    framed.flag_overflow[row] = (uint8_t)list_overflow[row];
+    memcpy(framed.flag_pos[row], list_pos[row], sizeof(list_pos[row]));
+  }
+}
+
+/* Rank failed rows, lost ones above every intact one */
+static int rank_before(int row_a, int lost_a, int row_b, int lost_b) {
+  int key_a = lost_a ? 1 << 11 : row_score[row_a];
+  int key_b = lost_b ? 1 << 11 : row_score[row_b];
+  if (key_a != key_b) return key_a > key_b;
+  return row_a < row_b;
+}
+
+/* Insert a failed row into a list of all failed rows, kept in rank order */
+static void rank_insert(uint8_t *rows_ranked, uint8_t *lost_ranked, int count, int row, int lost) {
+  int slot = count;
+  while (slot > 0 && rank_before(row, lost, rows_ranked[slot - 1], lost_ranked[slot - 1])) {
+    rows_ranked[slot] = rows_ranked[slot - 1];
+    lost_ranked[slot] = lost_ranked[slot - 1];
+    slot--;
+  }
+  rows_ranked[slot] = (uint8_t)row;
+  lost_ranked[slot] = (uint8_t)lost;
+}
+
+static int smaller(int a, int b) {
+  return a < b ? a : b;
+}
 
 static int all_zero(const uint8_t *syndromes, int parity) {
   for (int lane = 0; lane < parity; lane++) {
@@ -230,11 +357,14 @@ static int nonzero_fixes(const dnd_word_result_t *result) {
 }
 
 /* Run passes 1 to passes of the interface specification's schedule on the framed block */
-static void run_passes(int passes, outcome_t *out) {
+static void run_passes(int passes, outcome_t *out, uint8_t *first_failed) {
   const int rows = geometry.rows;
   const int cols = geometry.cols;
+  const int row_take = smaller(row_limit, geometry.row_parity - 2);
+  const int col_take = smaller(col_limit, geometry.col_parity - 2);
   uint8_t lost[DND_MAX_DIM];
   uint8_t failed_rows[DND_MAX_DIM];
+  uint8_t failed_lost[DND_MAX_DIM];
   uint8_t failed_cols[DND_MAX_DIM];
   int failed_row_count = 0;
   int failed_col_count = 0;
@@ -253,9 +383,10 @@ static void run_passes(int passes, outcome_t *out) {
     int failed = 0;
 
     if (pass % 2 == 1) {
-      /* Row pass: lost rows fail undecoded, the rest take flags or the failed columns */
+      /* Row pass: lost rows fail undecoded, the rest take their candidates or the failed columns */
       const int use_list = pass > 1 && choice == DND_ERASE_FAILED && failed_col_count <= geometry.row_parity;
       uint8_t now_failed[DND_MAX_DIM];
+      uint8_t now_lost[DND_MAX_DIM];
       for (int row = 0; row < rows; row++) {
         uint8_t *bytes = out->corrected.byte[row];
         const uint8_t *erasures = failed_cols;
@@ -264,34 +395,80 @@ static void run_passes(int passes, outcome_t *out) {
           dnd_word_syndromes(cols, geometry.row_parity, bytes, syndromes);
           if (lost[row] || !all_zero(syndromes, geometry.row_parity)) out->stats.rows_first_pass_errors++;
         }
+        job_lost[pass][row] = lost[row] != 0;
+        job_count[pass][row] = 0;
         if (lost[row]) {
-          now_failed[failed++] = (uint8_t)row;
+          rank_insert(now_failed, now_lost, failed++, row, 1);
           continue;
         }
         if (use_list) {
           erasures = failed_cols;
           erasure_count = failed_col_count;
-        } else if (choice == DND_ERASE_FLAGS && !framed.flag_overflow[row]) {
-          erasures = framed.flag_pos[row];
-          erasure_count = framed.flag_count[row];
+        } else if (choice == DND_ERASE_FLAGS && !list_overflow[row]) {
+          erasures = list_pos[row];
+          erasure_count = list_count[row];
+        } else if (choice == SCHED_ERASE_WEIGHTED) {
+          erasures = list_pos[row];
+          if (!list_overflow[row] && list_count[row] <= row_limit) {
+            erasure_count = list_count[row];
+          } else {
+            erasure_count = row_take;
+            row_cuts += pass > 1;
+          }
         }
+        job_count[pass][row] = erasure_count;
+        memcpy(job_pos[pass][row], erasures, (size_t)erasure_count);
         dnd_word_decode(cols, geometry.row_parity, bytes, erasures, erasure_count, &result);
         out->stats.erasures_used += erasure_count;
         if (!result.accept) {
-          now_failed[failed++] = (uint8_t)row;
+          rank_insert(now_failed, now_lost, failed++, row, 0);
           continue;
         }
         for (int fix = 0; fix < result.fix_count; fix++) bytes[result.fix_pos[fix]] ^= result.fix_value[fix];
         out->stats.symbols_corrected += nonzero_fixes(&result);
       }
       memcpy(failed_rows, now_failed, (size_t)failed);
+      memcpy(failed_lost, now_lost, (size_t)failed);
       failed_row_count = failed;
+
+      /* Keep the pass-1 failures as the hand-off gives them */
+      if (pass == 1 && first_failed) {
+        memset(first_failed, 0, DND_MAX_DIM);
+        for (int entry = 0; entry < failed; entry++) first_failed[failed_rows[entry]] = 1;
+        fail_count = failed;
+        memcpy(fail_rows, failed_rows, (size_t)failed);
+      }
     } else {
-      /* Column pass: the failed rows are erasures while the parity holds them */
-      const int use_list = choice == DND_ERASE_FAILED && failed_row_count <= geometry.col_parity;
+      /* Column pass: the failed rows are erasures while the parity or the limit holds them */
+      int erasure_count = 0;
       uint8_t now_failed[DND_MAX_DIM];
+      if (choice == DND_ERASE_FAILED && failed_row_count <= geometry.col_parity) {
+        erasure_count = failed_row_count;
+      } else if (choice == SCHED_ERASE_WEIGHTED) {
+        if (failed_row_count <= col_limit) {
+          erasure_count = failed_row_count;
+        } else {
+          /* Note whether the rank chose other rows than the lowest-numbered ones */
+          int lowest_taken = 0;
+          int lost_taken = 0;
+          erasure_count = col_take;
+          column_cuts++;
+          for (int entry = 0; entry < col_take; entry++) {
+            int below_count = 0;
+            for (int other = 0; other < failed_row_count; other++) {
+              below_count += failed_rows[other] < failed_rows[entry];
+            }
+            lowest_taken += below_count < col_take;
+            lost_taken += failed_lost[entry];
+          }
+          reordered_cuts += lowest_taken != col_take;
+          lost_rows_chosen += lost_taken;
+        }
+      }
       for (int col = 0; col < cols; col++) {
-        const int erasure_count = use_list ? failed_row_count : 0;
+        job_lost[pass][col] = 0;
+        job_count[pass][col] = erasure_count;
+        memcpy(job_pos[pass][col], failed_rows, (size_t)erasure_count);
         for (int row = 0; row < rows; row++) word[row] = out->corrected.byte[row][col];
         dnd_word_decode(rows, geometry.col_parity, word, failed_rows, erasure_count, &result);
         out->stats.erasures_used += erasure_count;
@@ -328,10 +505,14 @@ static void run_passes(int passes, outcome_t *out) {
   }
 }
 
-/* Compare the schedule above with the block model's, for the pass counts the model runs */
+/* Compare the schedule above with the block model's, for the pass counts that the model runs, at
+   cutoff 0 and without weighted passes */
 static int same_as_model(int passes) {
   dnd_config_t model_config = config;
-  if (passes > DND_MAX_PASSES) return 1;
+  if (passes > DND_MAX_PASSES || cutoff != 0) return 1;
+  for (int pass = 0; pass < passes; pass++) {
+    if (policy[pass] == SCHED_ERASE_WEIGHTED) return 1;
+  }
   model_config.raw_mode = 0;
   dnd_decode_block(&geometry, &model_config, &framed, &model_state);
   if (memcmp(&model_state.corrected, &final_state.corrected, sizeof(dnd_matrix_t)) != 0) return 0;
@@ -373,17 +554,21 @@ int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy
   memcpy(&framed.stored, &block, sizeof(block));
   framed.rows_received = geometry.rows;
   for (int row = 0; row < geometry.rows; row++) framed.opened[row] = 1;
+  memset(flagged, 0, sizeof(flagged));
+  memset(errored, 0, sizeof(errored));
+  for (int row = 0; row < geometry.rows; row++) stored_cols[row] = geometry.cols;
   damage_block(scenario % SCENARIO_COUNT);
 
+  /* Rank the stored bytes and build the row lists */
+  reliability_state = 0x2545f4914f6cdd1dull ^ (uint64_t)(uint32_t)seed;
+  assign_ranks();
+  build_row_lists();
+
   /* The first pass, as the ingest leaves it at the hand-off */
-  dnd_config_t first_config = config;
-  first_config.passes = 1;
-  dnd_decode_block(&geometry, &first_config, &framed, &first);
-  fail_count = 0;
+  run_passes(1, &first, first_failed);
   for (int row = 0; row < geometry.rows; row++) {
     dnd_word_syndromes(geometry.cols, geometry.row_parity, first.corrected.byte[row],
                        first_row_syndromes[row]);
-    if (first.row_failed[row]) fail_rows[fail_count++] = (uint8_t)row;
   }
   for (int col = 0; col < geometry.cols; col++) {
     column_syndromes(&first.corrected, col, first_col_syndromes[col]);
@@ -391,7 +576,7 @@ int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy
 
   /* Failures at the hand-off, which the bitmaps of a raw block keep */
   for (int row = 0; row < geometry.rows; row++) {
-    handoff_row_failed[row] = framed.lost[row] || first.word_state[1][row] != DND_WORD_ACCEPTED;
+    handoff_row_failed[row] = first_failed[row];
   }
   for (int col = 0; col < geometry.cols; col++) {
     int nonzero = 0;
@@ -400,7 +585,11 @@ int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy
   }
 
   /* Decode in corrected mode, because the counts and the final flags do not depend on the mode */
-  run_passes(passes, &final_state);
+  row_cuts = 0;
+  column_cuts = 0;
+  reordered_cuts = 0;
+  lost_rows_chosen = 0;
+  run_passes(passes, &final_state, NULL);
   model_agrees = same_as_model(passes);
   for (int row = 0; row < geometry.rows; row++) {
     dnd_word_syndromes(geometry.cols, geometry.row_parity, final_state.corrected.byte[row],
@@ -431,6 +620,10 @@ int sched_ref_lost(int row) {
 
 int sched_ref_flag_count(int row) {
   return framed.flag_count[row];
+}
+
+int sched_ref_row_score(int row) {
+  return row_score[row];
 }
 
 int sched_ref_flag_overflow(int row) {
@@ -523,6 +716,37 @@ int sched_ref_pass_failures(int pass) {
 /* Whether the block model, where it runs the pass count, gives the same outcome */
 int sched_ref_model_agrees(void) {
   return model_agrees;
+}
+
+/* Confidence settings of the blocks that follow */
+void sched_ref_confidence(int new_cutoff, int new_row_limit, int new_col_limit) {
+  cutoff = new_cutoff;
+  row_limit = new_row_limit;
+  col_limit = new_col_limit;
+}
+
+/* Erasures of a job of pass 2 or later, in the order the scheduler takes them */
+int sched_ref_job_count(int pass, int index) {
+  return job_count[pass][index];
+}
+
+int sched_ref_job_pos(int pass, int index, int entry) {
+  return job_pos[pass][index][entry];
+}
+
+int sched_ref_job_lost(int pass, int index) {
+  return job_lost[pass][index];
+}
+
+/* Which: 0 cut row jobs of later passes, 1 cut column passes, 2 of them choosing other rows than the
+   lowest-numbered, 3 lost rows chosen by cut column passes */
+int sched_ref_cuts(int which) {
+  switch (which) {
+    case 0: return row_cuts;
+    case 1: return column_cuts;
+    case 2: return reordered_cuts;
+    default: return lost_rows_chosen;
+  }
 }
 
 /* Hand-off delay and decode latency of the default geometry, by the model's formula */

@@ -39,6 +39,12 @@ module tb_scheduler;
   import "DPI-C" function int sched_ref_flag_count(int row);
   import "DPI-C" function int sched_ref_flag_overflow(int row);
   import "DPI-C" function int sched_ref_flag_pos(int row, int entry);
+  import "DPI-C" function int sched_ref_row_score(int row);
+  import "DPI-C" function void sched_ref_confidence(int cutoff, int row_limit, int col_limit);
+  import "DPI-C" function int sched_ref_job_count(int pass, int index);
+  import "DPI-C" function int sched_ref_job_pos(int pass, int index, int entry);
+  import "DPI-C" function int sched_ref_job_lost(int pass, int index);
+  import "DPI-C" function int sched_ref_cuts(int which);
   import "DPI-C" function int sched_ref_fail_count();
   import "DPI-C" function int sched_ref_fail_row(int entry);
   import "DPI-C" function int sched_ref_rows_received();
@@ -296,6 +302,46 @@ module tb_scheduler;
     if (rst_n && lost_clear) lost_clears++;
   end
 
+  // Compare the erasures of every later-pass job with the reference, as a set of positions
+  int job_faults = 0;
+  int jobs_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && job_valid && job_ready && due_cycle >= 0) begin
+      automatic int pass = int'(u_scheduler.pass_q);
+      automatic int index = int'(job.index);
+      automatic int count = sched_ref_job_count(pass, index);
+      automatic bitmap_t taken = '0;
+      automatic bitmap_t expected = '0;
+      automatic bit stray = 1'b0;
+      for (int entry = 0; entry < MAX_PARITY; entry++) begin
+        if (entry < int'(job.erasure_count)) taken[job.erasure_pos[entry]] = 1'b1;
+        else if (job.erasure_pos[entry] != '0) stray = 1'b1;
+        if (entry < count) expected[sched_ref_job_pos(pass, index, entry)] = 1'b1;
+      end
+      if (int'(job.erasure_count) != count || taken != expected || stray
+          || job.force_fail != (sched_ref_job_lost(pass, index) != 0)) begin
+        if (job_faults < 4) begin
+          $display("FAIL at cycle %0d: pass %0d codeword %0d takes %0d erasures%s, expected %0d%s",
+                   cycle, pass, index, job.erasure_count, job.force_fail ? " and fails" : "", count,
+                   sched_ref_job_lost(pass, index) != 0 ? " and a forced failure" : "");
+        end
+        job_faults++;
+      end
+      jobs_checked++;
+    end
+  end
+
+  // Most codewords between the store read and the result, which the key slots must cover
+  int most_in_flight = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_scheduler.state_q == 3'd1) begin
+      automatic int in_flight = int'(u_scheduler.issue_index_q) - int'(u_scheduler.done_count_q);
+      if (in_flight > most_in_flight) most_in_flight = in_flight;
+    end
+  end
+
   // Rows of the next block, one pass-1 job per row time at a chosen phase
   int  first_phase = -1;
   int  first_offered = 0;
@@ -381,6 +427,20 @@ module tb_scheduler;
     end
   end
 
+  // Confidence settings of the blocks that follow, the reset values at first
+  confidence_cfg_t confidence = '{
+      cutoff: '0,
+      row_limit: LIMIT_W'(ROW_PARITY),
+      col_limit: LIMIT_W'(COL_PARITY)
+  };
+
+  task automatic set_confidence(int cutoff, int row_limit, int col_limit);
+    confidence.cutoff = BYTE_RANK_W'(cutoff);
+    confidence.row_limit = LIMIT_W'(row_limit);
+    confidence.col_limit = LIMIT_W'(col_limit);
+    sched_ref_confidence(cutoff, row_limit, col_limit);
+  endtask
+
   // Load the hand-off state of one block and start it
   task automatic start_block(int index, int scenario, int passes, bit raw, int policy_bits,
                              int phase);
@@ -425,6 +485,7 @@ module tb_scheduler;
       row_lost[row] = sched_ref_lost(row) != 0;
       info.overflow = sched_ref_flag_overflow(row) != 0;
       info.flag_count = COUNT_W'(sched_ref_flag_count(row));
+      info.score = SCORE_W'(sched_ref_row_score(row));
       for (int entry = 0; entry < int'(info.flag_count); entry++) begin
         info.flag_pos[entry] = INDEX_W'(sched_ref_flag_pos(row, entry));
       end
@@ -446,6 +507,7 @@ module tb_scheduler;
     for (int pass = 0; pass < MAX_PASSES; pass++) begin
       value.policy[pass] = erasure_policy_e'((policy_bits >> (2 * pass)) & 3);
     end
+    value.confidence = confidence;
     value.rows_received = (INDEX_W + 1)'(sched_ref_rows_received());
     value.lost_rows = sched_ref_any_lost() != 0;
     value.rows_first_pass_errors = STAT_W'(sched_ref_first_stat(0));
@@ -459,6 +521,8 @@ module tb_scheduler;
     expect_bank = value.bank;
     block_lost_rows = $countones(row_lost);
     lost_clears = 0;
+    job_faults = 0;
+    jobs_checked = 0;
 
     @(negedge clk);
     handoff_valid = 1'b1;
@@ -547,6 +611,9 @@ module tb_scheduler;
                     block_uncorrectable));
     total_corrected += block_corrected;
     total_uncorrectable += block_uncorrectable;
+    check(job_faults == 0 && (block_passes == 1 || jobs_checked > 0),
+          $sformatf("%s: %0d of %0d later-pass jobs take other erasures than the reference", name,
+                    job_faults, jobs_checked));
     check(sched_ref_model_agrees() != 0,
           $sformatf("%s: the reference's pass schedule differs from the block model's", name));
     check(int'(seen.rows_received) == sched_ref_rows_received()
@@ -630,6 +697,102 @@ module tb_scheduler;
   localparam int LONG_BLOCKS = 12;
   localparam int LONG_SCENARIO[LONG_BLOCKS] = '{1, 2, 3, 4, 5, 7, 12, 6, 11, 9, 1, 8};
   localparam int LONG_PASSES[LONG_BLOCKS] = '{7, 8, 9, 10, 11, 12, 12, 12, 12, 12, 12, 8};
+
+  // Weighted erasure blocks: scenario, passes, policies, cutoff, the limits k and F, and what the
+  // reference must see in the block for it to test its rule
+  localparam int POLICY_WEIGHTED_COLUMNS = 32'h0000_00dd;  // flags in rows, weighted columns
+  localparam int POLICY_WEIGHTED_LATER = 32'h0000_00fd;  // flags, then weighted
+  localparam int POLICY_WEIGHTED_SECOND = 32'h0000_000d;  // flags, then one weighted column pass
+  localparam int POLICY_WEIGHTED_ROWS = 32'h0000_03bb;  // weighted rows, failed lists in columns
+  localparam int POLICY_WEIGHTED_THIRD = 32'h0000_0030;  // errors only, then weighted rows
+  localparam int POLICY_MIXED = 32'h009c_3daf;  // every policy, mixed over twelve passes
+
+  typedef enum int {
+    EXPECT_REORDERED_CUT,
+    EXPECT_COLUMN_CUT,
+    EXPECT_NO_COLUMN_CUT,
+    EXPECT_ROW_CUT,
+    EXPECT_LOST_ROW_CHOSEN,
+    EXPECT_FAILED_ROWS
+  } expect_e;
+
+  localparam int WEIGHTED_BLOCKS = 18;
+  localparam int WEIGHTED_SCENARIO[WEIGHTED_BLOCKS] = '{
+      4, 4, 4, 4, 13, 13, 4, 14, 14, 2, 2, 2, 15, 15, 16, 1, 12, 7
+  };
+  localparam int WEIGHTED_PASSES[WEIGHTED_BLOCKS] = '{
+      4, 4, 2, 2, 2, 2, 4, 4, 4, 5, 5, 5, 3, 3, 4, 12, 12, 12
+  };
+  localparam int WEIGHTED_POLICY[WEIGHTED_BLOCKS] = '{
+      POLICY_WEIGHTED_COLUMNS,
+      POLICY_WEIGHTED_LATER,
+      POLICY_WEIGHTED_SECOND,
+      POLICY_WEIGHTED_SECOND,
+      POLICY_WEIGHTED_SECOND,
+      POLICY_WEIGHTED_SECOND,
+      POLICY_DEFAULT,
+      POLICY_DEFAULT,
+      POLICY_WEIGHTED_LATER,
+      POLICY_WEIGHTED_ROWS,
+      POLICY_WEIGHTED_ROWS,
+      POLICY_WEIGHTED_ROWS,
+      POLICY_WEIGHTED_THIRD,
+      POLICY_WEIGHTED_THIRD,
+      POLICY_WEIGHTED_LATER,
+      POLICY_MIXED,
+      POLICY_MIXED,
+      POLICY_MIXED
+  };
+  localparam int WEIGHTED_CUTOFF[WEIGHTED_BLOCKS] = '{
+      0, 2, 0, 0, 0, 0, 0, 0, 0, 3, 3, 3, 0, 0, 0, 4, 8, 2
+  };
+  localparam int WEIGHTED_ROW_LIMIT[WEIGHTED_BLOCKS] = '{
+      10, 10, 10, 10, 10, 10, 10, 10, 10, 0, 5, 10, 10, 9, 10, 7, 4, 10
+  };
+  localparam int WEIGHTED_COL_LIMIT[WEIGHTED_BLOCKS] = '{
+      8, 0, 16, 15, 16, 15, 16, 16, 16, 16, 16, 16, 16, 16, 10, 12, 16, 3
+  };
+  localparam expect_e WEIGHTED_EXPECT[WEIGHTED_BLOCKS] = '{
+      EXPECT_REORDERED_CUT,
+      EXPECT_COLUMN_CUT,
+      EXPECT_COLUMN_CUT,
+      EXPECT_COLUMN_CUT,
+      EXPECT_NO_COLUMN_CUT,
+      EXPECT_COLUMN_CUT,
+      EXPECT_FAILED_ROWS,
+      EXPECT_FAILED_ROWS,
+      EXPECT_COLUMN_CUT,
+      EXPECT_ROW_CUT,
+      EXPECT_ROW_CUT,
+      EXPECT_ROW_CUT,
+      EXPECT_ROW_CUT,
+      EXPECT_ROW_CUT,
+      EXPECT_LOST_ROW_CHOSEN,
+      EXPECT_ROW_CUT,
+      EXPECT_ROW_CUT,
+      EXPECT_COLUMN_CUT
+  };
+  localparam int WEIGHTED_FAILED_ROWS[WEIGHTED_BLOCKS] = '{
+      17, 0, 17, 17, 16, 16, 17, 40, 40, 0, 0, 0, 0, 0, 19, 0, 0, 0
+  };
+
+  // Check that the reference saw what the weighted block is meant to test
+  function automatic string weighted_intent(int index, int fail_total);
+    automatic int wanted_fails = WEIGHTED_FAILED_ROWS[index];
+    if (wanted_fails != 0 && fail_total != wanted_fails) begin
+      return $sformatf("%0d rows failed pass 1, the case needs %0d", fail_total, wanted_fails);
+    end
+    case (WEIGHTED_EXPECT[index])
+      EXPECT_REORDERED_CUT:
+      if (sched_ref_cuts(2) == 0) return "no cut column pass chose other rows than the lowest";
+      EXPECT_COLUMN_CUT: if (sched_ref_cuts(1) == 0) return "no column pass left a failed row out";
+      EXPECT_NO_COLUMN_CUT: if (sched_ref_cuts(1) != 0) return "a column pass left a failed row out";
+      EXPECT_ROW_CUT: if (sched_ref_cuts(0) == 0) return "no later row job left a candidate out";
+      EXPECT_LOST_ROW_CHOSEN: if (sched_ref_cuts(3) == 0) return "no cut column pass chose the lost row";
+      default: ;
+    endcase
+    return "";
+  endfunction
 
   // Hand a kept block to the other engine, which this scheduler must ignore
   task automatic send_other_engine(int passes);
@@ -771,6 +934,29 @@ module tb_scheduler;
         end
       end
 
+      // Weighted erasures at and around their limits, and mixed policies over twelve passes
+      $display("blocks with weighted erasures");
+      for (int index = 0; index < WEIGHTED_BLOCKS; index++) begin
+        automatic int scenario = WEIGHTED_SCENARIO[index];
+        automatic int passes = WEIGHTED_PASSES[index];
+        automatic int phase = (index % 4 == 1) ? -1 : (index * 31) % COLS;
+        automatic string name = $sformatf(
+            "weighted block %0d (scenario %0d, %0d passes, cutoff %0d, k = %0d, F = %0d, phase %0d)",
+            index, scenario, passes, WEIGHTED_CUTOFF[index], WEIGHTED_ROW_LIMIT[index],
+            WEIGHTED_COL_LIMIT[index], phase);
+        automatic string intent;
+        set_confidence(WEIGHTED_CUTOFF[index], WEIGHTED_ROW_LIMIT[index], WEIGHTED_COL_LIMIT[index]);
+        start_block(100 + index, scenario, passes, 1'b0, WEIGHTED_POLICY[index], phase);
+        intent = weighted_intent(index, sched_ref_fail_count());
+        check(intent == "", $sformatf("%s: %s", name, intent));
+        $display("%s: %0d rows failed pass 1, %0d cut row jobs, %0d cut column passes (%0d reordered)",
+                 name, sched_ref_fail_count(), sched_ref_cuts(0), sched_ref_cuts(1), sched_ref_cuts(2));
+        finish_block(name);
+        expected_blocks++;
+        repeat ($urandom_range(1, 40)) @(negedge clk);
+      end
+      set_confidence(0, ROW_PARITY, COL_PARITY);
+
       // Reset in the middle of a decode, then decode one more block from the first cycle after it
       $display("reset during a decode");
       start_block(BLOCKS, 2, 4, 1'b0, POLICY_DEFAULT, -1);
@@ -810,6 +996,7 @@ module tb_scheduler;
                                                            passes));
       end
     end
+    $display("at most %0d codewords between the store read and the result", most_in_flight);
     $display("%0d raw blocks with bitmaps beyond the final flags", raw_marked_blocks);
     $display("%0d corrected and %0d uncorrectable buffer reads", total_corrected,
              total_uncorrectable);
