@@ -322,9 +322,8 @@ module tb_scheduler;
       if (int'(job.erasure_count) != count || taken != expected || stray
           || job.force_fail != (sched_ref_job_lost(pass, index) != 0)) begin
         if (job_faults < 4) begin
-          $display("FAIL at cycle %0d: pass %0d codeword %0d takes %0d erasures%s, expected %0d%s",
-                   cycle, pass, index, job.erasure_count, job.force_fail ? " and fails" : "", count,
-                   sched_ref_job_lost(pass, index) != 0 ? " and a forced failure" : "");
+          $display("FAIL at cycle %0d: pass %0d word %0d, %0d erasures, forced %0b, expected %0d",
+                   cycle, pass, index, job.erasure_count, job.force_fail, count);
         end
         job_faults++;
       end
@@ -786,9 +785,11 @@ module tb_scheduler;
       EXPECT_REORDERED_CUT:
       if (sched_ref_cuts(2) == 0) return "no cut column pass chose other rows than the lowest";
       EXPECT_COLUMN_CUT: if (sched_ref_cuts(1) == 0) return "no column pass left a failed row out";
-      EXPECT_NO_COLUMN_CUT: if (sched_ref_cuts(1) != 0) return "a column pass left a failed row out";
+      EXPECT_NO_COLUMN_CUT:
+      if (sched_ref_cuts(1) != 0) return "a column pass left a failed row out";
       EXPECT_ROW_CUT: if (sched_ref_cuts(0) == 0) return "no later row job left a candidate out";
-      EXPECT_LOST_ROW_CHOSEN: if (sched_ref_cuts(3) == 0) return "no cut column pass chose the lost row";
+      EXPECT_LOST_ROW_CHOSEN:
+      if (sched_ref_cuts(3) == 0) return "no cut column pass chose the lost row";
       default: ;
     endcase
     return "";
@@ -941,16 +942,18 @@ module tb_scheduler;
         automatic int passes = WEIGHTED_PASSES[index];
         automatic int phase = (index % 4 == 1) ? -1 : (index * 31) % COLS;
         automatic string name = $sformatf(
-            "weighted block %0d (scenario %0d, %0d passes, cutoff %0d, k = %0d, F = %0d, phase %0d)",
+            "weighted block %0d (scenario %0d, %0d passes, cutoff %0d, k %0d, F %0d, phase %0d)",
             index, scenario, passes, WEIGHTED_CUTOFF[index], WEIGHTED_ROW_LIMIT[index],
             WEIGHTED_COL_LIMIT[index], phase);
         automatic string intent;
-        set_confidence(WEIGHTED_CUTOFF[index], WEIGHTED_ROW_LIMIT[index], WEIGHTED_COL_LIMIT[index]);
+        set_confidence(WEIGHTED_CUTOFF[index], WEIGHTED_ROW_LIMIT[index],
+                       WEIGHTED_COL_LIMIT[index]);
         start_block(100 + index, scenario, passes, 1'b0, WEIGHTED_POLICY[index], phase);
         intent = weighted_intent(index, sched_ref_fail_count());
         check(intent == "", $sformatf("%s: %s", name, intent));
-        $display("%s: %0d rows failed pass 1, %0d cut row jobs, %0d cut column passes (%0d reordered)",
-                 name, sched_ref_fail_count(), sched_ref_cuts(0), sched_ref_cuts(1), sched_ref_cuts(2));
+        $display("%s: %0d failed pass 1, %0d cut row jobs, %0d cut column passes, %0d reordered",
+                 name, sched_ref_fail_count(), sched_ref_cuts(0), sched_ref_cuts(1),
+                 sched_ref_cuts(2));
         finish_block(name);
         expected_blocks++;
         repeat ($urandom_range(1, 40)) @(negedge clk);
