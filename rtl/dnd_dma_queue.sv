@@ -72,7 +72,9 @@ module dnd_dma_queue #(
   localparam bitmap_t ROW_MASK = low_mask(BUILD.rows);
   localparam bitmap_t COL_MASK = low_mask(BUILD.cols);
 
-  entry_t                                       entries_q       [    DEPTH];
+  // The entries are a packed array, so that synthesis keeps them in flops. As an unpacked array
+  // of 16 entries with the record settings it would be taken as a memory above the flop limit.
+  entry_t      [      DEPTH-1:0]                entries_q;
   logic        [  POINTER_W-1:0]                write_q;
   logic        [  POINTER_W-1:0]                read_q;
   logic        [    LEVEL_W-1:0]                level_q;

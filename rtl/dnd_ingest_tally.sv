@@ -119,10 +119,37 @@ module dnd_ingest_tally #(
   // Rank lost rows first by row, then intact rows by higher score
   assign append_key = '{lost: append_lost, score: append_lost ? '0 : head.score};
 
+  // Register the insertion and the count step
+  // The outcome FIFO's read mux and the key select leave no time for the list compare in the same
+  // cycle, so both land one cycle later. The bank stays busy until they have landed.
+  logic               [dnd_pkg::BANK_COUNT-1:0] insert_q;
+  dnd_pkg::fail_key_t                           insert_key_q;
+  logic               [            INDEX_W-1:0] insert_row_q;
+  logic               [dnd_pkg::BANK_COUNT-1:0] step_q;
+  logic               [            COUNT_W-1:0] step_add_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_q     <= '0;
+      insert_key_q <= '0;
+      insert_row_q <= '0;
+      step_q       <= '0;
+      step_add_q   <= '0;
+    end else begin
+      for (int bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin
+        insert_q[bank] <= append && head.bank == dnd_pkg::BANK_W'(bank);
+        step_q[bank]   <= head_valid && head.bank == dnd_pkg::BANK_W'(bank);
+      end
+      insert_key_q <= ~append_key;
+      insert_row_q <= append_row;
+      step_add_q   <= count_add;
+    end
+  end
+
   // Keep each bank's failed rows ranked
   for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_lists
     assign list_clear[bank]  = bind_i && bind_bank_i == dnd_pkg::BANK_W'(bank);
-    assign list_insert[bank] = append && head.bank == dnd_pkg::BANK_W'(bank);
+    assign list_insert[bank] = insert_q[bank];
 
     dnd_ranked_list #(
         .DEPTH  (LIST),
@@ -133,8 +160,8 @@ module dnd_ingest_tally #(
         .rst_ni         (rst_ni),
         .clear_i        (list_clear[bank]),
         .insert_i       (list_insert[bank]),
-        .key_i          (~append_key),
-        .value_i        (append_row),
+        .key_i          (insert_key_q),
+        .value_i        (insert_row_q),
         .key_o          (list_key[bank]),
         .value_o        (list_row[bank]),
         .count_o        (list_count[bank]),
@@ -208,8 +235,8 @@ module dnd_ingest_tally #(
         if (over_length_i && over_length_bank_i == dnd_pkg::BANK_W'(bank)) begin
           over_length_o[bank] <= 1'b1;
         end
-        if (head_valid && head.bank == dnd_pkg::BANK_W'(bank)) begin
-          fail_count_o[bank] <= fail_count_o[bank] + count_add;
+        if (step_q[bank]) begin
+          fail_count_o[bank] <= fail_count_o[bank] + step_add_q;
         end
         if (bind_i && bind_bank_i == dnd_pkg::BANK_W'(bank)) begin
           first_errors_o[bank]  <= '0;
@@ -238,7 +265,7 @@ module dnd_ingest_tally #(
   end
 
   for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_busy
-    assign busy_o[bank] = outcomes_q[bank] != '0;
+    assign busy_o[bank] = outcomes_q[bank] != '0 || insert_q[bank] || step_q[bank];
   end
 
   // Assertions
