@@ -186,4 +186,23 @@ if {[llength $buffer_macros] > 0 && [llength $store_macros] > 0} {
     file delete $report_file
   }
 }
+# Time the paths into the ranked lists and the row end that reads the candidate list
+set list_groups [list \
+  "into the row candidate list" [get_cells -quiet u_ingest.u_row_syndrome.u_candidates.*] \
+  "into the row end after the candidate list" [get_cells -quiet u_ingest.u_row_syndrome.event_o*] \
+  "into the pass-1 failed-row lists" [get_cells -quiet u_ingest.u_tally.*u_failed_rows.*] \
+  "into the later-pass failed-row lists" [get_cells -quiet g_engine*u_pass_scheduler.u_failed_list.*] \
+  "into the later-pass jobs" [get_cells -quiet g_engine*u_pass_scheduler.job_q*]]
+set index 0
+foreach {title to} $list_groups {
+  incr index
+  set report_file $out_dir/list_path_$index.txt
+  if {[llength $to] == 0} {
+    print_paths "synth: $title" {}
+    continue
+  }
+  report_checks -to $to > $report_file
+  print_paths "synth: $title" [path_summary $report_file]
+  file delete $report_file
+}
 puts "synth: netlist and reports in $out_dir"
