@@ -139,7 +139,7 @@ module dnd_ingest #(
   dnd_pkg::inject_cfg_t [BANKS-1:0] inject_q;
   logic [BANKS-1:0][dnd_pkg::PASS_W-1:0] passes_q;
   dnd_pkg::erasure_policy_e [BANKS-1:0][dnd_pkg::MAX_PASSES-1:0] policy_q;
-  logic [BANKS-1:0] use_flags;
+  dnd_pkg::confidence_cfg_t [BANKS-1:0] confidence_q;
   logic [BANKS-1:0] timer_active_q;
   timer_t [BANKS-1:0] timer_q;
   logic [BANKS-1:0] kept_q;
@@ -280,26 +280,35 @@ module dnd_ingest #(
   // Capture the configuration of an admitted block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buffer_q   <= '0;
-      raw_mode_q <= '0;
-      inject_q   <= '0;
-      passes_q   <= '0;
-      policy_q   <= '0;
+      buffer_q     <= '0;
+      raw_mode_q   <= '0;
+      inject_q     <= '0;
+      passes_q     <= '0;
+      policy_q     <= '0;
+      confidence_q <= '0;
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
         if (admit_bank[bank]) begin
-          buffer_q[bank]   <= free_buffer_i;
-          raw_mode_q[bank] <= cfg_i.raw_mode;
-          inject_q[bank]   <= cfg_i.inject;
-          passes_q[bank]   <= cfg_i.passes;
-          policy_q[bank]   <= cfg_i.policy;
+          buffer_q[bank]     <= free_buffer_i;
+          raw_mode_q[bank]   <= cfg_i.raw_mode;
+          inject_q[bank]     <= cfg_i.inject;
+          passes_q[bank]     <= cfg_i.passes;
+          policy_q[bank]     <= cfg_i.policy;
+          confidence_q[bank] <= cfg_i.confidence;
         end
       end
     end
   end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_use_flags
-    assign use_flags[bank] = policy_q[bank][0] == dnd_pkg::ERASE_FLAGS;
+  // Erasure settings of each bank
+  dnd_pkg::erasure_policy_e [BANKS-1:0] first_policy;
+  rank_t [BANKS-1:0] cutoff;
+  limit_t [BANKS-1:0] row_limit;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_first_pass_cfg
+    assign first_policy[bank] = policy_q[bank][0];
+    assign cutoff[bank]       = confidence_q[bank].cutoff;
+    assign row_limit[bank]    = confidence_q[bank].row_limit;
   end
 
   // Decode the bank of each event
@@ -382,6 +391,7 @@ module dnd_ingest #(
       .beat_valid_i       (beat),
       .beat_data_i        (data_req_i.tdata),
       .beat_erasure_i     (data_req_i.tuser[dnd_pkg::TUSER_ERASURE]),
+      .beat_reliability_i (data_req_i.tuser[dnd_pkg::TUSER_RELIABILITY+:dnd_pkg::RELIABILITY_W]),
       .beat_mark_i        (data_req_i.tuser[dnd_pkg::TUSER_ROW_START]),
       .beat_last_i        (data_req_i.tlast),
       .beat_first_i       (first),
@@ -398,7 +408,7 @@ module dnd_ingest #(
       .over_length_event_o(over_length_event)
   );
 
-  // Row syndromes and flags
+  // Row syndromes, candidates and scores
   dnd_ingest_row_syndrome #(
       .BUILD      (BUILD),
       .syndromes_t(syndromes_t),
@@ -408,6 +418,7 @@ module dnd_ingest #(
       .rst_ni        (rst_ni),
       .placed_valid_i(placed_valid),
       .placed_i      (placed),
+      .cutoff_i      (cutoff),
       .before_valid_i(before_valid),
       .before_i      (mark_end),
       .after_valid_i (after_valid),
@@ -429,7 +440,8 @@ module dnd_ingest #(
       .event_valid_i        (event_valid),
       .event_i              (row_event),
       .squash_i             (squash_q),
-      .use_flags_i          (use_flags),
+      .policy_i             (first_policy),
+      .row_limit_i          (row_limit),
       .job_valid_o          (first_job_valid_o),
       .job_ready_i          (first_job_ready_i),
       .job_o                (first_job_o),
@@ -535,7 +547,9 @@ module dnd_ingest #(
   );
 
   // Statistics and failure list
-  dnd_ingest_tally u_tally (
+  dnd_ingest_tally #(
+      .BUILD(BUILD)
+  ) u_tally (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .bind_i            (bind_valid_o),
@@ -591,6 +605,7 @@ module dnd_ingest #(
           handoff_o.raw_mode               <= raw_mode_q[bank];
           handoff_o.passes                 <= passes_q[bank];
           handoff_o.policy                 <= policy_q[bank];
+          handoff_o.confidence             <= confidence_q[bank];
           handoff_o.rows_received          <= rows_received[bank];
           handoff_o.over_length            <= block_over_length[bank];
           handoff_o.lost_rows              <= lost_rows[bank];
