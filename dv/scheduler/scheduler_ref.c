@@ -529,6 +529,41 @@ static int same_as_model(int passes) {
   return 1;
 }
 
+/* The same block in the block model with the ranks of its bytes, at its own cutoff and limits */
+static dnd_framed_t ranked_framed;
+static dnd_decoded_t ranked_state;
+static int block_passes;
+
+static int ranked_model_difference(void) {
+  dnd_config_t model_config = config;
+  memcpy(&ranked_framed, &framed, sizeof(framed));
+  for (int row = 0; row < geometry.rows; row++) {
+    for (int col = 0; col < DND_MAX_DIM; col++) {
+      ranked_framed.rank[row][col] = col < stored_cols[row] ? byte_rank[row][col] : DND_RANK_NONE;
+    }
+    ranked_framed.score[row] = (uint16_t)row_score[row];
+  }
+  model_config.raw_mode = 0;
+  model_config.confidence.cutoff = cutoff;
+  model_config.confidence.row_limit = row_limit;
+  model_config.confidence.col_limit = col_limit;
+  dnd_decode_block(&geometry, &model_config, &ranked_framed, &ranked_state);
+
+  /* Name the first field that differs */
+  for (int pass = 1; pass <= block_passes; pass++) {
+    if (ranked_state.pass_failures[pass] != final_state.pass_failures[pass]) return 10 + pass;
+  }
+  if (memcmp(&ranked_state.corrected, &final_state.corrected, sizeof(dnd_matrix_t)) != 0) return 1;
+  if (memcmp(&ranked_state.stats, &final_state.stats, sizeof(dnd_block_stats_t)) != 0) return 2;
+  for (int row = 0; row < geometry.rows; row++) {
+    if (ranked_state.row_failed[row] != final_state.row_failed[row]) return 3;
+  }
+  for (int col = 0; col < geometry.cols; col++) {
+    if (ranked_state.col_failed[col] != final_state.col_failed[col]) return 4;
+  }
+  return 0;
+}
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -591,6 +626,7 @@ int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy
   lost_rows_chosen = 0;
   run_passes(passes, &final_state, NULL);
   model_agrees = same_as_model(passes);
+  block_passes = passes;
   for (int row = 0; row < geometry.rows; row++) {
     dnd_word_syndromes(geometry.cols, geometry.row_parity, final_state.corrected.byte[row],
                        final_row_syndromes[row]);
@@ -716,6 +752,16 @@ int sched_ref_pass_failures(int pass) {
 /* Whether the block model, where it runs the pass count, gives the same outcome */
 int sched_ref_model_agrees(void) {
   return model_agrees;
+}
+
+/* Zero when the block model with byte ranks decodes the block as the reference does, else the first
+   field that differs: 1 data, 2 counts, 3 row flags, 4 column flags, 10 + pass a pass's failures */
+int sched_ref_ranked_model_difference(void) {
+  return ranked_model_difference();
+}
+
+int sched_ref_ranked_model_failures(int pass) {
+  return ranked_state.pass_failures[pass];
 }
 
 /* Confidence settings of the blocks that follow */

@@ -60,6 +60,8 @@ module tb_scheduler;
   import "DPI-C" function int sched_ref_cleared_cols();
   import "DPI-C" function int sched_ref_pass_failures(int pass);
   import "DPI-C" function int sched_ref_model_agrees();
+  import "DPI-C" function int sched_ref_ranked_model_difference();
+  import "DPI-C" function int sched_ref_ranked_model_failures(int pass);
   import "DPI-C" function int sched_ref_handoff_delay(int lanes);
   import "DPI-C" function int sched_ref_decode_latency(int lanes, int passes);
 
@@ -616,6 +618,19 @@ module tb_scheduler;
                     job_faults, jobs_checked));
     check(sched_ref_model_agrees() != 0,
           $sformatf("%s: the reference's pass schedule differs from the block model's", name));
+
+    // Compare with the block model given the byte ranks, at the block's own cutoff and limits
+    begin
+      automatic int difference = sched_ref_ranked_model_difference();
+      automatic string counts = "";
+      for (int pass = 1; pass <= block_passes; pass++) begin
+        counts = {counts, $sformatf(" %0d/%0d", sched_ref_pass_failures(pass),
+                                    sched_ref_ranked_model_failures(pass))};
+      end
+      check(difference == 0, $sformatf(
+            "%s: the ranked block model decodes otherwise (field %0d, failures reference/model:%s)",
+            name, difference, counts));
+    end
     check(int'(seen.rows_received) == sched_ref_rows_received()
           && seen.lost_rows == (sched_ref_any_lost() != 0) && !seen.over_length,
           $sformatf("%s: hand-off fields", name));
