@@ -153,6 +153,7 @@ static int next_cutoff = 0;
 static int next_row_limit = ROW_PARITY;
 static int next_col_limit = COL_PARITY;
 static int next_cut = 60;
+static int many_failed_rows = 200;
 
 /* Decoder stand-in state */
 static uint8_t decode_syndrome[DND_CODEC_MAX_PARITY];
@@ -491,7 +492,7 @@ static void build_stream(int kind) {
     }
   }
   if (kind == KIND_TRUNCATED) build_count = 150 * COLS + 40;
-  if (kind == KIND_MANY_FAILED && next_cut > 0) build_count = 200 * COLS + next_cut;
+  if (kind == KIND_MANY_FAILED && next_cut > 0) build_count = many_failed_rows * COLS + next_cut;
   if (kind == KIND_LAST_ROW_FAILS) build_count = 20 * COLS + next_cut;
   if (kind == KIND_SHORT) build_count = 2 * COLS + 10;
   if (kind == KIND_TINY) build_count = 1;
@@ -757,6 +758,11 @@ DPI_EXPORT void ingest_ref_settings(int cutoff, int row_limit, int col_limit, in
   next_row_limit = row_limit;
   next_col_limit = col_limit;
   next_cut = cut;
+}
+
+/* Whole rows of a many-failed block that is cut short, ahead of its short last row */
+DPI_EXPORT void ingest_ref_many_failed_rows(int rows) {
+  many_failed_rows = rows;
 }
 
 /* Build a block into a slot under a pass-1 policy and return its beat count */

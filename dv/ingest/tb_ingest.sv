@@ -118,6 +118,7 @@ module tb_ingest #(
     input int raw_mode
   );
   import "DPI-C" function int ingest_ref_confidence(input int slot);
+  import "DPI-C" function void ingest_ref_many_failed_rows(input int rows);
   import "DPI-C" function int ingest_ref_row_score(
     input int slot,
     input int row
@@ -1658,6 +1659,21 @@ module tb_ingest #(
           "the many-failed block does not list lost rows beside more than COL_PARITY failed rows");
   endtask
 
+  // Failed-row list of the last block taken wholly by lost and missing rows
+  task automatic check_list_all_lost();
+    int slot = blocks[blocks.size()-1].slot;
+    int listed_lost = 0;
+    for (int entry = 0; entry < int'(BUILD.col_parity); entry++) begin
+      int row = ingest_ref_handoff(slot, HANDOFF_FAIL_ROW + entry);
+      if (ingest_ref_row_state(slot, row) != ROW_INTACT) listed_lost++;
+    end
+    $display("[ingest] block %0d fails %0d rows, %0d of its %0d listed rows lost or missing",
+             blocks[blocks.size()-1].number, ingest_ref_handoff(slot, HANDOFF_FAIL_COUNT),
+             listed_lost, BUILD.col_parity);
+    check(listed_lost == int'(BUILD.col_parity),
+          "the cut many-failed block does not list only lost and missing rows");
+  endtask
+
   // Lost-row writes that meet a failed pass-1 result in one cycle
   int lost_meets_result = 0;
 
@@ -1791,6 +1807,16 @@ module tb_ingest #(
       set_confidence(1, 2, 60);
       send_block(KIND_MANY_FAILED, 64, POLICY_WEIGHTED, 0, 0, 1);
       check_many_failed();
+      drain();
+      wait_engines_idle();
+
+      // Cut the block after row 120, so that its missing rows must push twenty intact failed rows out
+      // of the list in the last cycles before the hand-off
+      set_confidence(0, int'(BUILD.row_parity), 60);
+      ingest_ref_many_failed_rows(120);
+      send_block(KIND_MANY_FAILED, 64, POLICY_FLAGS, 0, 0, 1);
+      ingest_ref_many_failed_rows(200);
+      check_list_all_lost();
       drain();
       wait_engines_idle();
 
