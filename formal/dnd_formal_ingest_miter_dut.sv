@@ -232,6 +232,7 @@ module dnd_formal_ingest_miter_dut (
       && u_reference.last_engine_q == u_mutant.last_engine_q
       && u_reference.passes_q == u_mutant.passes_q
       && u_reference.policy_q == u_mutant.policy_q
+      && u_reference.confidence_q == u_mutant.confidence_q
       && u_reference.raw_mode_q == u_mutant.raw_mode_q
       && u_reference.squash_q == u_mutant.squash_q
       && u_reference.store_q == u_mutant.store_q
@@ -256,7 +257,7 @@ module dnd_formal_ingest_miter_dut (
       && u_reference.u_framer.block_bank_q == u_mutant.u_framer.block_bank_q
       && u_reference.u_framer.count_q == u_mutant.u_framer.count_q
       && u_reference.u_framer.data_q == u_mutant.u_framer.data_q
-      && u_reference.u_framer.erasure_q == u_mutant.u_framer.erasure_q
+      && u_reference.u_framer.rank_q == u_mutant.u_framer.rank_q
       && u_reference.u_framer.first_q == u_mutant.u_framer.first_q
       && u_reference.u_framer.from_accepted_q == u_mutant.u_framer.from_accepted_q
       && u_reference.u_framer.from_held_q == u_mutant.u_framer.from_held_q
@@ -286,6 +287,11 @@ module dnd_formal_ingest_miter_dut (
       && u_reference.u_row_syndrome.event_valid_o == u_mutant.u_row_syndrome.event_valid_o
       && u_reference.u_row_syndrome.info_q == u_mutant.u_row_syndrome.info_q
       && u_reference.u_row_syndrome.syndrome_q == u_mutant.u_row_syndrome.syndrome_q
+      && u_reference.u_row_syndrome.score_q == u_mutant.u_row_syndrome.score_q
+      && u_reference.u_row_syndrome.u_candidates.key_q == u_mutant.u_row_syndrome.u_candidates.key_q
+      && u_reference.u_row_syndrome.u_candidates.value_q == u_mutant.u_row_syndrome.u_candidates.value_q
+      && u_reference.u_row_syndrome.u_candidates.count_q == u_mutant.u_row_syndrome.u_candidates.count_q
+      && u_reference.u_row_syndrome.u_candidates.overflow_q == u_mutant.u_row_syndrome.u_candidates.overflow_q
       && u_reference.u_row_syndrome.weight_next_q == u_mutant.u_row_syndrome.weight_next_q;
 
   // Compare the pass-1 jobs and fixes
@@ -367,6 +373,23 @@ module dnd_formal_ingest_miter_dut (
       && u_reference.u_lost_walker.u_ranges.read_q == u_mutant.u_lost_walker.u_ranges.read_q
       && u_reference.u_lost_walker.u_ranges.write_q == u_mutant.u_lost_walker.u_ranges.write_q;
 
+  // Compare the ranked failed-row list of each bank
+  logic [dnd_pkg::BANK_COUNT-1:0] failed_list_match;
+  logic                           failed_lists_match;
+
+  for (genvar bank = 0; bank < dnd_pkg::BANK_COUNT; bank++) begin : g_failed_lists
+    assign failed_list_match[bank] =
+        u_reference.u_tally.g_lists[bank].u_failed_rows.key_q == u_mutant.u_tally.g_lists[bank].u_failed_rows.key_q
+        && u_reference.u_tally.g_lists[bank].u_failed_rows.value_q
+           == u_mutant.u_tally.g_lists[bank].u_failed_rows.value_q
+        && u_reference.u_tally.g_lists[bank].u_failed_rows.count_q
+           == u_mutant.u_tally.g_lists[bank].u_failed_rows.count_q
+        && u_reference.u_tally.g_lists[bank].u_failed_rows.overflow_q
+           == u_mutant.u_tally.g_lists[bank].u_failed_rows.overflow_q;
+  end
+
+  assign failed_lists_match = &failed_list_match;
+
   // Compare the statistics tally
   assign tally_match_o = u_reference.u_tally.erasures_o == u_mutant.u_tally.erasures_o
       && u_reference.u_tally.fail_count_o == u_mutant.u_tally.fail_count_o
@@ -381,7 +404,8 @@ module dnd_formal_ingest_miter_dut (
       && u_reference.u_tally.u_outcomes.write_q == u_mutant.u_tally.u_outcomes.write_q
       && u_reference.u_tally.walk_left_q == u_mutant.u_tally.walk_left_q
       && u_reference.u_tally.walk_row_q == u_mutant.u_tally.walk_row_q
-      && u_reference.u_tally.walking_q == u_mutant.u_tally.walking_q;
+      && u_reference.u_tally.walking_q == u_mutant.u_tally.walking_q
+      && failed_lists_match;
 
   // Tap the test-flip settings and their load
   assign admit_o = u_reference.admit;
