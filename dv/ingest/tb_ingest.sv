@@ -1941,6 +1941,17 @@ module tb_ingest #(
     send_block(KIND_CLEAN, 0, 1, 0, 1, 0);
     drain();
 
+    // Compare each byte with the cutoff of its own bank
+    // Back-to-back blocks at cutoffs 2 and 4 leave the third bank at cutoff 0, so a byte compared
+    // with another bank's cutoff changes its row's candidates.
+    $display("[ingest] back-to-back blocks at cutoffs 2 and 4 beside a bank at cutoff 0");
+    set_confidence(2, int'(BUILD.row_parity));
+    send_block(KIND_ERRORS, 64, POLICY_FLAGS, 0, 0, 0);
+    set_confidence(4, 6);
+    send_block(KIND_ERRORS, 1, POLICY_WEIGHTED, 0, 1, 0);
+    drain();
+    set_confidence(0, int'(BUILD.row_parity));
+
     finish_run(10);
   end
 
