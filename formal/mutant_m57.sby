@@ -1,0 +1,25 @@
+[options]
+mode prove
+depth 3
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --ignore-assertions dnd_pkg.sv dnd_ingest_pkg.sv dnd_fifo.sv dnd_ranked_list.sv dnd_ingest_tally.sv dnd_ingest_tally_mutant.sv dnd_formal_tally_miter_dut.sv --top dnd_formal_tally_miter_dut
+read_slang dnd_pkg.sv dnd_ingest_pkg.sv dnd_formal_tally_miter.sv --top dnd_formal_tally_miter
+prep -top dnd_formal_tally_miter
+# Read the unused fourth entry of every three-bank lookup as zero in both copies
+setundef -zero
+
+[files]
+../rtl/dnd_pkg.sv
+../rtl/dnd_gf_tables.svh
+../rtl/dnd_ingest_pkg.sv
+../rtl/dnd_fifo.sv
+../rtl/dnd_ranked_list.sv
+../rtl/dnd_ingest_tally.sv
+../rtl/dnd_ingest_tally_mutant.sv
+dnd_formal_tally_miter_dut.sv
+dnd_formal_tally_miter.sv
