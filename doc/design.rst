@@ -573,13 +573,17 @@ because the counter counts blocks by their beats alone. ``over_length_o`` is rai
 block, with its bank on ``over_length_bank_o``, and feeds the tally, from which the record of a decoded
 block takes its flag. A drop record carries no over-length flag.
 
-Row syndromes and flags
-~~~~~~~~~~~~~~~~~~~~~~~
+Row syndromes and candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dnd_ingest_row_syndrome`` multiplies each byte by its per-lane weight and adds it into the row's
 syndromes. The weight of column 0 is ``alpha^(j*(COLS-1))``, and each byte steps it by a constant
-``alpha^-j``, so the per-byte logic is one variable multiply and one XOR per lane. The first ten flagged
-columns are kept as positions, and an eleventh sets the row's overflow bit. A row that ends at a mark
+``alpha^-j``, so the per-byte logic is one variable multiply and one XOR per lane. Each stored byte's rank
+(0 when flagged, else 1 plus its reliability) is compared with the block's cutoff, and a candidate is
+inserted into the row's ranked list in its own cycle. The list keeps the ``ROW_PARITY`` lowest-ranked
+candidates, and an eleventh candidate sets the row's overflow bit. The row score adds ``8 - rank`` for
+every stored byte. A row that ends at ``tlast`` reads the list's next state, so the list is final in the
+same cycle as the syndromes. A row that ends at a mark
 leaves out the byte of that beat, and a row that ends at ``tlast`` takes it in. Because the framer clears
 the mark of a ``tlast`` beat, it never ends two rows in one cycle, so each row end is registered as it
 arrives and an assertion checks that the two kinds never come together.
@@ -588,8 +592,9 @@ First pass
 ~~~~~~~~~~
 
 ``dnd_ingest_first_pass`` turns each row-end event of a live (not squashed) block into store writes and,
-for an intact row, into a pass-1 job. The job carries the flag positions when pass 1 uses the FLAGS policy
-and the row did not overflow. The job waits in a two-entry queue, and the row's syndromes and info wait in
+for an intact row, into a pass-1 job. Under ``FLAGS`` the job carries the row's candidates when the row did
+not overflow. Under ``WEIGHTED`` it carries all of them when there are at most ``k``, else the first
+``min(k, ROW_PARITY - 2)``, which are the lowest-ranked because the list is kept in rank order. The job waits in a two-entry queue, and the row's syndromes and info wait in
 a four-entry pending queue that pairs the results, which return in order.
 
 A lost row is written to the store when it ends. A pass-1 result of an intact row writes zero syndromes
@@ -638,9 +643,21 @@ Tally and failure list
 
 ``dnd_ingest_tally`` keeps per bank the counts that go into the record (rows with first-pass errors,
 symbols corrected and erasures used in pass 1), the lost-rows and over-length flags, the rows received
-and the pass-1 failure list. The list takes each failed row in row order, followed one per cycle by the
-rows skipped after it, and keeps the first 16 positions and the total count. The hand-off copies all of it to the
-scheduler.
+and the pass-1 failure list. The list takes each failed row as it fails, followed one per cycle by the
+rows skipped after it, and keeps the 16 highest-ranked positions in rank order with the total count. Lost
+and missing rows take the top key and the others their score, so that a lost row that fails after an
+intact one still ranks first. The hand-off copies all of it to the scheduler.
+
+Ranked list
+~~~~~~~~~~~
+
+``dnd_ranked_list`` holds up to ``DEPTH`` entries of a key and a value in ascending order of the two
+taken together. It serves three places: the row's candidates (key the rank, value the column), the
+pass-1 failed rows of each bank in the tally, and each scheduler's failed rows of a later row pass (key
+the inverted failure key, value the row). An insertion compares the new entry with every held entry in
+parallel and shifts the larger ones down by one place, so it takes one cycle whatever the list holds and
+the last entry falls off a full list. A clear and an insertion in one cycle leave the new entry alone in
+the list. Entries past the count read as zero, so a job can take the positions as they are.
 
 Decode engine
 -------------
@@ -788,9 +805,13 @@ covers these cycles.
 Erasure lists
 ~~~~~~~~~~~~~
 
-Failures are recorded as the corrector reports them. The first 16 failed indices of a pass are kept in
-order with a full count, so nothing is searched at the barrier. The list for pass 2 is the pass-1 list
-from the hand-off.
+Failures are recorded as the corrector reports them, with a full count, so nothing is searched at the
+barrier. A column pass keeps its first 10 failed columns in column order. A row pass keeps its 16
+highest-ranked failed rows in a ranked list, with a lost row's key at the top and an intact row's score
+taken from its row info when its job is built. The list for pass 2 is the pass-1 list from the hand-off.
+A ``WEIGHTED`` column pass takes the first ``min(F, COL_PARITY - 2)`` entries when there are more failed
+rows than ``F``, and a ``WEIGHTED`` row pass takes the first entries of the row's candidate list in the
+same way.
 
 Lost marks
 ~~~~~~~~~~

@@ -85,7 +85,7 @@ The request and response structs are type parameters of ``dnd_top``. Their defau
    * - ``data_req_i``
      - in
      - ``data_req_t``
-     - Data stream: ``tvalid``, ``tdata[7:0]``, ``tuser[1:0]``, ``tlast``
+     - Data stream: ``tvalid``, ``tdata[7:0]``, ``tuser[4:0]``, ``tlast``
    * - ``data_rsp_o``
      - out
      - ``stream_rsp_t``
@@ -126,8 +126,10 @@ The request and response structs are type parameters of ``dnd_top``. Their defau
 Data stream
 -----------
 
-Each beat carries one byte. ``tuser[0]`` is the demodulator's erasure flag for the byte and ``tuser[1]``
-marks the first byte of a row. ``tlast`` marks the last byte of a block. ``tready`` is high in every cycle
+Each beat carries one byte. ``tuser[0]`` is the demodulator's erasure flag for the byte, ``tuser[1]``
+marks the first byte of a row and ``tuser[4:2]`` gives the byte's reliability, from 0 (least reliable) to
+7 (most reliable). A demodulator that has no reliability can drive any constant there, because the
+reliability is used only when you select erasures by confidence (section Erasure candidates). ``tlast`` marks the last byte of a block. ``tready`` is high in every cycle
 outside reset, so a beat is taken whenever ``tvalid`` is high. You may drop ``tvalid`` at any time, also in
 mid-row, for any number of cycles.
 
@@ -426,23 +428,66 @@ policy captured at the first beat:
    :header-rows: 1
 
    * - Pass
-     - Policy ``NONE``
-     - Policy ``FLAGS``
-     - Policy ``FAILED``
+     - Policy ``NONE`` (0)
+     - Policy ``FLAGS`` (1)
+     - Policy ``FAILED`` (2)
+     - Policy ``WEIGHTED`` (3)
    * - 1 (rows)
      - errors only
-     - the row's first ten flagged positions, errors only if the row had more than ten
+     - all the row's candidates if there are at most 10, else errors only
      - not allowed
+     - all ``n`` candidates if ``n`` is at most ``k``, else the ``min(k, 8)`` lowest-ranked
    * - 2, 4, 6, 8, 10, 12 (columns)
      - errors only
      - not allowed
-     - the failed rows of the previous row pass if there are at most 16, else errors only
+     - all failed rows of the previous row pass if there are at most 16, else errors only
+     - all ``n`` failed rows of the previous row pass if ``n`` is at most ``F``, else the ``min(F, 14)``
+       highest-ranked
    * - 3, 5, 7, 9, 11 (rows)
      - errors only
      - as in pass 1
      - the failed columns of the previous column pass if there are at most 10, else errors only
+     - as in pass 1
+
+The figures in the table are those of the default build. In general 10 is ``ROW_PARITY``, 16 is
+``COL_PARITY``, and the weighted choices keep at most ``ROW_PARITY - 2`` and ``COL_PARITY - 2``. The
+limits ``k`` (0 to ``ROW_PARITY``) and ``F`` (0 to ``COL_PARITY``) are the ROW_LIMIT and COL_LIMIT fields of
+CONFIDENCE, and ``n`` is the row's candidate count or the count of all failed rows of the previous row
+pass. When ``WEIGHTED`` leaves some suspects out, it erases at most ``parity - 2`` of them, so at least two
+parity symbols stay free to correct and detect an error among the suspects left out. A word with as many
+erasures as parity symbols has no parity to spare and is accepted whatever it holds. ``FAILED`` keeps the
+rule of release 1.2 exactly and is the reset policy of every pass after the first. The order of the
+erasures given to a word does not change its decode.
 
 Pass 1 decodes intact rows only. Lost and missing rows fail pass 1.
+
+Erasure candidates
+~~~~~~~~~~~~~~~~~~
+
+Every stored byte has a rank, 0 if its erasure flag is set and 1 plus its reliability otherwise, so a
+flag ranks below every reliability. A stored byte is a candidate when its rank is at most the cutoff
+(the CUTOFF field of CONFIDENCE, 0 to 8). With cutoff 0, the reset value, the flagged bytes are the only
+candidates and the decoder behaves exactly as release 1.2. Bytes that are not stored (past the row's last
+column, in a row past the last row, or discarded for framing) are never candidates.
+
+For each row the ingest keeps the ``ROW_PARITY`` lowest-ranked candidates in rank order, ties going to
+the lower column. The candidate count is the number kept, and an eleventh candidate sets the row's
+overflow bit. ``FLAGS`` uses the whole list of a row without overflow. ``WEIGHTED`` uses the first
+entries of the list.
+
+Each row also has a score, the sum of ``8 - rank`` over its stored bytes (0 to ``8 * COLS``), whatever the
+cutoff. The score measures how unreliable the row was, and it ranks the failed rows of a row pass for a
+``WEIGHTED`` column pass:
+
+* lost and missing rows come first, in row order,
+* intact failed rows follow by falling score,
+* rows of equal score go in row order.
+
+The failed rows of every row pass are kept in this order, the first ``COL_PARITY`` of them with the count
+of all. A ``FAILED`` column pass uses them all when the count is at most ``COL_PARITY``. The failed columns
+of a column pass are kept in column order. The lists are built as the codewords fail, so the candidates,
+scores and rankings change none of the decode times, and ``L`` is that of section Latency at every
+setting.
 
 Acceptance
 ~~~~~~~~~~
@@ -986,7 +1031,13 @@ or ``COLS`` are zero.
    * - 114 to 115
      - ``memory_uncorrectable``
      - Buffer reads that found an uncorrectable word, 16 bits
-   * - 116 to 127
+   * - 116 to 119
+     - ``policy``
+     - The policy word captured at the first beat, in the layout of POLICY
+   * - 120 to 123
+     - ``confidence``
+     - The CONFIDENCE value captured at the first beat, in the layout of the register
+   * - 124 to 127
      - reserved
      - Zero
 
@@ -1792,10 +1843,11 @@ the counts in the status record.
 Configuration and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The configuration is held twice. CTRL, POLICY, THRESHOLD, INJECT and the ring registers RING_BASE_LO,
+The configuration is held twice. CTRL, POLICY, CONFIDENCE, THRESHOLD, INJECT and the ring registers RING_BASE_LO,
 RING_BASE_HI, RING_SLOTS and RING_STRIDE are the shadow copy, which you can write at any time
 without effect on the decoder. The active copy drives the decoder, and every block captures it at
-its first beat. ACTIVE_CTRL and ACTIVE_POLICY show the active copy of CTRL and POLICY.
+its first beat. ACTIVE_CTRL, ACTIVE_POLICY and ACTIVE_CONFIDENCE show the active copy of CTRL, POLICY and
+CONFIDENCE.
 
 To apply the shadow copy, write one to COMMIT. The commit takes effect at the end of the first
 cycle, counted from the access phase of that write, that is either free of an open block or is the
@@ -1826,10 +1878,12 @@ COMMIT_STATUS. A commit that takes effect sets COMMIT_DONE and clears COMMIT_STA
      - COMMIT_STATUS bit
    * - PASSES is 0 or above 12, or above 6 in a build with one engine
      - PASSES
-   * - A policy is not legal for its pass (pass 1 takes NONE or FLAGS, the even passes take NONE or
-       FAILED, the odd passes from 3 on take NONE, FLAGS or FAILED, and the value 3 is never legal).
-       All twelve policies are checked, whatever the pass count and the number of engines.
+   * - A policy is not legal for its pass (pass 1 takes NONE, FLAGS or WEIGHTED, the even passes take
+       NONE, FAILED or WEIGHTED, and the odd passes from 3 on take any of the four). All twelve policies
+       are checked, whatever the pass count and the number of engines.
      - POLICY
+   * - CUTOFF is above 8, ROW_LIMIT is above ``ROW_PARITY`` or COL_LIMIT is above ``COL_PARITY``
+     - CONFIDENCE
    * - A stream with a nonzero slot count has a base or a stride that is not a multiple of 256, or a
        stride below MIN_SLOT_STRIDE
      - RING_LAYOUT, one bit per stream
@@ -1838,8 +1892,8 @@ COMMIT_STATUS. A commit that takes effect sets COMMIT_DONE and clears COMMIT_STA
      - RING_SWITCH, one bit per stream
 
 After reset both copies hold the reset configuration: decoder disabled, four passes, pass 1 with
-FLAGS and every later pass with FAILED, raw mode off, every ring zero (no slots) and every threshold
-all ones. LATENCY reads the decode latency L for the pass count of the active copy (section Latency).
+FLAGS and every later pass with FAILED, cutoff 0 with both limits at the build's parity counts, raw mode
+off, every ring zero (no slots) and every threshold all ones. LATENCY reads the decode latency L for the pass count of the active copy (section Latency).
 A refused pass count never reaches the active copy, so LATENCY and the record's pass count always
 belong to a count from 1 to 12, or 1 to 6 with one engine.
 
@@ -2002,6 +2056,9 @@ Where a case is not listed, the two requests touch different state and their ord
      - Outcome
    * - A header beat and a block's first beat
      - The header is a candidate of that block
+   * - A lost row ending and a pass-1 result that fails, in one cycle
+     - Both rows enter the pass-1 failed-row list, in consecutive cycles, and the list holds them in
+       rank order before the hand-off
    * - A commit and an open block
      - The commit takes effect at the end of the block's ``tlast`` cycle. The block keeps the
        configuration it captured, and a block that starts in the next cycle runs under the new one
