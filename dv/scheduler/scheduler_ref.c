@@ -312,6 +312,12 @@ static void build_row_lists(void) {
     list_count[row] = candidates < geometry.row_parity ? candidates : geometry.row_parity;
     list_overflow[row] = candidates > geometry.row_parity;
 
+    /* Give the block model the same ranks and score, from which it builds its own lists */
+    for (int col = 0; col < geometry.cols; col++) {
+      framed.rank[row][col] = col < stored_cols[row] ? (uint8_t)byte_rank[row][col] : DND_RANK_NONE;
+    }
+    framed.score[row] = (uint16_t)row_score[row];
+
     /* The block model takes these as its flags */
     framed.flag_count[row] = (uint8_t)list_count[row];
     framed.flag_overflow[row] = (uint8_t)list_overflow[row];
