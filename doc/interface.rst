@@ -1251,6 +1251,11 @@ Register map
      - RO
      - build
      - Cycles from the last byte of a block to its decode-complete, for the active pass count.
+   * - 0x01C
+     - CONFIDENCE
+     - RW
+     - build
+     - Erasure candidates by confidence, and the limits of the WEIGHTED policy.
    * - 0x020
      - INT_STATUS
      - W1C
@@ -1266,6 +1271,11 @@ Register map
      - RW
      - 0x0
      - Flip of one or two bits of a stored buffer word, for tests.
+   * - 0x02C
+     - ACTIVE_CONFIDENCE
+     - RO
+     - build
+     - Active copy of CONFIDENCE.
    * - 0x030
      - TIME_LO
      - RO
@@ -1469,12 +1479,12 @@ Register map
      - PASS1
      - 1:0
      - 0x1
-     - First row pass (NONE or FLAGS)
+     - First row pass (NONE, FLAGS or WEIGHTED)
    * - POLICY
      - PASS2
      - 3:2
      - 0x2
-     - First column pass (NONE or FAILED)
+     - First column pass (NONE, FAILED or WEIGHTED)
    * - POLICY
      - PASS3
      - 5:4
@@ -1484,7 +1494,7 @@ Register map
      - PASS4
      - 7:6
      - 0x2
-     - Second column pass (NONE or FAILED)
+     - Second column pass (NONE, FAILED or WEIGHTED)
    * - POLICY
      - PASS5
      - 9:8
@@ -1494,7 +1504,7 @@ Register map
      - PASS6
      - 11:10
      - 0x2
-     - Third column pass (NONE or FAILED)
+     - Third column pass (NONE, FAILED or WEIGHTED)
    * - POLICY
      - PASS7
      - 13:12
@@ -1504,7 +1514,7 @@ Register map
      - PASS8
      - 15:14
      - 0x2
-     - Fourth column pass (NONE or FAILED)
+     - Fourth column pass (NONE, FAILED or WEIGHTED)
    * - POLICY
      - PASS9
      - 17:16
@@ -1514,7 +1524,7 @@ Register map
      - PASS10
      - 19:18
      - 0x2
-     - Fifth column pass (NONE or FAILED)
+     - Fifth column pass (NONE, FAILED or WEIGHTED)
    * - POLICY
      - PASS11
      - 21:20
@@ -1524,7 +1534,7 @@ Register map
      - PASS12
      - 23:22
      - 0x2
-     - Sixth column pass (NONE or FAILED)
+     - Sixth column pass (NONE, FAILED or WEIGHTED)
    * - COMMIT
      - REQUEST
      - 0
@@ -1540,6 +1550,11 @@ Register map
      - 1
      - 0x0
      - Policy not legal for its pass
+   * - COMMIT_STATUS
+     - CONFIDENCE
+     - 2
+     - 0x0
+     - Cutoff above 8 or a limit above the build's parity count
    * - COMMIT_STATUS
      - RING_LAYOUT
      - 15:8
@@ -1625,6 +1640,21 @@ Register map
      - 23:22
      - 0x2
      - Sixth column pass
+   * - CONFIDENCE
+     - CUTOFF
+     - 3:0
+     - 0x0
+     - Highest rank of a candidate (0 to 8)
+   * - CONFIDENCE
+     - ROW_LIMIT
+     - 12:8
+     - build
+     - Erasures of a WEIGHTED row pass (0 to ROW_PARITY)
+   * - CONFIDENCE
+     - COL_LIMIT
+     - 20:16
+     - build
+     - Erasures of a WEIGHTED column pass (0 to COL_PARITY)
    * - INT_STATUS
      - COMMIT_DONE
      - 0
@@ -1735,6 +1765,21 @@ Register map
      - 31:24
      - 0x0
      - Second stored bit (equal to BIT_A for one flip)
+   * - ACTIVE_CONFIDENCE
+     - CUTOFF
+     - 3:0
+     - 0x0
+     - Highest rank of a candidate (0 to 8)
+   * - ACTIVE_CONFIDENCE
+     - ROW_LIMIT
+     - 12:8
+     - build
+     - Erasures of a WEIGHTED row pass (0 to ROW_PARITY)
+   * - ACTIVE_CONFIDENCE
+     - COL_LIMIT
+     - 20:16
+     - build
+     - Erasures of a WEIGHTED column pass (0 to COL_PARITY)
    * - THRESHOLD
      - VALUE
      - 19:0
@@ -1825,6 +1870,7 @@ Register map
      - 4:0
      - 0x0
      - One bit per count, indexed by the ``STAT_`` constants
+
 
 The count index used by THRESHOLD, STAT_TOTAL, STAT_WINDOW and STAT_CROSSED follows the order of
 the counts in the status record.
