@@ -4,7 +4,7 @@ Design review findings
 The microarchitecture was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through the plan and reported only faults they could show with a failing
 case. A second review of the plan added six more cases (S1 to S6), and the plans of the buffer SECDED feature
-(E1 to E5) and of the second decode engine (G1 to G3) had their own reviews, at the end. An independent review of the design as built reported four cases
+(E1 to E5), of the second decode engine (G1 to G3) and of confidence-weighted erasure selection (W1 to W4) had their own reviews, at the end. An independent review of the design as built reported four cases
 (B1 to B4), of which two were found to hold. Every finding below was checked against the plan, and the plan
 was fixed as the table says. The last column names the tests that cover the case, by their names in ``make
 test`` (for example ``top_header_pairing`` is the top-level test
@@ -481,3 +481,41 @@ counts were recomputed and hold. All three findings were taken into the plan.
        the one-engine ``top_axi64`` (every value from 0 to 15, with LATENCY and the record's pass count), ``regs`` and
        ``regs_one_engine`` (every pass count committed, LATENCY against its formula),
        ``top_latency_every_pass_count``, ``model``
+   * - W1
+     - F = 16 and 17 failed rows (rows 10 to 26, eight errors each, in different columns). A weighted
+       column pass that erases rows 10 to 25 has ``f = 2t`` and accepts every column, so the eight columns
+       that hold row 26's errors are forced to wrong words. An errors-only pass would have corrected the
+       block. A row with 11 flags and k = 10 is forced in the same way.
+     - high
+     - ``WEIGHTED`` erases all ``n`` suspects only while ``n`` is at most the limit, and otherwise at most
+       ``min(limit, parity - 2)`` of them, so two parity symbols stay free whenever a suspect is left out.
+       ``FAILED`` keeps the rule of the requirements and stays the reset policy of the column passes.
+     - ``top_weighted_column_limit_leaves_parity`` (17 failed rows at F = 16 and 15),
+       ``top_weighted_row_limit_leaves_parity`` (11 flags at k = 10 and 9), ``scheduler_p8`` and
+       ``scheduler_engine1`` (cut column and row passes on both engines), ``ingest`` (pass-1 cuts),
+       ``model``, ``codec`` (the chosen erasures against reedsolo)
+   * - W2
+     - The row score was the row's candidate count under the cutoff. At cutoff 0 every row that failed
+       through unflagged errors scores 0, and at cutoff 8 every intact row scores 182, so failed rows tie
+       and the lowest row numbers win whatever their confidence.
+     - low
+     - The score is the sum of ``8 - rank`` over the row's stored bytes, independent of the cutoff, with
+       lost and missing rows above every intact row.
+     - ``top_weighted_column_pass_takes_highest_scores`` (the rows chosen differ from the lowest-numbered
+       ones), ``ingest`` (scores and ranked lists against the reference), ``scheduler_p8``, ``model``
+   * - W3
+     - The plan allowed a stage for the row list's last insertion. Such a stage exists at every setting,
+       so it would move ``L``, LATENCY and every decode-complete at cutoff 0, and the pass-1 job would
+       leave a cycle later.
+     - low
+     - The insertion is one compare and a shift per entry in the byte's own cycle, and a row that ends at
+       ``tlast`` reads the list's next state. ``D``, ``D0`` and ``L`` do not change.
+     - ``top_latency``, ``top_latency_every_pass_count`` and every other top-level test, which now drive a
+       reliability on every beat, ``ranked_list_row`` (next-state outputs before the edge), ``ingest``
+   * - W4
+     - A commit between back-to-back blocks takes effect at the next first beat, and software cannot tell
+       from the records which block was the first decoded with the new cutoff and limits.
+     - low
+     - The record carries the block's captured policy word and CONFIDENCE value in bytes 116 to 123.
+     - ``top_weighted_commit_back_to_back_records`` (every record's settings against the model), ``dma_dvd_128``
+       (settings of decoded and dropped records), ``regs``

@@ -1326,6 +1326,69 @@ The ``top_axi64`` variant is built with one engine, so it also runs
 engine. In the default build and in ``top_p4_streams1`` the truncated block of the first test takes the
 idle second engine, and the second test expects every block kept.
 
+Confidence-weighted erasures
+----------------------------
+
+Every top-level test drives a reliability on every beat. The reliabilities come from the model's
+channel function, which draws them from a seed of its own and biases errored bytes low, so the blocks and
+errors of each test are those of release 1.2. With cutoff 0 and no ``WEIGHTED`` pass every release-1.2 test
+therefore shows that the reliability changes nothing. Every record's policy word and CONFIDENCE value are
+compared with the model in every test.
+
+The tests below set the cutoff and the limits and choose ``WEIGHTED`` for some passes. Each asks the
+model for its trace and fails if the trace does not show the case, and each notes its case for a cover
+point (``c_weighted_*`` in ``dv/top/tb_top.sv``). Blocks sent back to back alternate between the engines,
+so each case runs on both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``top_weighted_row_limit_leaves_parity``
+     - a row with 11 flags under ``WEIGHTED`` at k = 10 and k = 9, which erases 8 and leaves two parity
+       symbols free
+   * - ``top_weighted_column_limit_leaves_parity``
+     - 17 failed rows at F = 16 and F = 15, which erase 14 of them
+   * - ``top_weighted_column_pass_takes_highest_scores``
+     - more failed rows than F, where the rows chosen by score differ from the lowest-numbered ones
+   * - ``top_weighted_commit_back_to_back_records``
+     - commits of the cutoff and limits between back-to-back blocks, with every record's settings checked
+   * - ``top_weighted_row_list_overflow_with_ties``
+     - rows with more candidates than the list holds, with tied ranks
+   * - ``top_weighted_row_at_capacity_and_one_past``
+     - a row with k erasures and ``(10 - k) / 2`` errors, and one symbol past
+   * - ``top_weighted_cutoff_and_limit_ends``
+     - cutoff 0 and 8, and k and F at 0
+   * - ``top_weighted_lost_row_ranks_first``
+     - a lost row beside failed rows, which ranks first in the failed-row list
+   * - ``top_weighted_many_failed_rows``
+     - 17 and 40 failed rows under ``FAILED`` and under ``WEIGHTED``
+   * - ``top_weighted_corner_cases``
+     - the corner cases of the requirements under ``WEIGHTED`` (a row with 10 erasures, a column with
+       ``2e + f`` of 16, one symbol past each, a lost row that only the second row pass clears, errors in
+       parity bytes, seventeen failed rows)
+   * - ``top_weighted_mixed_policies_twelve_passes``
+     - every policy mixed over twelve passes
+   * - ``top_weighted_reset_mid_block``
+     - a reset in mid-block in weighted mode while the next stream's header arrives, and a register access
+       in the first cycle after reset
+   * - ``top_weighted_commit_refuses_confidence``
+     - commits of cutoff 9 and of limits above the parity counts, refused with COMMIT_STATUS.CONFIDENCE
+   * - ``top_small_weighted_small_geometry``
+     - weighted row and column passes at the small geometry
+
+The syndrome invariants are checked at every pass boundary in all of these tests. The unit tests
+``ranked_list_row``, ``ranked_list_failed_rows`` and ``ranked_list_small`` check the ranked list against a
+sorted copy of every entry inserted since the last clear, in every cycle and at three sizes, and the
+``ranked_list`` proof shows at a small size that the list always holds the lowest-ranked entries seen, in
+order. The ``ingest`` and ``ingest_one_engine`` runs with ``+weighted_cases`` check ranks, row lists,
+scores, ranked pass-1 failure lists and pass-1 cuts against the ingest reference, and ``scheduler_p8``,
+``scheduler_p4``, ``scheduler_p16`` and ``scheduler_engine1`` check the weighted later passes of both engines
+against the scheduler reference and the block model. ``make weighted-comparison`` decodes the same
+channel blocks with flags-only and weighted settings in the model and prints the rows and columns left
+failed. It is a measured figure, not a pass or fail.
+
 Cover points
 ------------
 
