@@ -80,11 +80,14 @@ elab:
 # start next.
 comma := ,
 space := $(subst ,, )
+# Run a split test as its parts
+test_runs = $(foreach test,$(1),$(or $(TEST_PARTS_$(test)),$(test)))
 test:
-	$(PYTHON) scripts/run_tests.py --jobs 4 --first build-top --first-needed-by "$(addprefix top_,$(TOP_RUNS))" \
-	  $(foreach variant,$(TOP_VARIANTS),--build build-$(variant)=$(subst $(space),$(comma),$(addprefix $(variant)_,$(TOP_TESTS_$(variant))))) \
+	$(PYTHON) scripts/run_tests.py --jobs 4 --first build-top --first-needed-by "$(call test_runs,$(addprefix top_,$(TOP_RUNS)))" \
+	  $(foreach variant,$(TOP_VARIANTS),--build build-$(variant)=$(subst $(space),$(comma),$(call test_runs,$(addprefix $(variant)_,$(TOP_TESTS_$(variant)))))) \
+	  $(foreach test,$(filter $(SPLIT_UNIT_TESTS),$(TESTS)),--build build-$(test)=$(subst $(space),$(comma),$(TEST_PARTS_$(test)))) \
 	  --times dv/test_times.txt --run $(RUN_NAME) --coverage-data $(COVERAGE_DATA) \
-	  --record-times $(BUILD_DIR)/test_times.txt $(TESTS)
+	  --record-times $(BUILD_DIR)/test_times.txt $(call test_runs,$(TESTS))
 
 include dv/tests.mk
 
@@ -94,7 +97,7 @@ include dv/tests.mk
 # beside it would rebuild the testbenches that the first one is running.
 # A known failing run stops before it writes its data, so it is not expected to leave any.
 KNOWN_FAILING := $(shell awk '!/^\#/ {print $$1}' dv/known_failures.txt)
-COVERAGE_TESTS = $(filter-out codec model model_framing_gaps framing_sweep framing_sweep_stray sim_% $(KNOWN_FAILING),$(TESTS))
+COVERAGE_TESTS = $(filter-out codec model model_framing_gaps framing_sweep framing_sweep_stray sim_% $(KNOWN_FAILING),$(call test_runs,$(TESTS)))
 .PHONY: coverage
 coverage: | $(filter test,$(MAKECMDGOALS))
 	@test -f $(COVERAGE_DATA)/complete || $(MAKE) --no-print-directory test

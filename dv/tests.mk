@@ -119,7 +119,8 @@ $(eval $(call VL_TEST,secded,tb_secded,dv/secded/secded.f,dv/secded/tb_secded.sv
 MODEL_C := dv/model/dnd_model.c $(CODEC_C)
 $(eval $(call VL_TEST,corrector,tb_corrector,dv/scheduler/corrector.f,,,))
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,scheduler_p$(lanes),tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GCHIEN_LANES=$(lanes),)))
-$(eval $(call VL_TEST,scheduler_sweep,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),,+sweep=1 +sweep_passes=4 +sweep_long=13))
+SCHEDULER_SWEEP_ARGS := +sweep=1 +sweep_passes=4 +sweep_long=13
+$(eval $(call VL_TEST,scheduler_sweep,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),,$(SCHEDULER_SWEEP_ARGS)))
 # Engine 1's scheduler, with an engine built without the pass-1 port
 $(eval $(call VL_TEST,scheduler_engine1,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GENGINE=1,))
 
@@ -277,6 +278,40 @@ test-$(1)_$(2): run-$(1)_$(2)
 endef
 $(foreach variant,$(TOP_VARIANTS),$(foreach test,$(TOP_TESTS_$(variant)),$(eval $(call TOP_VARIANT_RUN,$(variant),$(test)))))
 TOP_VARIANT_RUNS := $(foreach variant,$(TOP_VARIANTS),$(addprefix $(variant)_,$(TOP_TESTS_$(variant))))
+
+# Long runs split into parts that the test command runs side by side. Each part takes its share of the
+# cases by +part and +parts and writes a coverage file of its own, and the whole run keeps its target.
+# Part run: test, build, run options, part, part count
+define RUN_PART
+.PHONY: run-$(1)_part$(4) test-$(1)_part$(4)
+run-$(1)_part$(4):
+	@echo "[run] $(1), part $(4) of $(5)"
+	@mkdir -p $$(COVERAGE_DATA)
+	$$(BUILD_DIR)/test/$(2)/sim $$(VL_RUN_ARGS) +verilator+coverage+file+$$(COVERAGE_DATA)/$(1)_part$(4).dat \
+	  $(3) +part=$(4) +parts=$(5)
+test-$(1)_part$(4): run-$(1)_part$(4)
+endef
+
+# Split the sweep of start phases four ways
+TEST_PARTS_scheduler_sweep := $(addprefix scheduler_sweep_part,1 2 3 4)
+$(foreach part,1 2 3 4,$(eval $(call RUN_PART,scheduler_sweep,scheduler_sweep,$(SCHEDULER_SWEEP_ARGS),$(part),4)))
+
+# Split the corner cases by engine round
+TEST_PARTS_top_corner_cases_on_engine_1 := $(addprefix top_corner_cases_on_engine_1_part,1 2)
+$(foreach part,1 2,$(eval $(call RUN_PART,top_corner_cases_on_engine_1,top,+seed=$(SEED) \
+  +test=corner_cases_on_engine_1,$(part),2)))
+
+# Split L at every pass count into two runs of about equal summed L
+TEST_PARTS_top_latency_every_pass_count := $(addprefix top_latency_every_pass_count_part,1 2)
+$(foreach part,1 2,$(eval $(call RUN_PART,top_latency_every_pass_count,top,+seed=$(SEED) \
+  +test=latency_every_pass_count,$(part),2)))
+$(foreach variant,top_p4_streams1 top_p16_axi256, \
+  $(eval TEST_PARTS_$(variant)_latency_every_pass_count := $(addprefix $(variant)_latency_every_pass_count_part,1 2)) \
+  $(foreach part,1 2,$(eval $(call RUN_PART,$(variant)_latency_every_pass_count,$(variant),+seed=$(SEED) \
+    +test=latency_every_pass_count,$(part),2))))
+
+# Unit tests whose parts share one build
+SPLIT_UNIT_TESTS := scheduler_sweep
 
 # Model self-test, including the latency table
 .PHONY: test-model

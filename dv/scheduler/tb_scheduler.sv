@@ -665,23 +665,38 @@ module tb_scheduler;
     if ($value$plusargs("sweep=%d", sweep_step)) begin
       automatic int sweep_passes = 4;
       automatic int long_step = 0;
+      automatic int part = 1;
+      automatic int parts = 1;
+      automatic int sweep_index = 0;
       void'($value$plusargs("sweep_passes=%d", sweep_passes));
+      void'($value$plusargs("part=%d", part));
+      void'($value$plusargs("parts=%d", parts));
+      check(parts >= 1 && part >= 1 && part <= parts, "the sweep part lies outside its part count");
+      if (parts < 1) parts = 1;
+
+      // Deal the blocks of a split sweep out in turn, so that every part gets its share of long blocks
+      if (parts > 1) $display("sweep part %0d of %0d", part, parts);
       for (int phase = 0; phase < COLS; phase += sweep_step) begin
-        start_block(phase, 1, sweep_passes, 1'b0, POLICY_DEFAULT, phase);
-        finish_block($sformatf("sweep phase %0d (%0d passes)", phase, sweep_passes));
-        expected_blocks++;
-        repeat ($urandom_range(1, 40)) @(negedge clk);
+        if (sweep_index++ % parts == part - 1) begin
+          start_block(phase, 1, sweep_passes, 1'b0, POLICY_DEFAULT, phase);
+          finish_block($sformatf("sweep phase %0d (%0d passes)", phase, sweep_passes));
+          expected_blocks++;
+          repeat ($urandom_range(1, 40)) @(negedge clk);
+        end
       end
 
       // Sweep the phase again at the largest pass count, in coarser steps
       if ($value$plusargs("sweep_long=%d", long_step)) begin
         for (int phase = 0; phase < COLS; phase += long_step) begin
-          start_block(COLS + phase, 1, BUILD_PASSES, 1'b0, POLICY_DEFAULT, phase);
-          finish_block($sformatf("sweep phase %0d (%0d passes)", phase, BUILD_PASSES));
-          expected_blocks++;
-          repeat ($urandom_range(1, 40)) @(negedge clk);
+          if (sweep_index++ % parts == part - 1) begin
+            start_block(COLS + phase, 1, BUILD_PASSES, 1'b0, POLICY_DEFAULT, phase);
+            finish_block($sformatf("sweep phase %0d (%0d passes)", phase, BUILD_PASSES));
+            expected_blocks++;
+            repeat ($urandom_range(1, 40)) @(negedge clk);
+          end
         end
       end
+      check(expected_blocks > 0, "the sweep part holds no block");
     end else begin
       for (int index = 0; index < BLOCKS; index++) begin
         automatic int scenario = index % 8;

@@ -374,6 +374,15 @@ module tb #(
     return passes;
   endfunction
 
+  // Part of a split run (+part, +parts), the whole run where none is given
+  function automatic void part_of_run(output int part, output int parts);
+    if (!$value$plusargs("part=%d", part)) part = 1;
+    if (!$value$plusargs("parts=%d", parts)) parts = 1;
+    tb_check(parts >= 1 && part >= 1 && part <= parts, "the run names a part within its part count");
+    if (parts < 1) parts = 1;
+    if (parts > 1) $display("[test] part %0d of %0d", part, parts);
+  endfunction
+
   // Take the pass limit from the engine count, not from the design's package
   function automatic int specified_most_passes();
     return BUILD.engines > 1 ? 12 : 6;

@@ -890,13 +890,19 @@ endtask
 task automatic test_corner_cases_on_engine_1();
   int boundaries;
   int decoded;
+  int part;
+  int parts;
   $display("[test] corner cases at %0d passes, each decoded on engine 0 and on engine 1", max_passes(BUILD));
   corner_passes = int'(max_passes(BUILD));
 `ifndef DND_GATE_LEVEL
   boundaries = invariants.boundaries;
 `endif
   decoded = tb_records() - tb_drops();
+
+  // A split run takes its share of the two rounds
+  part_of_run(part, parts);
   for (int round = 0; round < 2; round++) begin
+    if (round % parts != part - 1) continue;
     corner_engine = round;
     $display("[test] round %0d, from engine %0d", round + 1, round);
     test_row_10_erasures();
@@ -911,6 +917,7 @@ task automatic test_corner_cases_on_engine_1();
   corner_engine = -1;
   corner_passes = 0;
   decoded = tb_records() - tb_drops() - decoded;
+  tb_check(decoded > 0, "the part decoded corner blocks");
 `ifndef DND_GATE_LEVEL
   boundaries = invariants.boundaries - boundaries;
   $display("[result] %0d decoded blocks, %0d pass boundaries checked", decoded, boundaries);
@@ -977,13 +984,30 @@ endtask
 
 task automatic test_latency_every_pass_count();
   int most;
+  int part;
+  int parts;
+  longint total;
+  longint preceding;
+  int counts;
   most = specified_most_passes();
   $display("[test] L at 1 to %0d passes, two blocks each", most);
   default_config(TRAFFIC_STREAMS, 1);
+
+  // Give each part of a split run the pass counts of about an equal share of the summed L
+  part_of_run(part, parts);
+  total = 0;
+  for (int passes = 1; passes <= most; passes++) total += longint'(latency_of(passes));
+  preceding = 0;
+  counts = 0;
   for (int passes = 1; passes <= most; passes++) begin
     int ids[2];
     int value;
     bit exact;
+    int owner;
+    owner = int'((2 * preceding + longint'(latency_of(passes))) * parts / (2 * total)) + 1;
+    preceding += longint'(latency_of(passes));
+    if (owner != part) continue;
+    counts++;
     tb_cfg_passes(passes);
     commit_config();
     reg_read(REG_LATENCY, 0, 0, value);
@@ -1021,6 +1045,7 @@ task automatic test_latency_every_pass_count();
     end
     if (passes == most && exact) note_case(CASE_LATENCY_MOST_PASSES, $sformatf("L exact at %0d passes", passes));
   end
+  tb_check(counts > 0, "the part holds at least one pass count");
   check_counters();
 endtask
 
