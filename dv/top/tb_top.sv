@@ -1564,7 +1564,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 10;
+  localparam int GROUPS = 11;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1646,6 +1646,14 @@ module tb #(
     bit found;
     @(group_start);
     run_engines_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_engines_long_test(group_test, found);
     group_found |= found;
     groups_done++;
   end

@@ -1063,9 +1063,18 @@ task automatic run_engines_test(input string test, output bit found);
     "later_block_completes_first_waits_in_order": test_later_block_completes_first_waits_in_order();
     "engine_busy_with_both_engines_busy": test_engine_busy_with_both_engines_busy();
     "reset_with_both_engines_decoding": test_reset_with_both_engines_decoding();
-    "corner_cases_on_engine_1": test_corner_cases_on_engine_1();
     "memory_flips_on_both_engines": test_memory_flips_on_both_engines();
     "latency_every_pass_count": test_latency_every_pass_count();
+    default: found = 1'b0;
+  endcase
+endtask
+
+// The corner cases and the long runs take a process of their own, because inlined beside the other engine
+// tests they made the slowest compile of the testbench build.
+task automatic run_engines_long_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    "corner_cases_on_engine_1": test_corner_cases_on_engine_1();
     "long_b2b12": test_long_b2b(12);
 
     // Keep the twelve blocks on two streams, so that the random consumer writes can fill an adopted ring.
