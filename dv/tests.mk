@@ -301,7 +301,7 @@ TEST_PARTS_top_corner_cases_on_engine_1 := $(addprefix top_corner_cases_on_engin
 $(foreach part,1 2,$(eval $(call RUN_PART,top_corner_cases_on_engine_1,top,+seed=$(SEED) \
   +test=corner_cases_on_engine_1,$(part),2)))
 
-# Split L at every pass count into two runs of about equal summed L
+# Split L at every pass count into two runs of about equal simulated time
 TEST_PARTS_top_latency_every_pass_count := $(addprefix top_latency_every_pass_count_part,1 2)
 $(foreach part,1 2,$(eval $(call RUN_PART,top_latency_every_pass_count,top,+seed=$(SEED) \
   +test=latency_every_pass_count,$(part),2)))

@@ -980,6 +980,11 @@ task automatic test_memory_flips_on_both_engines();
   commit_config();
 endtask
 
+// Simulated cycles of one pass count in the latency test
+function automatic longint count_cycles(input int passes);
+  return longint'(latency_of(passes)) + 2 * longint'(BLOCK_PERIOD);
+endfunction
+
 // L at every pass count, from the register and from every block's record
 
 task automatic test_latency_every_pass_count();
@@ -993,10 +998,10 @@ task automatic test_latency_every_pass_count();
   $display("[test] L at 1 to %0d passes, two blocks each", most);
   default_config(TRAFFIC_STREAMS, 1);
 
-  // Give each part of a split run the pass counts of about an equal share of the summed L
+  // Give each part of a split run the pass counts of about an equal share of the simulated cycles
   part_of_run(part, parts);
   total = 0;
-  for (int passes = 1; passes <= most; passes++) total += longint'(latency_of(passes));
+  for (int passes = 1; passes <= most; passes++) total += count_cycles(passes);
   preceding = 0;
   counts = 0;
   for (int passes = 1; passes <= most; passes++) begin
@@ -1004,8 +1009,8 @@ task automatic test_latency_every_pass_count();
     int value;
     bit exact;
     int owner;
-    owner = int'((2 * preceding + longint'(latency_of(passes))) * parts / (2 * total)) + 1;
-    preceding += longint'(latency_of(passes));
+    owner = int'((2 * preceding + count_cycles(passes)) * parts / (2 * total)) + 1;
+    preceding += count_cycles(passes);
     if (owner != part) continue;
     counts++;
     tb_cfg_passes(passes);
