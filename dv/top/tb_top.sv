@@ -1529,13 +1529,29 @@ module tb #(
       "reset_busy": test_reset_busy();
       "commit_refused": test_commit_refused();
       "raw_boundary": test_raw_boundary();
+      "start_phase_sweep": test_start_phase_sweep(blocks + 2);
+      "reset": test_reset();
+      "first_cycle": test_first_cycle();
+      default: begin
+        group_test = test;
+        ->group_start;
+        wait (groups_done == GROUPS);
+        if (!group_found) tb_check(0, {"unknown test ", test});
+      end
+    endcase
+    finish_test();
+  end
+
+  // Tests of the first release that take no block count, in a process of their own
+  task automatic run_basic_test(input string test, output bit found);
+    found = 1'b1;
+    case (test)
       "latency": test_latency();
       "header_pairing": test_header_pairing();
       "syndrome_bank_handover": test_syndrome_bank_handover();
       "engine_busy_truncated_block": test_engine_busy_truncated_block();
       "bitmaps_of_delivered_block": test_bitmaps_of_delivered_block();
       "lost_row_meets_row_result": test_lost_row_meets_row_result();
-      "start_phase_sweep": test_start_phase_sweep(blocks + 2);
       "parity_rows_and_columns": test_parity_rows_and_columns();
       "truncated_block": test_truncated_block();
       "lost_tlast_headers": test_lost_tlast_headers();
@@ -1548,23 +1564,15 @@ module tb #(
       "tvalid_pause": test_tvalid_pause();
       "zero_lost_rows": test_zero_lost_rows();
       "short_row": test_short_row();
-      "reset": test_reset();
-      "first_cycle": test_first_cycle();
       "sync": test_sync();
-      default: begin
-        group_test = test;
-        ->group_start;
-        wait (groups_done == GROUPS);
-        if (!group_found) tb_check(0, {"unknown test ", test});
-      end
+      default: found = 1'b0;
     endcase
-    finish_test();
-  end
+  endtask
 
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 11;
+  localparam int GROUPS = 12;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1654,6 +1662,14 @@ module tb #(
     bit found;
     @(group_start);
     run_engines_long_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_basic_test(group_test, found);
     group_found |= found;
     groups_done++;
   end
