@@ -980,9 +980,19 @@ task automatic test_memory_flips_on_both_engines();
   commit_config();
 endtask
 
+// Gap ahead of the second block of a pass count in the latency test
+// Above the count that the build sustains, the second block would find the first one's engine not free
+// soon and be dropped for ENGINE_BUSY, so it starts late enough to end within R * C cycles of the first
+// one's completion.
+function automatic int second_block_gap(input int passes);
+  if (BUILD.engines == 1) return latency_of(passes);
+  if (passes > sustained_passes()) return latency_of(passes) - 2 * int'(BLOCK_BYTES) + 64;
+  return 62;
+endfunction
+
 // Simulated cycles of one pass count in the latency test
 function automatic longint count_cycles(input int passes);
-  return longint'(latency_of(passes)) + 2 * longint'(BLOCK_PERIOD);
+  return longint'(second_block_gap(passes)) + longint'(latency_of(passes)) + 2 * longint'(BLOCK_PERIOD);
 endfunction
 
 // L at every pass count, from the register and from every block's record
@@ -1021,15 +1031,9 @@ task automatic test_latency_every_pass_count();
     tb_check(value == latency_of(passes), "LATENCY reads L of the active count");
 
     // Send back to back on both engines where the build sustains the count
-    // Above that count the second block would find the first one's engine not free soon and be dropped
-    // for ENGINE_BUSY, so it starts late enough to end within R * C cycles of the first one's completion.
     foreach (ids[index]) begin
       int gap;
-      gap = 62;
-      if (index > 0 && BUILD.engines == 1) gap = latency_of(passes);
-      if (index > 0 && BUILD.engines > 1 && passes > sustained_passes()) begin
-        gap = latency_of(passes) - 2 * int'(BLOCK_BYTES) + 64;
-      end
+      gap = index > 0 ? second_block_gap(passes) : 62;
       ids[index] = tb_block_new();
       tb_block_errors(ids[index], scaled(400), 20);
       send(ids[index], index % TRAFFIC_STREAMS, gap);
