@@ -890,13 +890,19 @@ endtask
 task automatic test_corner_cases_on_engine_1();
   int boundaries;
   int decoded;
+  int part;
+  int parts;
   $display("[test] corner cases at %0d passes, each decoded on engine 0 and on engine 1", max_passes(BUILD));
   corner_passes = int'(max_passes(BUILD));
 `ifndef DND_GATE_LEVEL
   boundaries = invariants.boundaries;
 `endif
   decoded = tb_records() - tb_drops();
+
+  // A split run takes its share of the two rounds
+  part_of_run(part, parts);
   for (int round = 0; round < 2; round++) begin
+    if (round % parts != part - 1) continue;
     corner_engine = round;
     $display("[test] round %0d, from engine %0d", round + 1, round);
     test_row_10_erasures();
@@ -911,6 +917,7 @@ task automatic test_corner_cases_on_engine_1();
   corner_engine = -1;
   corner_passes = 0;
   decoded = tb_records() - tb_drops() - decoded;
+  tb_check(decoded > 0, "the part decoded corner blocks");
 `ifndef DND_GATE_LEVEL
   boundaries = invariants.boundaries - boundaries;
   $display("[result] %0d decoded blocks, %0d pass boundaries checked", decoded, boundaries);
@@ -973,17 +980,49 @@ task automatic test_memory_flips_on_both_engines();
   commit_config();
 endtask
 
+// Gap ahead of the second block of a pass count in the latency test
+// Above the count that the build sustains, the second block would find the first one's engine not free
+// soon and be dropped for ENGINE_BUSY, so it starts late enough to end within R * C cycles of the first
+// one's completion.
+function automatic int second_block_gap(input int passes);
+  if (BUILD.engines == 1) return latency_of(passes);
+  if (passes > sustained_passes()) return latency_of(passes) - 2 * int'(BLOCK_BYTES) + 64;
+  return 62;
+endfunction
+
+// Simulated cycles of one pass count in the latency test
+function automatic longint count_cycles(input int passes);
+  return longint'(second_block_gap(passes)) + longint'(latency_of(passes)) + 2 * longint'(BLOCK_PERIOD);
+endfunction
+
 // L at every pass count, from the register and from every block's record
 
 task automatic test_latency_every_pass_count();
   int most;
+  int part;
+  int parts;
+  longint total;
+  longint preceding;
+  int counts;
   most = specified_most_passes();
   $display("[test] L at 1 to %0d passes, two blocks each", most);
   default_config(TRAFFIC_STREAMS, 1);
+
+  // Give each part of a split run the pass counts of about an equal share of the simulated cycles
+  part_of_run(part, parts);
+  total = 0;
+  for (int passes = 1; passes <= most; passes++) total += count_cycles(passes);
+  preceding = 0;
+  counts = 0;
   for (int passes = 1; passes <= most; passes++) begin
     int ids[2];
     int value;
     bit exact;
+    int owner;
+    owner = int'((2 * preceding + count_cycles(passes)) * parts / (2 * total)) + 1;
+    preceding += count_cycles(passes);
+    if (owner != part) continue;
+    counts++;
     tb_cfg_passes(passes);
     commit_config();
     reg_read(REG_LATENCY, 0, 0, value);
@@ -992,15 +1031,9 @@ task automatic test_latency_every_pass_count();
     tb_check(value == latency_of(passes), "LATENCY reads L of the active count");
 
     // Send back to back on both engines where the build sustains the count
-    // Above that count the second block would find the first one's engine not free soon and be dropped
-    // for ENGINE_BUSY, so it starts late enough to end within R * C cycles of the first one's completion.
     foreach (ids[index]) begin
       int gap;
-      gap = 62;
-      if (index > 0 && BUILD.engines == 1) gap = latency_of(passes);
-      if (index > 0 && BUILD.engines > 1 && passes > sustained_passes()) begin
-        gap = latency_of(passes) - 2 * int'(BLOCK_BYTES) + 64;
-      end
+      gap = index > 0 ? second_block_gap(passes) : 62;
       ids[index] = tb_block_new();
       tb_block_errors(ids[index], scaled(400), 20);
       send(ids[index], index % TRAFFIC_STREAMS, gap);
@@ -1021,6 +1054,7 @@ task automatic test_latency_every_pass_count();
     end
     if (passes == most && exact) note_case(CASE_LATENCY_MOST_PASSES, $sformatf("L exact at %0d passes", passes));
   end
+  tb_check(counts > 0, "the part holds at least one pass count");
   check_counters();
 endtask
 
@@ -1038,9 +1072,18 @@ task automatic run_engines_test(input string test, output bit found);
     "later_block_completes_first_waits_in_order": test_later_block_completes_first_waits_in_order();
     "engine_busy_with_both_engines_busy": test_engine_busy_with_both_engines_busy();
     "reset_with_both_engines_decoding": test_reset_with_both_engines_decoding();
-    "corner_cases_on_engine_1": test_corner_cases_on_engine_1();
     "memory_flips_on_both_engines": test_memory_flips_on_both_engines();
     "latency_every_pass_count": test_latency_every_pass_count();
+    default: found = 1'b0;
+  endcase
+endtask
+
+// The corner cases and the long runs take a process of their own, because inlined beside the other engine
+// tests they made the slowest compile of the testbench build.
+task automatic run_engines_long_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    "corner_cases_on_engine_1": test_corner_cases_on_engine_1();
     "long_b2b12": test_long_b2b(12);
 
     // Keep the twelve blocks on two streams, so that the random consumer writes can fill an adopted ring.
