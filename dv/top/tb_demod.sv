@@ -21,7 +21,7 @@ module tb_demod #(
   typedef struct {
     bit       valid;
     bit [7:0] data;
-    bit [1:0] user;
+    bit [4:0] user;
     bit       last;
   } slot_t;
 
@@ -43,6 +43,7 @@ module tb_demod #(
   int blocks_sent;
   int blocks_started = 0;
   longint largest_gap = -1;
+  int reliability_beats[8] = '{default: 0};
 
   initial begin
     data_req_o = '0;
@@ -111,7 +112,7 @@ module tb_demod #(
     count = tb_block_beats(id);
     sending.push_back(id);
     for (int index = 0; index < count; index++) begin
-      slot = '{valid: 1'b0, data: 8'h00, user: 2'b00, last: 1'b0};
+      slot = '{valid: 1'b0, data: 8'h00, user: 5'b00000, last: 1'b0};
       if (index == pause_index) begin
         repeat (pause_cycles) beats.push_back(slot);
       end else if (pause_percent > 0 && index > 0 && $urandom_range(99) < pause_percent) begin
@@ -120,8 +121,8 @@ module tb_demod #(
       packed_beat = tb_block_beat(id, index);
       slot.valid = 1'b1;
       slot.data = packed_beat[7:0];
-      slot.user = packed_beat[9:8];
-      slot.last = packed_beat[10];
+      slot.user = packed_beat[12:8];
+      slot.last = packed_beat[13];
       beats.push_back(slot);
     end
   endtask
@@ -151,6 +152,7 @@ module tb_demod #(
           blocks_started++;
         end
         beats_seen++;
+        reliability_beats[data_req_o.tuser[4:2]]++;
         if (data_req_o.tlast) begin
           if (sending.size() == 0) begin
             $error("a block ended that the testbench did not send");

@@ -1467,10 +1467,18 @@ module tb #(
 
   task automatic finish_test();
     int failed;
+    int distinct;
 
     // Give the cover points two edges to sample the cases noted last
     repeat (2) @(posedge clk);
     tb_check(memory.protocol_errors == 0, "write master kept the AXI burst rules");
+    $display("[result] beats by reliability 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d", demod.reliability_beats[0],
+             demod.reliability_beats[1], demod.reliability_beats[2], demod.reliability_beats[3],
+             demod.reliability_beats[4], demod.reliability_beats[5], demod.reliability_beats[6],
+             demod.reliability_beats[7]);
+    distinct = 0;
+    foreach (demod.reliability_beats[value]) distinct += int'(demod.reliability_beats[value] > 0);
+    tb_check(demod.beats_seen < 100 || distinct > 1, "the data stream carried reliabilities");
 `ifndef DND_GATE_LEVEL
     invariants.report();
 `endif

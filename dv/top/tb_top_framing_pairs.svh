@@ -140,13 +140,13 @@ function automatic string marks_near(input int id, input int row);
   for (int index = first; index < last; index++) begin
     int beat;
     beat = tb_block_beat(id, index);
-    if (beat[9] || beat[10]) begin
+    if (beat[9] || beat[13]) begin
       if (text != "") text = {text, " "};
       if (index == start) text = {text, "A"};
       else if (index > start) text = {text, $sformatf("A+%0d", index - start)};
       else text = {text, $sformatf("A-%0d", start - index)};
-      if (beat[10] && beat[9]) text = {text, "(marked tlast)"};
-      else if (beat[10]) text = {text, "(tlast)"};
+      if (beat[13] && beat[9]) text = {text, "(marked tlast)"};
+      else if (beat[13]) text = {text, "(tlast)"};
     end
   end
   if (text == "") text = "none";

@@ -23,6 +23,10 @@ package tb_top_pkg;
   import "DPI-C" function void tb_block_row_errors(input int id, input int row, input int first_col,
                                                    input int count, input int step, input int flagged);
   import "DPI-C" function void tb_block_flag(input int id, input int index);
+  import "DPI-C" function void tb_block_reliability(input int id, input int index, input int value);
+  import "DPI-C" function void tb_block_row_reliability(input int id, input int row, input int first_col,
+                                                        input int count, input int step, input int value);
+  import "DPI-C" function int tb_block_reliability_of(input int id, input int index);
   import "DPI-C" function void tb_block_insert(input int id, input int index);
   import "DPI-C" function void tb_block_delete(input int id, input int index, input int count);
   import "DPI-C" function void tb_block_mark(input int id, input int index, input int on);
@@ -58,6 +62,13 @@ package tb_top_pkg;
   import "DPI-C" function int tb_trace_column_errors(input int pass, input int col);
   import "DPI-C" function int tb_trace_row_roots(input int row, output int reg_length, output int degree,
                                                  output int roots_valid);
+  import "DPI-C" function int tb_trace_rank(input int row, input int col);
+  import "DPI-C" function int tb_trace_row_score(input int row);
+  import "DPI-C" function int tb_trace_row_candidates(input int row);
+  import "DPI-C" function int tb_trace_row_list(input int row, input int index);
+  import "DPI-C" function int tb_trace_failed_count(input int pass);
+  import "DPI-C" function int tb_trace_failed_row(input int pass, input int index);
+  import "DPI-C" function int tb_trace_erasure(input int pass, input int index, input int slot);
 
   // Row placement against the block as sent
   import "DPI-C" function void tb_place_keep(input int id);
@@ -78,6 +89,8 @@ package tb_top_pkg;
   import "DPI-C" function void tb_cfg_ring(input int stream, input longint base, input int slots,
                                            input int stride);
   import "DPI-C" function void tb_cfg_threshold(input int count, input int value);
+  import "DPI-C" function void tb_cfg_confidence(input int cutoff, input int row_limit, input int col_limit);
+  import "DPI-C" function int tb_cfg_confidence_value();
   import "DPI-C" function void tb_cfg_inject(input int enable, input int word, input int bit_a, input int bit_b);
   import "DPI-C" function int tb_cfg_inject_value();
   import "DPI-C" function int tb_cfg_write_count();
@@ -185,7 +198,9 @@ package tb_top_pkg;
     REG_ACTIVE_POLICY,
     REG_INJECT,
     REG_COUNT_MEMORY_CORRECTED,
-    REG_COUNT_MEMORY_UNCORRECTABLE
+    REG_COUNT_MEMORY_UNCORRECTABLE,
+    REG_CONFIDENCE,
+    REG_ACTIVE_CONFIDENCE
   } reg_select_e;
 
   // Model outcomes
@@ -209,6 +224,8 @@ package tb_top_pkg;
   localparam int RECORD_ARRIVAL_TIME = 5;
   localparam int RECORD_MEMORY_CORRECTED = 6;
   localparam int RECORD_MEMORY_UNCORRECTABLE = 7;
+  localparam int RECORD_POLICY = 8;
+  localparam int RECORD_CONFIDENCE = 9;
 
   // Rules of the model that drop a block for ENGINE_BUSY
   localparam int BUSY_NONE = 0;
@@ -235,11 +252,16 @@ package tb_top_pkg;
   // COMMIT_STATUS fields
   localparam int COMMIT_STATUS_PASSES = 0;
   localparam int COMMIT_STATUS_POLICY = 1;
+  localparam int COMMIT_STATUS_CONFIDENCE = 2;
   localparam int COMMIT_STATUS_LAYOUT_LSB = 8;
   localparam int COMMIT_STATUS_SWITCH_LSB = 16;
 
   localparam int POLICY_NONE = 0;
   localparam int POLICY_FLAGS = 1;
   localparam int POLICY_FAILED = 2;
+  localparam int POLICY_WEIGHTED = 3;
+
+  // Limit that stands for the build's parity count
+  localparam int LIMIT_BUILD = -1;
 
 endpackage

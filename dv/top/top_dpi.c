@@ -12,6 +12,12 @@
 #include "dnd_model.h"
 #include "dnd_regs.h"
 
+/* The register header of release 1.2 lacks the confidence registers */
+#ifndef DND_CONFIDENCE_OFFSET
+#define DND_CONFIDENCE_OFFSET 0x01cu
+#define DND_ACTIVE_CONFIDENCE_OFFSET 0x02cu
+#endif
+
 #define MAX_BLOCKS 4096
 #define MAX_RINGS_SEEN 16
 #define PAGE_BITS 12
@@ -70,6 +76,17 @@ static uint64_t seed_state = 1;
 static dnd_stream_t blocks[MAX_BLOCKS];
 static uint64_t block_seed[MAX_BLOCKS];
 static int block_count;
+
+/* Reliabilities from the channel model, redrawn after every change to a block, and the ones a test set */
+typedef struct {
+  int index;
+  int value;
+} reliability_set_t;
+
+static uint8_t channel_current[MAX_BLOCKS];
+static reliability_set_t *reliability_set[MAX_BLOCKS];
+static int reliability_sets[MAX_BLOCKS];
+static int reliability_capacity[MAX_BLOCKS];
 static uint8_t *exact_data[MAX_BLOCKS];
 static uint8_t *sent_bytes[MAX_BLOCKS];
 static dnd_framed_t lost_framed;
@@ -127,6 +144,7 @@ typedef struct {
 
 static upset_list_t upsets[MAX_BLOCKS];
 static int inject_written;
+static int confidence_written;
 static long upsets_planned;
 static long upsets_applied;
 static int memory_counts[MAX_BLOCKS][2];
@@ -286,6 +304,29 @@ static dnd_stream_t *block_at(int id) {
   return &blocks[id];
 }
 
+/* A block about to change, whose reliabilities must be drawn again */
+static dnd_stream_t *block_changed(int id) {
+  dnd_stream_t *stream = block_at(id);
+  channel_current[id] = 0;
+  return stream;
+}
+
+/* A block as the demodulator sends it, with a reliability on every beat */
+static dnd_stream_t *block_sent(int id) {
+  static dnd_matrix_t sent;
+  dnd_stream_t *stream = block_at(id);
+  if (channel_current[id]) return stream;
+  for (int row = 0; row < geometry->rows; row++) {
+    memcpy(sent.byte[row], &sent_bytes[id][row * geometry->cols], (size_t)geometry->cols);
+  }
+  dnd_stream_channel(geometry, &sent, stream, block_seed[id]);
+  for (int index = 0; index < reliability_sets[id]; index++) {
+    dnd_stream_reliability(stream, reliability_set[id][index].index, reliability_set[id][index].value);
+  }
+  channel_current[id] = 1;
+  return stream;
+}
+
 int tb_block_new(void) {
   dnd_matrix_t *matrix = (dnd_matrix_t *)malloc(sizeof(*matrix));
   if (block_count == MAX_BLOCKS) {
@@ -332,7 +373,7 @@ void tb_block_exact(int id) {
 /* Rows that framing loses in a block as it stands */
 int tb_block_lost_rows(int id) {
   int count = 0;
-  dnd_frame(geometry, block_at(id), &lost_framed);
+  dnd_frame(geometry, block_sent(id), &lost_framed);
   for (int row = 0; row < geometry->rows; row++) count += lost_framed.lost[row];
   return count;
 }
@@ -345,7 +386,7 @@ int tb_block_corrects(int id, int passes) {
   const int cols = dnd_data_cols(geometry);
 
   trial.passes = passes;
-  dnd_frame(geometry, block_at(id), &lost_framed);
+  dnd_frame(geometry, block_sent(id), &lost_framed);
   dnd_decode_block(geometry, &trial, &lost_framed, &decoded);
   if (decoded.stats.rows_uncorrectable || decoded.stats.cols_uncorrectable) return 0;
   if (!exact_data[id]) return 1;
@@ -362,12 +403,13 @@ void tb_block_not_exact(int id) {
 }
 
 int tb_block_beats(int id) {
-  return block_at(id)->count;
+  return block_sent(id)->count;
 }
 
+/* Data in bits 7:0, tuser in bits 12:8 and tlast in bit 13 */
 int tb_block_beat(int id, int index) {
-  const dnd_beat_t *beat = &block_at(id)->beat[index];
-  return beat->data | (beat->user << 8) | (beat->last << 10);
+  const dnd_beat_t *beat = &block_sent(id)->beat[index];
+  return beat->data | ((beat->user & ((1 << DND_TUSER_BITS) - 1)) << 8) | (beat->last << (8 + DND_TUSER_BITS));
 }
 
 int tb_index(int row, int col) {
@@ -376,7 +418,7 @@ int tb_index(int row, int col) {
 
 /* Add random byte errors, some of them flagged as erasures */
 void tb_block_errors(int id, int count, int flagged_percent) {
-  dnd_stream_t *stream = block_at(id);
+  dnd_stream_t *stream = block_changed(id);
   for (int index = 0; index < count; index++) {
     int position = (int)(dnd_random(&seed_state) % (uint32_t)stream->count);
     dnd_stream_xor(stream, position, (uint8_t)(1 + dnd_random(&seed_state) % 255));
@@ -386,7 +428,7 @@ void tb_block_errors(int id, int count, int flagged_percent) {
 
 /* Corrupt count bytes of one row, spaced by step columns */
 void tb_block_row_errors(int id, int row, int first_col, int count, int step, int flagged) {
-  dnd_stream_t *stream = block_at(id);
+  dnd_stream_t *stream = block_changed(id);
   for (int index = 0; index < count; index++) {
     int position = tb_index(row, (first_col + index * step) % geometry->cols);
     dnd_stream_xor(stream, position, (uint8_t)(1 + dnd_random(&seed_state) % 255));
@@ -394,28 +436,59 @@ void tb_block_row_errors(int id, int row, int first_col, int count, int step, in
   }
 }
 
+/* Give one beat a reliability of the test's choosing, kept over every later draw of the channel */
+void tb_block_reliability(int id, int index, int value) {
+  block_at(id);
+  if (reliability_sets[id] == reliability_capacity[id]) {
+    reliability_capacity[id] = reliability_capacity[id] ? 2 * reliability_capacity[id] : 256;
+    reliability_set[id] = (reliability_set_t *)realloc(reliability_set[id],
+                                                       (size_t)reliability_capacity[id] * sizeof(reliability_set_t));
+    if (!reliability_set[id]) {
+      fprintf(stderr, "top_dpi: out of memory\n");
+      exit(2);
+    }
+  }
+  reliability_set[id][reliability_sets[id]].index = index;
+  reliability_set[id][reliability_sets[id]].value = value;
+  reliability_sets[id]++;
+  channel_current[id] = 0;
+}
+
+/* The same reliability on count bytes of a row, spaced by step columns */
+void tb_block_row_reliability(int id, int row, int first_col, int count, int step, int value) {
+  for (int index = 0; index < count; index++) {
+    tb_block_reliability(id, tb_index(row, (first_col + index * step) % geometry->cols), value);
+  }
+}
+
+/* Reliability that the demodulator sends with a beat */
+int tb_block_reliability_of(int id, int index) {
+  const dnd_stream_t *stream = block_sent(id);
+  return index >= 0 && index < stream->count ? dnd_user_reliability(stream->beat[index].user) : -1;
+}
+
 void tb_block_flag(int id, int index) {
-  dnd_stream_flag(block_at(id), index);
+  dnd_stream_flag(block_changed(id), index);
 }
 
 void tb_block_insert(int id, int index) {
-  dnd_stream_insert(block_at(id), index, (uint8_t)dnd_random(&seed_state), 0);
+  dnd_stream_insert(block_changed(id), index, (uint8_t)dnd_random(&seed_state), 0);
 }
 
 void tb_block_delete(int id, int index, int count) {
-  dnd_stream_delete(block_at(id), index, count);
+  dnd_stream_delete(block_changed(id), index, count);
 }
 
 void tb_block_mark(int id, int index, int on) {
-  dnd_stream_mark(block_at(id), index, on);
+  dnd_stream_mark(block_changed(id), index, on);
 }
 
 void tb_block_truncate(int id, int count) {
-  dnd_stream_truncate(block_at(id), count);
+  dnd_stream_truncate(block_changed(id), count);
 }
 
 void tb_block_extend(int id, int count) {
-  dnd_stream_t *stream = block_at(id);
+  dnd_stream_t *stream = block_changed(id);
   for (int index = 0; index < count; index++) {
     dnd_stream_append(stream, (uint8_t)dnd_random(&seed_state),
                       index % geometry->cols == 0 ? DND_TUSER_ROW_START : 0);
@@ -427,7 +500,7 @@ void tb_block_extend(int id, int count) {
    bytes of the second belong to no position of it. */
 int tb_block_join(int first, int second) {
   int id = tb_block_new();
-  dnd_stream_t *joined = block_at(id);
+  dnd_stream_t *joined = block_changed(id);
   joined->count = 0;
   for (int index = 0; index < block_at(first)->count; index++) {
     dnd_stream_append(joined, block_at(first)->beat[index].data, block_at(first)->beat[index].user);
@@ -458,7 +531,7 @@ static void row_generator(int first, uint8_t *poly) {
 
 /* Add value times x^degree to a row, degree counted from the last byte */
 static void row_xor_term(int id, int row, int degree, uint8_t value) {
-  if (value) dnd_stream_xor(block_at(id), tb_index(row, geometry->cols - 1 - degree), value);
+  if (value) dnd_stream_xor(block_changed(id), tb_index(row, geometry->cols - 1 - degree), value);
 }
 
 /* Add value times the generator with its top term at first_col, a row codeword that pass 1 cannot see */
@@ -511,7 +584,7 @@ int tb_trace_block(int id) {
   block_at(id);
   trace_id = id;
   trace_config = system_model.active;
-  dnd_frame(geometry, block_at(id), &trace_framed);
+  dnd_frame(geometry, block_sent(id), &trace_framed);
   dnd_decode_block(geometry, &trace_config, &trace_framed, &trace_decoded);
   dnd_block_random(geometry, &seed, &trace_clean);
   return trace_config.passes;
@@ -608,6 +681,41 @@ int tb_trace_row_roots(int row, int *reg_length, int *degree, int *roots_valid) 
   return solver.root_count;
 }
 
+/* Erasure selection in the trace: rank of a stored byte, row scores and candidate lists at the block's
+   cutoff, the ranked failed-row list of a row pass and the erasures given to each word */
+int tb_trace_rank(int row, int col) {
+  return trace_framed.rank[row][col] == DND_RANK_NONE ? -1 : trace_framed.rank[row][col];
+}
+
+int tb_trace_row_score(int row) {
+  return trace_framed.score[row];
+}
+
+int tb_trace_row_candidates(int row) {
+  return trace_decoded.row_list[row].candidates;
+}
+
+/* Column of an entry of the row list, or -1 past the entries held */
+int tb_trace_row_list(int row, int index) {
+  const dnd_row_list_t *list = &trace_decoded.row_list[row];
+  return index < list->count ? list->pos[index] : -1;
+}
+
+int tb_trace_failed_count(int pass) {
+  return trace_decoded.failed_list[pass].count;
+}
+
+/* Row of an entry of the ranked failed-row list of a row pass, or -1 past the entries held */
+int tb_trace_failed_row(int pass, int index) {
+  const dnd_failed_list_t *list = &trace_decoded.failed_list[pass];
+  return index < list->held ? list->row[index] : -1;
+}
+
+/* Position of an erasure given to a word, or -1 past its erasures */
+int tb_trace_erasure(int pass, int index, int slot) {
+  return slot < trace_decoded.word_erasures[pass][index] ? trace_decoded.erasure_pos[pass][index][slot] : -1;
+}
+
 /* Row placement by framing, against the block as sent */
 
 static dnd_matrix_t *sent_rows[MAX_BLOCKS];
@@ -662,7 +770,7 @@ int tb_place_frame(int id, int raw_mode, int passes) {
   placed_config.raw_mode = raw_mode;
   placed_config.passes = passes;
   placed_raw = raw_mode;
-  dnd_frame(geometry, block_at(id), &placed_framed);
+  dnd_frame(geometry, block_sent(id), &placed_framed);
   dnd_decode_block(geometry, &placed_config, &placed_framed, &placed_decoded);
   placed_config.passes = 1;
   dnd_decode_block(geometry, &placed_config, &placed_framed, &placed_handoff);
@@ -732,6 +840,19 @@ void tb_cfg_ring(int stream, long long base, int slots, int stride) {
   config.ring[stream].stride = (uint32_t)stride;
 }
 
+/* Cutoff and limits of the shadow copy, a limit below zero standing for the build's parity count.
+   CONFIDENCE joins the shadow writes from its first use on, as INJECT does. */
+void tb_cfg_confidence(int cutoff, int row_limit, int col_limit) {
+  config.confidence.cutoff = cutoff;
+  config.confidence.row_limit = row_limit < 0 ? DND_LIMIT_BUILD : row_limit;
+  config.confidence.col_limit = col_limit < 0 ? DND_LIMIT_BUILD : col_limit;
+  confidence_written = 1;
+}
+
+int tb_cfg_confidence_value(void) {
+  return (int)dnd_confidence_word(geometry, &config.confidence);
+}
+
 void tb_cfg_threshold(int count, int value) {
   config.threshold[count] = (uint32_t)value;
 }
@@ -747,14 +868,12 @@ static uint32_t ctrl_value(const dnd_config_t *value) {
 }
 
 static uint32_t policy_value(const dnd_config_t *value) {
-  uint32_t word = 0;
-  for (int pass = 0; pass < DND_MAX_PASSES; pass++) word |= (uint32_t)value->policy[pass] << (2 * pass);
-  return word;
+  return dnd_policy_word(value);
 }
 
 /* Register writes that program the shadow copy */
 int tb_cfg_write_count(void) {
-  return 2 + DND_MODEL_STAT_COUNT + 4 * geometry->streams + (inject_written ? 1 : 0);
+  return 2 + DND_MODEL_STAT_COUNT + 4 * geometry->streams + (inject_written ? 1 : 0) + (confidence_written ? 1 : 0);
 }
 
 static uint32_t inject_value(const dnd_config_t *value) {
@@ -796,9 +915,14 @@ void tb_cfg_write(int index, int *address, int *data) {
     return;
   }
   index -= DND_MODEL_STAT_COUNT;
-  if (index == 4 * geometry->streams) {
+  if (index == 4 * geometry->streams && inject_written) {
     *address = DND_INJECT_OFFSET;
     *data = (int)inject_value(&config);
+    return;
+  }
+  if (index >= 4 * geometry->streams) {
+    *address = DND_CONFIDENCE_OFFSET;
+    *data = tb_cfg_confidence_value();
     return;
   }
   int stream = index / 4;
@@ -917,7 +1041,9 @@ enum {
   REG_ACTIVE_POLICY,
   REG_INJECT,
   REG_COUNT_MEMORY_CORRECTED,
-  REG_COUNT_MEMORY_UNCORRECTABLE
+  REG_COUNT_MEMORY_UNCORRECTABLE,
+  REG_CONFIDENCE,
+  REG_ACTIVE_CONFIDENCE
 };
 
 int tb_reg(int which, int stream, int count) {
@@ -958,6 +1084,8 @@ int tb_reg(int which, int stream, int count) {
     case REG_INJECT: return DND_INJECT_OFFSET;
     case REG_COUNT_MEMORY_CORRECTED: return DND_COUNT_MEMORY_CORRECTED_OFFSET;
     case REG_COUNT_MEMORY_UNCORRECTABLE: return DND_COUNT_MEMORY_UNCORRECTABLE_OFFSET;
+    case REG_CONFIDENCE: return DND_CONFIDENCE_OFFSET;
+    case REG_ACTIVE_CONFIDENCE: return DND_ACTIVE_CONFIDENCE_OFFSET;
     default: return -1;
   }
 }
@@ -997,6 +1125,7 @@ long long tb_reg_expected(int which, int stream, int count) {
   switch (which) {
     case REG_ACTIVE_CTRL: return ctrl_value(&model->active);
     case REG_ACTIVE_POLICY: return policy_value(&model->active);
+    case REG_ACTIVE_CONFIDENCE: return dnd_confidence_word(geometry, &model->active.confidence);
     case REG_PRODUCER: return model->ring[stream].producer;
     case REG_OLD_PRODUCER: return model->ring[stream].ring_switch ? (long long)model->ring[stream].old_producer : -1;
     case REG_RING_STATUS:
@@ -1283,7 +1412,7 @@ long long tb_block_cycle(int id, int which) {
 
 /* The design's record of a block as it landed: 0 its place among the records checked, from 1, 1 flags,
    2 decode time, 3 drain time, 4 pass count, 5 arrival time, 6 and 7 its corrected and uncorrectable
-   memory reads. Gives -1 before the record has landed. */
+   memory reads, 8 and 9 its policy word and CONFIDENCE value. Gives -1 before the record has landed. */
 long long tb_block_record(int id, int which) {
   const block_view_t *view = view_of(id);
   if (!view || !view->known || view->record_order < 0) return -1;
@@ -1295,7 +1424,9 @@ long long tb_block_record(int id, int which) {
     case 4: return view->record.passes;
     case 5: return (long long)view->record.arrival_time;
     case 6: return view->record.memory_corrected;
-    default: return view->record.memory_uncorrectable;
+    case 7: return view->record.memory_uncorrectable;
+    case 8: return view->record.policy;
+    default: return view->record.confidence;
   }
 }
 
@@ -1313,14 +1444,14 @@ int tb_block_sent(int id, long long tlast) {
   if (!item) {
     memset(&closed, 0, sizeof(closed));
     closed.id = id;
-    dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, &closed);
+    dnd_system_end(&system_model, block_sent(id), (uint64_t)tlast, &closed);
     view_end(id, NULL, tlast);
     if (exact_data[id]) fail("block %d: the model drops a block that must come out exact", id);
     return -1;
   }
   item->id = id;
   model_upsets(item, id);
-  dnd_system_end(&system_model, block_at(id), (uint64_t)tlast, item);
+  dnd_system_end(&system_model, block_sent(id), (uint64_t)tlast, item);
   view_end(id, item, tlast);
   if (id >= 0 && id < MAX_BLOCKS) {
     memory_counts[id][0] = item->record.memory_corrected;
@@ -1967,6 +2098,10 @@ void tb_finish(void) {
     exact_data[id] = NULL;
     free(sent_bytes[id]);
     sent_bytes[id] = NULL;
+    free(reliability_set[id]);
+    reliability_set[id] = NULL;
+    reliability_sets[id] = 0;
+    reliability_capacity[id] = 0;
   }
   memory_clear();
 }
