@@ -207,6 +207,15 @@ TOP_TEST_long_b2b12_seed2 := long_b2b12
 TOP_SEED_long_b2b8 := 1
 TOP_RUNS += $(TOP_RUNS_ENGINES)
 
+# Confidence-weighted erasures: limits, scores, row lists, settings in the records, and the requirements'
+# corner cases under WEIGHTED, each block on both engines
+TOP_RUNS_WEIGHTED := weighted_row_limit_leaves_parity weighted_column_limit_leaves_parity \
+	weighted_column_pass_takes_highest_scores weighted_commit_back_to_back_records weighted_row_list_overflow_with_ties \
+	weighted_row_at_capacity_and_one_past weighted_cutoff_and_limit_ends weighted_lost_row_ranks_first \
+	weighted_many_failed_rows weighted_corner_cases weighted_mixed_policies_twelve_passes weighted_reset_mid_block \
+	weighted_commit_refuses_confidence weighted_small_geometry
+TOP_RUNS += $(TOP_RUNS_WEIGHTED)
+
 # Twelve back-to-back blocks at the default build's sustained count of the latency table
 TOP_RUNS += sustained
 TOP_ARGS_sustained := +sustained=12
@@ -246,7 +255,7 @@ TOP_TESTS_top_p16_axi256 := smoke errors latency sustained short_row_then_failed
 	latency_every_pass_count
 TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke sustained latency latency_every_pass_count \
 	commit_refuses_pass_counts_out_of_range engine_busy_truncated_block engine_busy_at_tlast_boundary
-TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke latency_every_pass_count
+TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke latency_every_pass_count weighted_small_geometry
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
 # The default build shares the variants' rule, with no parameters

@@ -1445,6 +1445,61 @@ module tb #(
     $display("[case] shown by the design: %s", text);
   endtask
 
+  // Cases of the confidence-weighted erasures, one cover point each
+  typedef enum int {
+    CASE_WEIGHTED_ROW_LIMIT,
+    CASE_WEIGHTED_COL_LIMIT,
+    CASE_WEIGHTED_SCORE_ORDER,
+    CASE_WEIGHTED_COMMIT_RECORDS,
+    CASE_WEIGHTED_LIST_TIES,
+    CASE_WEIGHTED_ROW_CAPACITY,
+    CASE_WEIGHTED_CUTOFF_ENDS,
+    CASE_WEIGHTED_LOST_ROW,
+    CASE_WEIGHTED_MANY_FAILED_ROWS,
+    CASE_WEIGHTED_CORNERS,
+    CASE_WEIGHTED_MIXED_POLICIES,
+    CASE_WEIGHTED_SMALL,
+    CASE_WEIGHTED_RESET,
+    CASE_WEIGHTED_COMMIT_REFUSED,
+    CASE_WEIGHTED_INVARIANTS
+  } weighted_case_e;
+
+  localparam int WEIGHTED_CASES = 15;
+
+  int weighted_case_count[WEIGHTED_CASES] = '{default: 0};
+  int weighted_case_seen[WEIGHTED_CASES] = '{default: 0};
+  bit [WEIGHTED_CASES-1:0] weighted_case_hit;
+
+  always @(posedge clk) begin
+    for (int index = 0; index < WEIGHTED_CASES; index++) begin
+      weighted_case_hit[index] <= weighted_case_count[index] != weighted_case_seen[index];
+      weighted_case_seen[index] <= weighted_case_count[index];
+    end
+  end
+
+  task automatic note_weighted_case(input weighted_case_e which, input string text);
+    weighted_case_count[which]++;
+    $display("[case] shown by the design: %s", text);
+  endtask
+
+  // Erasures that an engine gives one codeword of one later pass, watched while a test asks for them.
+  // A pass-1 row is decoded in the ingest and is not seen here.
+  int watch_engine = -1;
+  int watch_kind;
+  int watch_index;
+  int watch_pass;
+  int watch_jobs = 0;
+  int watch_positions[$];
+
+  task automatic watch_job(input int engine, input int kind, input int index, input int pass);
+    watch_engine = engine;
+    watch_kind = kind;
+    watch_index = index;
+    watch_pass = pass;
+    watch_jobs = 0;
+    watch_positions.delete();
+  endtask
+
   // Test groups kept in their own files
   `include "tb_top_framing_rings.svh"
   `include "tb_top_corner.svh"
@@ -1456,6 +1511,7 @@ module tb #(
   `include "tb_top_framing_pairs.svh"
   `include "tb_top_memory.svh"
   `include "tb_top_engines.svh"
+  `include "tb_top_weighted.svh"
 
   // Watchdog
   initial begin
@@ -1563,7 +1619,7 @@ module tb #(
   // Run the test groups from their own processes
   // Each group becomes a process of its own in the compiled testbench. One process holding every test
   // took the C++ compiler over ten minutes.
-  localparam int GROUPS = 10;
+  localparam int GROUPS = 11;
   string group_test;
   event group_start;
   int groups_done = 0;
@@ -1645,6 +1701,14 @@ module tb #(
     bit found;
     @(group_start);
     run_engines_test(group_test, found);
+    group_found |= found;
+    groups_done++;
+  end
+
+  initial begin
+    bit found;
+    @(group_start);
+    run_weighted_test(group_test, found);
     group_found |= found;
     groups_done++;
   end
@@ -1799,6 +1863,15 @@ module tb #(
       assign job_forced_fail[engine] = taken && job.force_fail;
       assign job_lost_row_later[engine] = taken && job.kind == CW_ROW && !job.first_pass && job.force_fail;
       assign lost_row_cleared[engine] = dut.lost_clear[engine] && dut.row_lost[engine] != '0;
+
+      always @(posedge clk) begin
+        if (rst_n && taken && engine == watch_engine && int'(job.kind) == watch_kind && int'(job.index) == watch_index
+            && !job.first_pass && int'(dut.g_engine[engine].u_pass_scheduler.pass_q) == watch_pass) begin
+          watch_jobs++;
+          watch_positions.delete();
+          for (int slot = 0; slot < int'(job.erasure_count); slot++) watch_positions.push_back(int'(job.erasure_pos[slot]));
+        end
+      end
     end else begin : g_absent
       assign job_row_full_erasures[engine] = 1'b0;
       assign job_col_full_erasures[engine] = 1'b0;
@@ -1874,6 +1947,37 @@ module tb #(
   cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_SUSTAINED_MOST_PASSES]);
   c_sustained_eight_passes :
   cover property (@(posedge clk) disable iff (!rst_n) engine_case_hit[CASE_SUSTAINED_EIGHT_PASSES]);
+
+  c_weighted_row_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_ROW_LIMIT]);
+  c_weighted_col_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_COL_LIMIT]);
+  c_weighted_score_order :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_SCORE_ORDER]);
+  c_weighted_commit_records :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_COMMIT_RECORDS]);
+  c_weighted_list_ties :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_LIST_TIES]);
+  c_weighted_row_capacity :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_ROW_CAPACITY]);
+  c_weighted_cutoff_ends :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_CUTOFF_ENDS]);
+  c_weighted_lost_row :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_LOST_ROW]);
+  c_weighted_many_failed_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_MANY_FAILED_ROWS]);
+  c_weighted_corner_cases :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_CORNERS]);
+  c_weighted_mixed_policies :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_MIXED_POLICIES]);
+  c_weighted_small_geometry :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_SMALL]);
+  c_weighted_reset_mid_block :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_RESET]);
+  c_weighted_commit_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_COMMIT_REFUSED]);
+  c_weighted_invariants :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted_case_hit[CASE_WEIGHTED_INVARIANTS]);
 `endif
 
 endmodule

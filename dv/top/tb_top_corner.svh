@@ -81,11 +81,20 @@
     end
   endtask
 
+  // Policies that a test puts in place of those of the corner blocks, except where these decode errors
+  // only. NONE keeps the block's own policy.
+  int corner_policy[MAX_PASSES] = '{default: POLICY_NONE};
+
   task automatic commit_policies(input int passes, input int first, input int second, input int third);
     default_config(1, corner_pass_count(passes));
     tb_cfg_policy(1, first);
     tb_cfg_policy(2, second);
     tb_cfg_policy(3, third);
+    for (int pass = 1; pass <= int'(MAX_PASSES); pass++) begin
+      int own;
+      own = pass == 1 ? first : pass == 2 ? second : pass == 3 ? third : POLICY_FAILED;
+      if (corner_policy[pass - 1] != POLICY_NONE && own != POLICY_NONE) tb_cfg_policy(pass, corner_policy[pass - 1]);
+    end
     commit_config();
   endtask
 
