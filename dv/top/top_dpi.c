@@ -1949,7 +1949,11 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
     fail("block %d: memory reads corrected %u, uncorrectable %u, expected %u and %u", item->id, got.memory_corrected,
          got.memory_uncorrectable, want_now.memory_corrected, want_now.memory_uncorrectable);
   }
-  for (int index = 116; index < DND_RECORD_BYTES; index++) {
+  if (got.policy != want_now.policy || got.confidence != want_now.confidence) {
+    fail("block %d: policy word %08x and confidence %08x, expected %08x and %08x", item->id, got.policy,
+         got.confidence, want_now.policy, want_now.confidence);
+  }
+  for (int index = 124; index < DND_RECORD_BYTES; index++) {
     if (bytes[index] != 0) {
       fail("block %d: reserved record byte %d is 0x%02x", item->id, index, bytes[index]);
       break;
