@@ -116,6 +116,12 @@ test-storage: build-storage
 # Buffer word code: check bits against the reference, every single and double flip of ten words
 $(eval $(call VL_TEST,secded,tb_secded,dv/secded/secded.f,dv/secded/tb_secded.sv,,+seed=$(SEED)))
 
+# Ranked list at the row-list, failed-row and a small size, each on three fixed seeds
+RANKED_LIST_F := dv/ranked_list/ranked_list.f
+$(eval $(call VL_TEST,ranked_list_row,tb_ranked_list,$(RANKED_LIST_F),,-GDEPTH=10 -GKEY_W=4 -GVALUE_W=8,+seed=1,2 3))
+$(eval $(call VL_TEST,ranked_list_failed_rows,tb_ranked_list,$(RANKED_LIST_F),,-GDEPTH=16 -GKEY_W=12 -GVALUE_W=8,+seed=1,2 3))
+$(eval $(call VL_TEST,ranked_list_small,tb_ranked_list,$(RANKED_LIST_F),,-GDEPTH=4 -GKEY_W=4 -GVALUE_W=5,+seed=1,2 3))
+
 MODEL_C := dv/model/dnd_model.c $(CODEC_C)
 $(eval $(call VL_TEST,corrector,tb_corrector,dv/scheduler/corrector.f,,,))
 $(foreach lanes,4 8 16,$(eval $(call VL_TEST,scheduler_p$(lanes),tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GCHIEN_LANES=$(lanes),)))
@@ -302,3 +308,11 @@ test-model_framing_gaps:
 	@echo "[build] model framing gaps"
 	$(CC) -std=c11 -O1 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/test_dnd_model_gaps dv/model/test_dnd_model.c $(MODEL_C)
 	$(BUILD_DIR)/test/test_dnd_model_gaps framing-gaps
+
+# Failed rows and columns left by flags-only and weighted settings on the same channel blocks
+.PHONY: weighted-comparison
+weighted-comparison:
+	@mkdir -p $(BUILD_DIR)/test
+	@echo "[build] weighted comparison"
+	$(CC) -std=c11 -O2 -Wall -Wextra -Idv/model -o $(BUILD_DIR)/test/weighted_comparison dv/model/weighted_comparison.c $(MODEL_C)
+	$(BUILD_DIR)/test/weighted_comparison
