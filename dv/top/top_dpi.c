@@ -12,12 +12,6 @@
 #include "dnd_model.h"
 #include "dnd_regs.h"
 
-/* The register header of release 1.2 lacks the confidence registers */
-#ifndef DND_CONFIDENCE_OFFSET
-#define DND_CONFIDENCE_OFFSET 0x01cu
-#define DND_ACTIVE_CONFIDENCE_OFFSET 0x02cu
-#endif
-
 #define MAX_BLOCKS 4096
 #define MAX_RINGS_SEEN 16
 #define PAGE_BITS 12
