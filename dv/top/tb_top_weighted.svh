@@ -81,8 +81,13 @@ task automatic weighted_send(input int id, input int passes);
   tb_check(checked, "the syndrome invariants were checked at every pass boundary");
   weighted_block_ok = checked && tb_block_record(id, RECORD_ORDER) > 0 && tb_failed() == weighted_failures;
   if (weighted_block_ok) weighted_invariants_shown++;
-  $display("[case] block %0d: %0d rows and %0d columns failed in the model, record %s", id, tb_trace_rows_failed(),
-           tb_trace_cols_failed(), weighted_block_ok ? "matches" : "does not match");
+  if (weighted_block_ok) begin
+    $display("[case] block %0d: %0d rows and %0d columns failed in the model, record matches", id,
+             tb_trace_rows_failed(), tb_trace_cols_failed());
+  end else begin
+    $display("[case] block %0d: %0d rows and %0d columns failed in the model, a check failed", id,
+             tb_trace_rows_failed(), tb_trace_cols_failed());
+  end
 endtask
 
 int weighted_invariants_shown = 0;
@@ -103,8 +108,7 @@ task automatic weighted_end();
   corner_policy = '{default: POLICY_NONE};
   watch_engine = -1;
   if (weighted_invariants_shown > 0 && tb_failed() == 0) begin
-    note_weighted_case(CASE_WEIGHTED_INVARIANTS, $sformatf("invariants checked at every boundary of %0d blocks",
-                                                             weighted_invariants_shown));
+    note_weighted_case(CASE_WEIGHTED_INVARIANTS, "syndrome invariants checked at every pass boundary of the test");
   end
   check_counters();
 endtask
@@ -178,6 +182,7 @@ endfunction
 task automatic test_weighted_row_limit_leaves_parity();
   int limits[2] = '{10, 9};
   bit shown;
+  bit watched;
   $display("[test] WEIGHTED rows with eleven and ten flags at row limits 10 and 9");
   for (int round = 0; round < 2; round++) begin
     weighted_round(round);
@@ -198,6 +203,7 @@ task automatic test_weighted_row_limit_leaves_parity();
       weighted_config(4, POLICY_NONE, POLICY_NONE, POLICY_WEIGHTED, POLICY_FAILED, 0, limits[index], LIMIT_BUILD);
       id = tb_block_new();
       place_limit_rows(id, FLAGS_ROW_ELEVEN, FLAGS_ROW_TEN, FLAGS_FIRST_COL, FLAGS_STEP);
+      tb_block_row_errors(id, FLAGS_ROW_ELEVEN, 170, 3, 5, 0);
       for (int row = 50; row < 140; row += 10) begin
         tb_block_row_errors(id, row, FLAGS_FIRST_COL, 11, FLAGS_STEP, 0);
         tb_block_row_errors(id, row, FLAGS_FIRST_COL + 2, 10, FLAGS_STEP, 0);
@@ -206,8 +212,9 @@ task automatic test_weighted_row_limit_leaves_parity();
       weighted_send(id, 4);
       shown = row_limit_shown(3, FLAGS_ROW_ELEVEN, FLAGS_ROW_TEN, limits[index], FLAGS_FIRST_COL, FLAGS_STEP);
       tb_check(shown, "pass 3 erases the first min(k, 8) of more than k flags and all of at most k");
-      shown &= watched_erasures_match(3, FLAGS_ROW_ELEVEN);
-      tb_check(shown, "the engine erases the flags that the model chose");
+      watched = watched_erasures_match(3, FLAGS_ROW_ELEVEN);
+      tb_check(watched, "the engine erases the flags that the model chose");
+      shown &= watched;
       expect_clean("block clean after four passes");
       weighted_note(CASE_WEIGHTED_ROW_LIMIT, shown, $sformatf("pass-3 rows at k = %0d on engine %0d", limits[index],
                                                                tb_block_model(id, MODEL_ENGINE)));
@@ -225,6 +232,7 @@ task automatic test_weighted_column_limit_leaves_parity();
   int rows[4] = '{17, 17, 16, 16};
   int limits[4] = '{16, 15, 16, 15};
   bit shown;
+  bit watched;
   $display("[test] WEIGHTED column pass with 16 and 17 failed rows at column limits 16 and 15");
   for (int round = 0; round < 2; round++) begin
     weighted_round(round);
@@ -247,8 +255,9 @@ task automatic test_weighted_column_limit_leaves_parity();
       shown = tb_trace_failed_count(1) == rows[index] && tb_trace_erasure_list(2) == most;
       shown &= word_matches(2, 8 * (outside - 10), WORD_ACCEPTED, most, most < rows[index] ? 1 : 0, 1'b1);
       tb_check(shown, "the column pass erases min(F, 14) of more than F failed rows and all of at most F");
-      shown &= watched_erasures_match(2, 8 * (outside - 10));
-      tb_check(shown, "the engine erases the rows that the model chose");
+      watched = watched_erasures_match(2, 8 * (outside - 10));
+      tb_check(watched, "the engine erases the rows that the model chose");
+      shown &= watched;
       expect_clean("block clean after the column pass");
       weighted_note(CASE_WEIGHTED_COL_LIMIT, shown, $sformatf("%0d failed rows at F = %0d", rows[index],
                                                                limits[index]));
@@ -308,6 +317,7 @@ endfunction
 task automatic test_weighted_column_pass_takes_highest_scores();
   localparam int PAIRED_COL = 8 * 14;
   bit shown;
+  bit watched;
   bit flat_shown;
   $display("[test] WEIGHTED column pass with 20 failed rows, the fourteen of highest score last");
   for (int round = 0; round < 2; round++) begin
@@ -321,12 +331,14 @@ task automatic test_weighted_column_pass_takes_highest_scores();
     shown = score_list_shown(1'b0) && erasure_count(2, PAIRED_COL) == int'(BUILD.col_parity) - 2;
     shown &= erasures_beyond_lowest_rows(PAIRED_COL);
     tb_check(shown, "the column pass erases the fourteen rows of highest score, not the lowest-numbered");
-    shown &= watched_erasures_match(2, PAIRED_COL);
-    tb_check(shown, "the engine erases the rows that the model chose");
+    watched = watched_erasures_match(2, PAIRED_COL);
+    tb_check(watched, "the engine erases the rows that the model chose");
+    shown &= watched;
     expect_clean("block clean after the column pass");
 
     $display("[test] the same scores at cutoff 8, which must not change them");
     send_score_block(1'b0, 8, id);
+    weighted_send(id, 2);
     shown &= score_list_shown(1'b0) && erasures_beyond_lowest_rows(PAIRED_COL);
     tb_check(shown, "the scores do not depend on the cutoff");
     expect_clean("block clean after the column pass");
@@ -334,6 +346,7 @@ task automatic test_weighted_column_pass_takes_highest_scores();
 
     $display("[test] every failed row scored zero, so ties go to the lower rows");
     send_score_block(1'b1, 0, id);
+    weighted_send(id, 2);
     flat_shown = score_list_shown(1'b1) && !erasures_beyond_lowest_rows(PAIRED_COL);
     $display("[case] with equal scores the model leaves %0d columns failed", tb_trace_cols_failed());
     flat_shown &= tb_trace_cols_failed() > 0;
@@ -389,7 +402,8 @@ task automatic test_weighted_commit_back_to_back_records();
   wait_records(longint'(latency_of(2)) + 2 * BLOCK_PERIOD);
   foreach (train_ids[index]) begin
     $display("[case] block %0d: record policy %h, confidence %h", train_ids[index],
-             tb_block_record(train_ids[index], RECORD_POLICY), tb_block_record(train_ids[index], RECORD_CONFIDENCE));
+             32'(tb_block_record(train_ids[index], RECORD_POLICY)),
+             32'(tb_block_record(train_ids[index], RECORD_CONFIDENCE)));
     confidence_values.push_back(int'(tb_block_record(train_ids[index], RECORD_CONFIDENCE)));
   end
   unique_values = confidence_values.unique();
@@ -438,6 +452,7 @@ endfunction
 
 task automatic test_weighted_row_list_overflow_with_ties();
   bit shown;
+  bit watched;
   $display("[test] WEIGHTED row with fourteen candidates at cutoff 3, ties at the end of the list");
   for (int round = 0; round < 2; round++) begin
     int id;
@@ -467,8 +482,9 @@ task automatic test_weighted_row_list_overflow_with_ties();
     weighted_send(id, 4);
     shown = tied_row_shown(3, TIED_ROW);
     tb_check(shown, "pass 3 erases the first eight entries of the ranked list");
-    shown &= watched_erasures_match(3, TIED_ROW);
-    tb_check(shown, "the engine erases the candidates that the model chose");
+    watched = watched_erasures_match(3, TIED_ROW);
+    tb_check(watched, "the engine erases the candidates that the model chose");
+    shown &= watched;
     expect_clean("block clean after four passes");
     weighted_note(CASE_WEIGHTED_LIST_TIES, shown, $sformatf("pass-3 row with ties on engine %0d",
                                                              tb_block_model(id, MODEL_ENGINE)));
@@ -594,7 +610,8 @@ task automatic test_weighted_lost_row_ranks_first();
       if (truncated) tb_block_truncate(id, tb_index(204, 0));
       tb_block_delete(id, tb_index(120, 100), int'(BUILD.cols) - 100);
       lost = tb_block_lost_rows(id);
-      $display("[test] row 120 cut to 100 bytes%s: %0d rows lost", truncated ? ", block ends after row 203" : "", lost);
+      if (truncated) $display("[test] row 120 cut to 100 bytes, block ends after row 203: %0d rows lost", lost);
+      else $display("[test] row 120 cut to 100 bytes: %0d rows lost", lost);
       weighted_send(id, 2);
       most = weighted_most(int'(BUILD.col_parity), int'(BUILD.col_parity), 17 + lost);
       shown = lost > 0 && tb_trace_failed_count(1) == 17 + lost && tb_trace_erasure_list(2) == most;
@@ -607,8 +624,7 @@ task automatic test_weighted_lost_row_ranks_first();
                tb_trace_failed_row(1, 1), tb_trace_failed_row(1, 2), tb_trace_failed_row(1, 3), tb_trace_failed_row(1, 4),
                tb_trace_failed_row(1, 5), tb_trace_row_score(20));
       tb_check(shown, "lost and missing rows rank first, by row, and are erased ahead of rows of any score");
-      weighted_note(CASE_WEIGHTED_LOST_ROW, shown, $sformatf("%0d lost rows ranked first%s", lost,
-                                                              truncated ? " with missing rows" : ""));
+      weighted_note(CASE_WEIGHTED_LOST_ROW, shown, $sformatf("%0d lost and missing rows ranked first", lost));
     end
   end
   weighted_end();
@@ -715,6 +731,7 @@ task automatic test_weighted_corner_cases();
     for (int row = 0; row < 9; row++) tb_block_row_errors(id, 10 + 20 * row, 3, 11, 15, 0);
     for (int row = 0; row < 8; row++) tb_block_row_errors(id, 15 + 20 * row, 4 + row, 6, 15, 0);
     weighted_send(id, 4);
+    $display("[case] pass 1: %0d failed, pass 2: erasure list %0d", tb_trace_pass_failures(1), tb_trace_erasure_list(2));
     shown = tb_trace_pass_failures(1) == 17 && tb_trace_erasure_list(2) == int'(BUILD.col_parity) - 2;
     tb_check(shown, "seventeen failed rows give fourteen erasures in pass 2");
     all_shown &= shown && weighted_block_ok && tb_failed() == failures;
