@@ -175,6 +175,7 @@ module dnd_formal_dma_miter_dut (
                     && u_reference.u_queue.level_q == u_mutant.u_queue.level_q
                     && u_reference.u_queue.drop_level_q == u_mutant.u_queue.drop_level_q
                     && u_reference.u_queue.head_q == u_mutant.u_queue.head_q
+                    && u_reference.u_queue.head_settings_q == u_mutant.u_queue.head_settings_q
                     && u_reference.u_queue.drop_room_q == u_mutant.u_queue.drop_room_q
                     && u_reference.u_queue.done_q == u_mutant.u_queue.done_q
                     && u_reference.u_queue.fill_dropped_q == u_mutant.u_queue.fill_dropped_q;
@@ -252,7 +253,8 @@ module dnd_formal_dma_miter_dut (
     queue_array_match = 1'b1;
     for (int entry = 0; entry < u_reference.u_queue.DEPTH; entry++) begin
       queue_array_match &=
-          u_reference.u_queue.entries_q[entry] == u_mutant.u_queue.entries_q[entry];
+          u_reference.u_queue.entries_q[entry] == u_mutant.u_queue.entries_q[entry]
+          && u_reference.u_queue.settings_q[entry] == u_mutant.u_queue.settings_q[entry];
     end
     for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
       queue_array_match &=

@@ -76,8 +76,8 @@ module dnd_formal_queue_dut (
       entry_o[slot].buffer       = u_queue.entries_q[slot].buffer;
       entry_o[slot].raw_mode     = u_queue.entries_q[slot].raw_mode;
       entry_o[slot].passes       = u_queue.entries_q[slot].passes;
-      entry_o[slot].policy       = u_queue.entries_q[slot].policy;
-      entry_o[slot].confidence   = u_queue.entries_q[slot].confidence;
+      entry_o[slot].policy       = u_queue.settings_q[slot].policy;
+      entry_o[slot].confidence   = u_queue.settings_q[slot].confidence;
       entry_o[slot].ring         = u_queue.entries_q[slot].ring;
       entry_o[slot].ring_change  = u_queue.entries_q[slot].ring_change;
       entry_o[slot].ring_epoch   = u_queue.entries_q[slot].ring_epoch;

@@ -173,6 +173,7 @@ module dnd_formal_queue_tie_miter_dut (
                   && u_one_reference.drop_level_q == u_one_mutant.drop_level_q
                   && u_one_reference.drop_room_q == u_one_mutant.drop_room_q
                   && u_one_reference.head_q == u_one_mutant.head_q
+                  && u_one_reference.head_settings_q == u_one_mutant.head_settings_q
                   && u_one_reference.done_q == u_one_mutant.done_q
                   && u_one_reference.fill_dropped_q == u_one_mutant.fill_dropped_q;
 
@@ -182,6 +183,7 @@ module dnd_formal_queue_tie_miter_dut (
                   && u_two_reference.drop_level_q == u_two_mutant.drop_level_q
                   && u_two_reference.drop_room_q == u_two_mutant.drop_room_q
                   && u_two_reference.head_q == u_two_mutant.head_q
+                  && u_two_reference.head_settings_q == u_two_mutant.head_settings_q
                   && u_two_reference.done_q == u_two_mutant.done_q
                   && u_two_reference.fill_dropped_q == u_two_mutant.fill_dropped_q;
 
@@ -192,7 +194,9 @@ module dnd_formal_queue_tie_miter_dut (
     array_match = 1'b1;
     for (int entry = 0; entry < u_one_reference.DEPTH; entry++) begin
       array_match &= u_one_reference.entries_q[entry] == u_one_mutant.entries_q[entry]
-          && u_two_reference.entries_q[entry] == u_two_mutant.entries_q[entry];
+          && u_two_reference.entries_q[entry] == u_two_mutant.entries_q[entry]
+          && u_one_reference.settings_q[entry] == u_one_mutant.settings_q[entry]
+          && u_two_reference.settings_q[entry] == u_two_mutant.settings_q[entry];
     end
     for (int buffer = 0; buffer < BUF_COUNT; buffer++) begin
       array_match &= u_one_reference.completions_q[buffer] == u_one_mutant.completions_q[buffer]
