@@ -806,7 +806,8 @@ Erasure lists
 ~~~~~~~~~~~~~
 
 Failures are recorded as the corrector reports them, with a full count, so nothing is searched at the
-barrier. A column pass keeps its first 10 failed columns in column order. A row pass keeps its 16
+barrier. A job whose weighted list was cut carries the ``cut`` bit, with which the Chien and Forney stage
+accepts the word only if ``2e + f`` leaves two parity symbols over. A column pass keeps its first 10 failed columns in column order. A row pass keeps its 16
 highest-ranked failed rows in a ranked list, with a lost row's key at the top and an intact row's score
 taken from its row info when its job is built. The list for pass 2 is the pass-1 list from the hand-off.
 A ``WEIGHTED`` column pass takes the first ``min(F, COL_PARITY - 2)`` entries when there are more failed

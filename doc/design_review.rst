@@ -4,7 +4,7 @@ Design review findings
 The microarchitecture was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through the plan and reported only faults they could show with a failing
 case. A second review of the plan added six more cases (S1 to S6), and the plans of the buffer SECDED feature
-(E1 to E5), of the second decode engine (G1 to G3) and of confidence-weighted erasure selection (W1 to W4) had their own reviews, at the end. An independent review of the design as built reported four cases
+(E1 to E5), of the second decode engine (G1 to G3) and of confidence-weighted erasure selection (W1 to W4) had their own reviews, at the end. W5 was found by measurement after the last of these reviews. An independent review of the design as built reported four cases
 (B1 to B4), of which two were found to hold. Every finding below was checked against the plan, and the plan
 was fixed as the table says. The last column names the tests that cover the case, by their names in ``make
 test`` (for example ``top_header_pairing`` is the top-level test
@@ -519,3 +519,17 @@ counts were recomputed and hold. All three findings were taken into the plan.
      - The record carries the block's captured policy word and CONFIDENCE value in bytes 116 to 123.
      - ``top_weighted_commit_back_to_back_records`` (every record's settings against the model), ``dma_dvd_128``
        (settings of decoded and dropped records), ``regs``
+   * - W5
+     - Found in the reference model after W1 was taken in, by decoding the same channel blocks with
+       flags-only and weighted settings. A column pass that erases 14 of more than 16 failed rows keeps two
+       parity symbols free, and they correct one error, so a column with two errors in the rows left out
+       decodes to a wrong word with probability near 0.8. At 1,500 byte errors a block, ``WEIGHTED`` in
+       every pass at cutoff 2 miscorrected 11 of 12 blocks without marking them, where flags alone
+       delivered every block clean.
+     - high
+     - A word whose erasure list was cut is accepted only if ``2e + f`` is at most the parity count less
+       two, so the two free symbols detect and never correct. The job carries a ``cut`` bit from the
+       pass-1 job builder and the scheduler to the Chien and Forney stage.
+     - ``weighted-comparison`` (the comparison before and after), ``top_weighted_mixed_policies_twelve_passes``,
+       ``top_weighted_corner_cases`` and ``top_small_weighted_small_geometry`` (delivered-bytes check),
+       ``engine_p8``, ``model``, ``codec``

@@ -453,9 +453,10 @@ The figures in the table are those of the default build. In general 10 is ``ROW_
 ``COL_PARITY``, and the weighted choices keep at most ``ROW_PARITY - 2`` and ``COL_PARITY - 2``. The
 limits ``k`` (0 to ``ROW_PARITY``) and ``F`` (0 to ``COL_PARITY``) are the ROW_LIMIT and COL_LIMIT fields of
 CONFIDENCE, and ``n`` is the row's candidate count or the count of all failed rows of the previous row
-pass. When ``WEIGHTED`` leaves some suspects out, it erases at most ``parity - 2`` of them, so at least two
-parity symbols stay free to correct and detect an error among the suspects left out. A word with as many
-erasures as parity symbols has no parity to spare and is accepted whatever it holds. ``FAILED`` keeps the
+pass. When ``WEIGHTED`` leaves some suspects out, it erases at most ``parity - 2`` of them, and the word's
+erasure list is cut. A word with as many erasures as parity symbols has no parity to spare and is accepted
+whatever it holds, so the two symbols left free are what finds an error among the suspects left out. A
+word with a cut list keeps them for detection (section Acceptance). ``FAILED`` keeps the
 rule of release 1.2 exactly and is the reset policy of every pass after the first. The order of the
 erasures given to a word does not change its decode.
 
@@ -497,7 +498,9 @@ locator Lambda and a register length ``L_r``. The word is accepted only if all o
 
 * the degree of Lambda equals ``L_r``,
 * the Chien search finds exactly ``L_r`` roots among the codeword's valid positions,
-* ``2 * L_r - f`` does not exceed the parity count.
+* ``2 * L_r - f`` does not exceed the parity count,
+* for a word whose erasure list was cut under ``WEIGHTED`` (section Passes), ``2 * L_r - f`` does not
+  exceed the parity count less two.
 
 The number of errors is ``e = L_r - f``. The fixes are computed by Forney's formula and applied only when
 the word is accepted. A fix may have the value zero at an erased position. A root that falls in the
