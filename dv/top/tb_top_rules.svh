@@ -495,8 +495,7 @@ endtask
 
 // Unmapped words, read-only registers and zero writes to W1C and W1S registers
 task automatic test_register_access_refused();
-  int unmapped[$] = '{'h01c, 'h02c, 'h054, 'h05c, 'h074, 'h07c, 'h0b4, 'h0b8, 'h0fc, 'h230, 'h23c, 'h3f0, 'h400,
-                      'hffc};
+  int unmapped[$] = '{'h054, 'h05c, 'h074, 'h07c, 'h0b4, 'h0b8, 'h0fc, 'h230, 'h23c, 'h3f0, 'h400, 'hffc};
   int read_only[$];
   int value;
   int read_before;
@@ -525,6 +524,7 @@ task automatic test_register_access_refused();
 
   $display("[test] read-only registers");
   read_only = '{tb_reg(REG_COMMIT_STATUS, 0, 0), tb_reg(REG_ACTIVE_CTRL, 0, 0), tb_reg(REG_ACTIVE_POLICY, 0, 0),
+                tb_reg(REG_ACTIVE_CONFIDENCE, 0, 0),
                 tb_reg(REG_LATENCY, 0, 0), tb_reg(REG_TIME_HI, 0, 0), 'h060, 'h064, 'h068,
                 tb_reg(REG_RECORD_OFFSET, 0, 0), tb_reg(REG_MIN_SLOT_STRIDE, 0, 0), tb_reg(REG_COUNT_DISABLED, 0, 0),
                 tb_reg(REG_COUNT_STALE_HEADER, 0, 0), tb_reg(REG_COUNT_WRITE_ERROR, 0, 0),

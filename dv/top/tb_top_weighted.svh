@@ -277,18 +277,25 @@ endfunction
 // Twenty failed rows. The six lowest-numbered are given the most reliable bytes and the other fourteen
 // ever less reliable ones, so the fourteen of highest score are the last fourteen. Rows 14 and 15, 16 and
 // 17, 18 and 19 share their columns, which a pass that erased the lowest-numbered rows could not correct.
+// The error values are drawn again where pass 1 takes eight errors of a row for a wrong codeword.
 task automatic send_score_block(input bit flat, input int cutoff, output int id);
+  int tries;
   weighted_config(2, POLICY_FLAGS, POLICY_WEIGHTED, POLICY_FAILED, POLICY_FAILED, cutoff, LIMIT_BUILD, LIMIT_BUILD);
-  id = tb_block_new();
-  for (int index = 0; index < SCORE_ROWS; index++) begin
-    int first_col;
-    first_col = index < 14 ? 8 * index : 8 * (14 + (index - 14) / 2);
-    tb_block_row_errors(id, score_row(index), first_col, 8, 1, 0);
-  end
-  for (int index = 0; index < SCORE_ROWS; index++) begin
-    row_reliability(id, score_row(index), 7);
-    if (!flat && index >= 6) tb_block_row_reliability(id, score_row(index), 100, 5 * index, 1, 0);
-  end
+  tries = 0;
+  do begin
+    id = tb_block_new();
+    for (int index = 0; index < SCORE_ROWS; index++) begin
+      int first_col;
+      first_col = index < 14 ? 8 * index : 8 * (14 + (index - 14) / 2);
+      tb_block_row_errors(id, score_row(index), first_col, 8, 1, 0);
+    end
+    for (int index = 0; index < SCORE_ROWS; index++) begin
+      row_reliability(id, score_row(index), 7);
+      if (!flat && index >= 6) tb_block_row_reliability(id, score_row(index), 100, 5 * index, 1, 0);
+    end
+    void'(tb_trace_block(id));
+    tries++;
+  end while (tb_trace_pass_failures(1) != SCORE_ROWS && tries < 4);
 endtask
 
 function automatic bit score_list_shown(input bit flat);
@@ -725,11 +732,16 @@ task automatic test_weighted_corner_cases();
     $display("[test] errors in parity bytes");
     test_parity_errors();
 
+    // Draw the block again where pass 1 takes six errors of a row for a wrong codeword
     $display("[test] seventeen failed rows");
     commit_policies(4, POLICY_FLAGS, POLICY_FAILED, POLICY_FAILED);
-    id = tb_block_new();
-    for (int row = 0; row < 9; row++) tb_block_row_errors(id, 10 + 20 * row, 3, 11, 15, 0);
-    for (int row = 0; row < 8; row++) tb_block_row_errors(id, 15 + 20 * row, 4 + row, 6, 15, 0);
+    for (int tries = 0; tries < 4; tries++) begin
+      id = tb_block_new();
+      for (int row = 0; row < 9; row++) tb_block_row_errors(id, 10 + 20 * row, 3, 11, 15, 0);
+      for (int row = 0; row < 8; row++) tb_block_row_errors(id, 15 + 20 * row, 4 + row, 6, 15, 0);
+      void'(tb_trace_block(id));
+      if (tb_trace_pass_failures(1) == 17) break;
+    end
     weighted_send(id, 4);
     $display("[case] pass 1: %0d failed, pass 2: erasure list %0d", tb_trace_pass_failures(1), tb_trace_erasure_list(2));
     shown = tb_trace_pass_failures(1) == 17 && tb_trace_erasure_list(2) == int'(BUILD.col_parity) - 2;
