@@ -1158,8 +1158,8 @@ per entry and a shift. The pass-1 failed-row lists take their insertions from a 
 outcome FIFO, because the FIFO's read mux, the key select and the 20-bit compare missed the clock by
 29 ps in one cycle. The row list keeps its insertion in the byte's cycle, since ``D0`` must not change.
 Synthesis of the default build of release 1.3 (``make synth``) meets the clock with a worst setup slack of
-+218.5 ps before layout, on the head copy of the output queue, in 291,239 cells. The synthesis estimate of
-the layout leaves 1 ps, on the corrector's write-back into a buffer macro.
++303.8 ps before layout, on statistics paths, in 291,055 cells. The synthesis estimate of the layout leaves
+24 ps, on the corrector's write-back into a buffer macro.
 
 .. list-table:: Paths of the ranked lists, synthesis of the default build of release 1.3
    :header-rows: 1
@@ -1167,19 +1167,19 @@ the layout leaves 1 ps, on the corrector's write-back into a buffer macro.
    * - Path
      - Setup slack
    * - Worst path of the build
-     - +218.5 ps
+     - +303.8 ps
    * - Into the row candidate list
-     - +851.5 ps
+     - +577.1 ps
    * - Into the row end that reads the candidate list's next state
-     - +810.0 ps
+     - +533.7 ps
    * - Into the pass-1 failed-row lists
-     - +714.2 ps
+     - +786.4 ps
    * - Into the later-pass failed-row lists
-     - +463.4 ps
+     - +628.1 ps
    * - Into the later-pass jobs
-     - +927.9 ps
+     - +693.1 ps
    * - Corrector write-back through the pool's port mux into the macros
-     - +614.4 ps
+     - +593.5 ps
 
 Assertions
 ----------
