@@ -1378,6 +1378,14 @@ so each case runs on both.
    * - ``top_small_weighted_small_geometry``
      - weighted row and column passes at the small geometry
 
+The fifteen cover points are ``c_weighted_row_limit``, ``c_weighted_col_limit``,
+``c_weighted_score_order``, ``c_weighted_commit_records``, ``c_weighted_list_ties``,
+``c_weighted_row_capacity``, ``c_weighted_cutoff_ends``, ``c_weighted_lost_row``,
+``c_weighted_many_failed_rows``, ``c_weighted_corner_cases``, ``c_weighted_mixed_policies``,
+``c_weighted_small_geometry``, ``c_weighted_reset_mid_block``, ``c_weighted_commit_refused`` and
+``c_weighted_invariants``, in the order of the table, the last one noted when a weighted block passes the
+syndrome invariants at every pass boundary.
+
 The syndrome invariants are checked at every pass boundary in all of these tests. The unit tests
 ``ranked_list_row``, ``ranked_list_failed_rows`` and ``ranked_list_small`` check the ranked list against a
 sorted copy of every entry inserted since the last clear, in every cycle and at three sizes, and the
