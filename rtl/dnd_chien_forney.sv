@@ -61,6 +61,7 @@ module dnd_chien_forney #(
     cw_kind_e           kind;
     logic               first_pass;
     logic               force_fail;
+    logic               cut;
     logic [INDEX_W-1:0] index;
     count_t             erasure_count;
     count_t             reg_length;
@@ -159,6 +160,7 @@ module dnd_chien_forney #(
       context_q.kind          <= word_i.kind;
       context_q.first_pass    <= word_i.first_pass;
       context_q.force_fail    <= word_i.force_fail;
+      context_q.cut           <= word_i.cut;
       context_q.index         <= word_i.index;
       context_q.erasure_count <= word_i.erasure_count;
       context_q.reg_length    <= word_i.reg_length;
@@ -310,9 +312,19 @@ module dnd_chien_forney #(
   end
 
   // Accept only if the root count and locator degree match the register length
+  // A word with a cut erasure list keeps two more parity symbols out of the correction, because with
+  // only two left free a word with two errors among the suspects left out is mostly miscorrected.
   logic accept_word;
+  logic margin_met;
+
+  assign margin_met = !collect_word_q.cut
+      || sum_t'({collect_word_q.reg_length, 1'b0}) + sum_t'(2)
+      <= sum_t'(collect_word_q.erasure_count) + sum_t'(parity_of(
+      collect_word_q.kind
+  ));
 
   assign accept_word = !collect_word_q.force_fail
+      && margin_met
       && collect_word_q.degree == collect_word_q.reg_length
       && root_count_q == collect_word_q.reg_length
       && sum_t'({collect_word_q.reg_length, 1'b0}) <= sum_t'(collect_word_q.erasure_count)

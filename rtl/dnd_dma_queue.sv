@@ -43,20 +43,24 @@ module dnd_dma_queue #(
 
   // Only the fields that the record and the ring need are kept
   typedef struct packed {
-    logic [HEADER_W-1:0]              header;
-    logic [STREAM_W-1:0]              stream;
-    time_t                            arrival_time;
-    logic [BUF_ID_W-1:0]              buffer;
-    logic                             raw_mode;
-    logic [PASS_W-1:0]                passes;
+    logic [HEADER_W-1:0] header;
+    logic [STREAM_W-1:0] stream;
+    time_t               arrival_time;
+    logic [BUF_ID_W-1:0] buffer;
+    logic                raw_mode;
+    logic [PASS_W-1:0]   passes;
+    ring_cfg_t           ring;
+    logic                ring_change;
+    logic                ring_epoch;
+    logic                multi_header;
+    drop_reason_e        drop_reason;
+  } entry_t;
+
+  // Settings that only the record reads, kept apart so that each array stays within the flop limit
+  typedef struct packed {
     erasure_policy_e [MAX_PASSES-1:0] policy;
     confidence_cfg_t                  confidence;
-    ring_cfg_t                        ring;
-    logic                             ring_change;
-    logic                             ring_epoch;
-    logic                             multi_header;
-    drop_reason_e                     drop_reason;
-  } entry_t;
+  } settings_t;
 
   // Coverage skips this function, which runs only at elaboration
   // verilator coverage_off
@@ -72,9 +76,8 @@ module dnd_dma_queue #(
   localparam bitmap_t ROW_MASK = low_mask(BUILD.rows);
   localparam bitmap_t COL_MASK = low_mask(BUILD.cols);
 
-  // The entries are a packed array, so that synthesis keeps them in flops. As an unpacked array
-  // of 16 entries with the record settings it would be taken as a memory above the flop limit.
-  entry_t      [      DEPTH-1:0]                entries_q;
+  entry_t                                       entries_q        [    DEPTH];
+  settings_t                                    settings_q       [    DEPTH];
   logic        [  POINTER_W-1:0]                write_q;
   logic        [  POINTER_W-1:0]                read_q;
   logic        [    LEVEL_W-1:0]                level_q;
@@ -82,13 +85,16 @@ module dnd_dma_queue #(
   entry_t                                       arrival_entry;
   entry_t                                       head_q;
   entry_t                                       head_d;
+  settings_t                                    arrival_settings;
+  settings_t                                    head_settings_q;
+  settings_t                                    head_settings_d;
   logic        [  POINTER_W-1:0]                read_following;
   logic                                         arrival_is_drop;
   logic                                         head_is_drop;
   logic                                         push;
   logic                                         drop_room_q;
   logic                                         drop_room_next;
-  completion_t                                  completions_q   [BUF_COUNT];
+  completion_t                                  completions_q    [BUF_COUNT];
   completion_t [MAX_ENGINES-1:0]                completion_kept;
   logic        [MAX_ENGINES-1:0][BUF_COUNT-1:0] completes;
   logic        [  BUF_COUNT-1:0]                done_q;
@@ -111,8 +117,6 @@ module dnd_dma_queue #(
     arrival_entry.buffer       = arrival_i.buffer;
     arrival_entry.raw_mode     = arrival_i.raw_mode;
     arrival_entry.passes       = arrival_i.passes;
-    arrival_entry.policy       = arrival_i.policy;
-    arrival_entry.confidence   = arrival_i.confidence;
     arrival_entry.ring         = arrival_i.ring;
     arrival_entry.ring_change  = arrival_i.ring_change;
     arrival_entry.ring_epoch   = arrival_i.ring_epoch;
@@ -120,10 +124,13 @@ module dnd_dma_queue #(
     arrival_entry.drop_reason  = arrival_i.drop_reason;
   end
 
+  assign arrival_settings = '{policy: arrival_i.policy, confidence: arrival_i.confidence};
+
   // Store the entry
   always_ff @(posedge clk_i) begin
     if (push) begin
-      entries_q[write_q] <= arrival_entry;
+      entries_q[write_q]  <= arrival_entry;
+      settings_q[write_q] <= arrival_settings;
     end
   end
 
@@ -218,13 +225,17 @@ module dnd_dma_queue #(
   always_comb begin
     if (pop_i) begin
       head_d = push && write_q == read_following ? arrival_entry : entries_q[read_following];
+      head_settings_d = push && write_q == read_following ?
+          arrival_settings : settings_q[read_following];
     end else begin
       head_d = push && write_q == read_q ? arrival_entry : head_q;
+      head_settings_d = push && write_q == read_q ? arrival_settings : head_settings_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    head_q <= head_d;
+    head_q          <= head_d;
+    head_settings_q <= head_settings_d;
   end
 
   // Present the head
@@ -241,8 +252,8 @@ module dnd_dma_queue #(
     head_o.buffer       = head_q.buffer;
     head_o.raw_mode     = head_q.raw_mode;
     head_o.passes       = head_q.passes;
-    head_o.policy       = head_q.policy;
-    head_o.confidence   = head_q.confidence;
+    head_o.policy       = head_settings_q.policy;
+    head_o.confidence   = head_settings_q.confidence;
     head_o.ring         = head_q.ring;
     head_o.ring_change  = head_q.ring_change;
     head_o.ring_epoch   = head_q.ring_epoch;
@@ -298,7 +309,7 @@ module dnd_dma_queue #(
       release_i |-> done_q[release_buffer_i] && owned_q[release_buffer_i]);
   a_head_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      level_q != '0 |-> head_q == entries_q[read_q]);
+      level_q != '0 |-> head_q == entries_q[read_q] && head_settings_q == settings_q[read_q]);
   a_arrival_has_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrival_valid_i |-> arrival_i.ring.slots != '0 && int'(arrival_i.stream) < BUILD.streams);

@@ -143,11 +143,13 @@ module dnd_ingest_first_pass #(
 
   // Build the pass-1 job of an intact row
   always_comb begin
-    job               = '0;
-    job.kind          = dnd_pkg::CW_ROW;
-    job.first_pass    = 1'b1;
-    job.force_fail    = 1'b0;
-    job.index         = event_i.frame.row;
+    job = '0;
+    job.kind = dnd_pkg::CW_ROW;
+    job.first_pass = 1'b1;
+    job.force_fail = 1'b0;
+    job.cut   = event_policy == dnd_pkg::ERASE_WEIGHTED
+        && (event_i.info.overflow || FIX_W'(event_i.info.flag_count) > FIX_W'(event_limit));
+    job.index = event_i.frame.row;
     job.erasure_count = erasures;
     for (int lane = 0; lane < dnd_pkg::MAX_PARITY; lane++) begin
       job.erasure_pos[lane] = lane < int'(erasures) ? event_i.info.flag_pos[lane] : '0;

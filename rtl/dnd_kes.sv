@@ -51,6 +51,7 @@ module dnd_kes #(
   cw_kind_e                      kind_q;
   logic                          first_pass_q;
   logic                          force_fail_q;
+  logic                          cut_q;
   logic        [    INDEX_W-1:0] index_q;
   count_t                        erasure_count_q;
   symbol_t     [ MAX_PARITY-1:0] exponents_q;
@@ -199,6 +200,7 @@ module dnd_kes #(
       kind_q          <= job_i.kind;
       first_pass_q    <= job_i.first_pass;
       force_fail_q    <= job_i.force_fail;
+      cut_q           <= job_i.cut;
       index_q         <= job_i.index;
       erasure_count_q <= job_i.erasure_count;
       locator_q       <= first_locator(job_i.kind, job_i.erasure_pos[0]);
@@ -239,6 +241,7 @@ module dnd_kes #(
       result_q.kind          <= kind_q;
       result_q.first_pass    <= first_pass_q;
       result_q.force_fail    <= force_fail_q;
+      result_q.cut           <= cut_q;
       result_q.index         <= index_q;
       result_q.erasure_count <= erasure_count_q;
       result_q.reg_length    <= length_d;

@@ -10,44 +10,44 @@ module dnd_pass_scheduler #(
     parameter type cw_done_t = dnd_pkg::cw_done_t,
     parameter type completion_t = dnd_pkg::completion_t
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  dnd_pkg::time_t               now_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input dnd_pkg::time_t now_i,
     // Hand-off from the ingest, taken for this engine's kept blocks
-    input  logic                         handoff_valid_i,
-    input  handoff_t                     handoff_i,
-    output logic                         engine_release_o,       // idle, or complete now or next
-    output logic                         engine_release_soon_o,  // idle, or complete by ROWS * COLS + 1
-    output logic                         bank_release_valid_o,
-    output logic [ dnd_pkg::BANK_W-1:0]  bank_release_o,
+    input logic handoff_valid_i,
+    input handoff_t handoff_i,
+    output logic engine_release_o,  // idle, or complete now or next
+    output logic engine_release_soon_o,  // idle, or complete by ROWS * COLS + 1
+    output logic bank_release_valid_o,
+    output logic [dnd_pkg::BANK_W-1:0] bank_release_o,
     // Store, decoding side
-    output logic                         decode_valid_o,
-    output logic [ dnd_pkg::BANK_W-1:0]  decode_bank_o,
-    output logic                         col_rd_valid_o,
-    output logic [dnd_pkg::INDEX_W-1:0]  col_rd_index_o,
-    input  syndromes_t                   col_rd_data_i,
-    output logic                         row_rd_valid_o,
-    output logic [dnd_pkg::INDEX_W-1:0]  row_rd_index_o,
-    input  syndromes_t                   row_rd_syndrome_i,
-    input  row_info_t                    row_rd_info_i,
-    input  dnd_pkg::bitmap_t             row_nonzero_i,
-    input  dnd_pkg::bitmap_t             col_nonzero_i,
-    input  dnd_pkg::bitmap_t             row_lost_i,
-    output logic                         lost_clear_o,
+    output logic decode_valid_o,
+    output logic [dnd_pkg::BANK_W-1:0] decode_bank_o,
+    output logic col_rd_valid_o,
+    output logic [dnd_pkg::INDEX_W-1:0] col_rd_index_o,
+    input syndromes_t col_rd_data_i,
+    output logic row_rd_valid_o,
+    output logic [dnd_pkg::INDEX_W-1:0] row_rd_index_o,
+    input syndromes_t row_rd_syndrome_i,
+    input row_info_t row_rd_info_i,
+    input dnd_pkg::bitmap_t row_nonzero_i,
+    input dnd_pkg::bitmap_t col_nonzero_i,
+    input dnd_pkg::bitmap_t row_lost_i,
+    output logic lost_clear_o,
     // Engine, later passes
-    output logic                         job_valid_o,
-    input  logic                         job_ready_i,
-    output job_t                         job_o,
+    output logic job_valid_o,
+    input logic job_ready_i,
+    output job_t job_o,
     // Corrector
     output logic [dnd_pkg::BUF_ID_W-1:0] decode_buffer_o,
-    output logic                         raw_mode_o,
-    input  logic                         done_valid_i,
-    input  cw_done_t                     done_i,
-    input  logic                         corrector_idle_i,
+    output logic raw_mode_o,
+    input logic done_valid_i,
+    input cw_done_t done_i,
+    input logic corrector_idle_i,
     // Decode-complete at exactly T + L
-    output logic                         decode_done_o,        // to the buffer pool, buffer decode_buffer_o
-    output logic                         completion_valid_o,   // same cycle, to the output DMA
-    output completion_t                  completion_o
+    output logic decode_done_o,  // to the buffer pool, buffer decode_buffer_o
+    output logic completion_valid_o,  // same cycle, to the output DMA
+    output completion_t completion_o
 );
 
   import dnd_pkg::*;
@@ -123,19 +123,19 @@ module dnd_pass_scheduler #(
   // Hold the block state
   sched_state_e                     state_q;
   logic                             start;
-  logic         [     PASS_W-1:0]   passes;
-  logic         [     PASS_W-1:0]   passes_q;
-  logic         [     PASS_W-1:0]   pass_q;
+  logic            [    PASS_W-1:0] passes;
+  logic            [    PASS_W-1:0] passes_q;
+  logic            [    PASS_W-1:0] pass_q;
   erasure_policy_e [MAX_PASSES-1:0] policy_q;
-  logic         [   BUF_ID_W-1:0]   buffer_q;
-  logic         [     BANK_W-1:0]   bank_q;
+  logic            [  BUF_ID_W-1:0] buffer_q;
+  logic            [    BANK_W-1:0] bank_q;
   logic                             raw_q;
-  logic         [    INDEX_W:0]     rows_received_q;
+  logic            [     INDEX_W:0] rows_received_q;
   logic                             over_length_q;
   logic                             lost_rows_q;
-  logic         [     STAT_W-1:0]   first_errors_q;
-  logic         [     STAT_W-1:0]   symbols_q;
-  logic         [     STAT_W-1:0]   erasures_q;
+  logic            [    STAT_W-1:0] first_errors_q;
+  logic            [    STAT_W-1:0] symbols_q;
+  logic            [    STAT_W-1:0] erasures_q;
 
   assign start = handoff_valid_i && !handoff_i.dropped && int'(handoff_i.engine) == ENGINE;
 
@@ -168,23 +168,23 @@ module dnd_pass_scheduler #(
   assign kind_parity = kind == CW_ROW ? BUILD.row_parity : BUILD.col_parity;
 
   // Weighted limits
-  logic [LIMIT_W-1:0] row_limit_q;
-  logic [LIMIT_W-1:0] col_limit_q;
-  logic [COUNT_W-1:0] row_take_q;
-  logic [COUNT_W-1:0] col_take_q;
+  logic       [LIMIT_W-1:0] row_limit_q;
+  logic       [LIMIT_W-1:0] col_limit_q;
+  logic       [COUNT_W-1:0] row_take_q;
+  logic       [COUNT_W-1:0] col_take_q;
 
   // Keep the previous pass's failures for erasures and count the current pass's
-  counter_t   previous_count_q;
-  positions_t previous_pos_q;
-  counter_t   current_count_q;
+  counter_t                 previous_count_q;
+  positions_t               previous_pos_q;
+  counter_t                 current_count_q;
 
   // Choose each job's erasures
-  logic               weighted_rows;
-  logic [COUNT_W-1:0] flag_limit;
-  logic               list_whole;
-  logic               list_cut;
-  logic               flags_whole;
-  logic               flags_cut;
+  logic                     weighted_rows;
+  logic       [COUNT_W-1:0] flag_limit;
+  logic                     list_whole;
+  logic                     list_cut;
+  logic                     flags_whole;
+  logic                     flags_cut;
 
   assign weighted_rows = policy == ERASE_WEIGHTED && kind == CW_ROW;
   assign flag_limit = weighted_rows ? COUNT_W'(row_limit_q) : COUNT_W'(ROW_PARITY);
@@ -202,15 +202,15 @@ module dnd_pass_scheduler #(
   end
 
   // Issue one store read per job
-  counter_t           issue_index_q;
-  counter_t           done_count_q;
-  logic               read_pending_q;
-  logic [INDEX_W-1:0] read_index_q;
-  logic               job_valid_q;
-  job_t               job_q;
-  job_t               job_next;
-  logic               issue;
-  logic               pass_complete;
+  counter_t               issue_index_q;
+  counter_t               done_count_q;
+  logic                   read_pending_q;
+  logic     [INDEX_W-1:0] read_index_q;
+  logic                   job_valid_q;
+  job_t                   job_q;
+  job_t                   job_next;
+  logic                   issue;
+  logic                   pass_complete;
 
   assign issue = state_q == SCHED_PASS && issue_index_q < codewords && !read_pending_q
                  && (!job_valid_q || job_ready_i);
@@ -230,14 +230,15 @@ module dnd_pass_scheduler #(
   assign row_lost = kind == CW_ROW && row_lost_i[read_index_q];
 
   always_comb begin
-    job_next               = '0;
-    job_next.kind          = kind;
-    job_next.first_pass    = 1'b0;
-    job_next.index         = read_index_q;
-    job_next.force_fail    = row_lost;
-    job_next.syndrome      = kind == CW_ROW ? row_rd_syndrome_i : col_rd_data_i;
+    job_next = '0;
+    job_next.kind = kind;
+    job_next.first_pass = 1'b0;
+    job_next.index = read_index_q;
+    job_next.force_fail = row_lost;
+    job_next.cut = !row_lost && (list_cut || flags_cut);
+    job_next.syndrome = kind == CW_ROW ? row_rd_syndrome_i : col_rd_data_i;
     job_next.erasure_count = '0;
-    erasure_source         = kind == CW_ROW && !list_whole ? row_rd_info_i.flag_pos : previous_pos_q;
+    erasure_source = kind == CW_ROW && !list_whole ? row_rd_info_i.flag_pos : previous_pos_q;
     if (job_next.force_fail) begin
       job_next.erasure_count = '0;
     end else if (list_whole) begin
@@ -316,21 +317,20 @@ module dnd_pass_scheduler #(
 
   // Count the rows lost or missing at the hand-off
   // The count takes three cycles. The first barrier comes at least two cycles per column later.
-  logic    [GROUPS-1:0][GROUP_COUNT_W-1:0] lost_group_q;
-  logic    [BITMAP_COUNT_W-1:0]            lost_sum;
-  logic    [BITMAP_COUNT_W-1:0]            lost_total_q;
-  bitmap_t                                 lost_marks;
-  logic                                    lost_grouped_q;
-  logic                                    lost_summed_q;
-  logic                                    keep_lost_q;
+  logic    [        GROUPS-1:0][GROUP_COUNT_W-1:0] lost_group_q;
+  logic    [BITMAP_COUNT_W-1:0]                    lost_sum;
+  logic    [BITMAP_COUNT_W-1:0]                    lost_total_q;
+  bitmap_t                                         lost_marks;
+  logic                                            lost_grouped_q;
+  logic                                            lost_summed_q;
+  logic                                            keep_lost_q;
 
   assign lost_marks = row_lost_i & ROW_MASK;
 
   always_ff @(posedge clk_i) begin
     if (started_q) begin
       for (int group = 0; group < GROUPS; group++) begin
-        lost_group_q[group] <=
-            GROUP_COUNT_W'($countones(lost_marks[group*GROUP_BITS+:GROUP_BITS]));
+        lost_group_q[group] <= GROUP_COUNT_W'($countones(lost_marks[group*GROUP_BITS+:GROUP_BITS]));
       end
     end
     if (lost_grouped_q) begin
@@ -525,17 +525,17 @@ module dnd_pass_scheduler #(
   assign raw_mode_o      = raw_q;
 
   // Capture the bitmaps once the last pass has settled and count them
-  bitmap_t                                  row_failed_q;
-  bitmap_t                                  col_failed_q;
-  logic    [GROUPS-1:0][GROUP_COUNT_W-1:0]  row_group_q;
-  logic    [GROUPS-1:0][GROUP_COUNT_W-1:0]  col_group_q;
-  logic    [BITMAP_COUNT_W-1:0]             row_sum;
-  logic    [BITMAP_COUNT_W-1:0]             col_sum;
-  logic    [BITMAP_COUNT_W-1:0]             row_total_q;
-  logic    [BITMAP_COUNT_W-1:0]             col_total_q;
-  logic    [1:0]                            finish_age_q;
-  logic                                     counts_ready;
-  logic                                     lost_left;
+  bitmap_t                                         row_failed_q;
+  bitmap_t                                         col_failed_q;
+  logic    [        GROUPS-1:0][GROUP_COUNT_W-1:0] row_group_q;
+  logic    [        GROUPS-1:0][GROUP_COUNT_W-1:0] col_group_q;
+  logic    [BITMAP_COUNT_W-1:0]                    row_sum;
+  logic    [BITMAP_COUNT_W-1:0]                    col_sum;
+  logic    [BITMAP_COUNT_W-1:0]                    row_total_q;
+  logic    [BITMAP_COUNT_W-1:0]                    col_total_q;
+  logic    [               1:0]                    finish_age_q;
+  logic                                            counts_ready;
+  logic                                            lost_left;
 
   // Fail every column while a row keeps its lost mark
   assign lost_left = lost_marks != '0;
@@ -614,7 +614,7 @@ module dnd_pass_scheduler #(
     end
   end
 
-  assign fire = timing_q && timer_q == '0;
+  assign fire                 = timing_q && timer_q == '0;
 
   assign engine_release_o     = !start && (!timing_q || timer_q <= timer_t'(1));
   assign decode_valid_o       = timing_q;

@@ -136,8 +136,8 @@ package dnd_pkg;
 
   // Erasure policy of one pass
   typedef enum logic [1:0] {
-    ERASE_NONE   = 2'd0,
-    ERASE_FLAGS  = 2'd1,
+    ERASE_NONE = 2'd0,
+    ERASE_FLAGS = 2'd1,
     ERASE_FAILED = 2'd2,
     ERASE_WEIGHTED = 2'd3
   } erasure_policy_e;
@@ -146,7 +146,7 @@ package dnd_pkg;
   typedef struct packed {
     logic [LIMIT_W-1:0] col_limit;
     logic [LIMIT_W-1:0] row_limit;
-    logic [BYTE_RANK_W-1:0]  cutoff;
+    logic [BYTE_RANK_W-1:0] cutoff;
   } confidence_cfg_t;
 
   // Failed-row rank key: lost and missing rows above every intact row, then the row score
@@ -244,11 +244,13 @@ package dnd_pkg;
     CW_COL = 1'b1
   } cw_kind_e;
 
-  // Decode job: positions are byte indices within the codeword in matrix order
+  // Decode job: positions are byte indices within the codeword in matrix order. A job whose weighted
+  // erasure list was cut keeps two parity symbols out of the correction, to detect errors with.
   typedef struct packed {
     cw_kind_e           kind;
     logic               first_pass;
     logic               force_fail;
+    logic               cut;
     logic [INDEX_W-1:0] index;
     logic [COUNT_W-1:0] erasure_count;
     positions_t         erasure_pos;
@@ -260,6 +262,7 @@ package dnd_pkg;
     cw_kind_e                         kind;
     logic                             first_pass;
     logic                             force_fail;
+    logic                             cut;
     logic [INDEX_W-1:0]               index;
     logic [COUNT_W-1:0]               erasure_count;
     logic [COUNT_W-1:0]               reg_length;
