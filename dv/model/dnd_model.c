@@ -183,6 +183,11 @@ static int syndromes_zero(const uint8_t *syndromes, int parity) {
 
 void dnd_word_decode(int n, int parity, const uint8_t *word, const uint8_t *erasure_pos,
                      int erasure_count, dnd_word_result_t *result) {
+  dnd_word_decode_cut(n, parity, 0, word, erasure_pos, erasure_count, result);
+}
+
+void dnd_word_decode_cut(int n, int parity, int cut, const uint8_t *word, const uint8_t *erasure_pos,
+                         int erasure_count, dnd_word_result_t *result) {
   uint8_t syndromes[DND_CODEC_MAX_PARITY];
   dnd_codec_result_t codec;
 
@@ -200,6 +205,12 @@ void dnd_word_decode(int n, int parity, const uint8_t *word, const uint8_t *eras
     fprintf(stderr, "dnd_model: accepted word with %d errors and %d erasures exceeds %d parity symbols\n",
             codec.error_count, codec.erasure_count, parity);
     exit(2);
+  }
+
+  // Refuse a cut word that uses the two parity symbols kept for detection
+  if (cut && codec.accept && 2 * codec.error_count + codec.erasure_count > parity - 2) {
+    result->accept = 0;
+    result->fix_count = 0;
   }
   for (int index = 0; index < result->fix_count; index++) {
     result->fix_pos[index] = codec.fix_pos[index];
@@ -586,6 +597,13 @@ int dnd_row_erasures(const dnd_geometry_t *geometry, const dnd_confidence_t *con
   return count;
 }
 
+int dnd_row_cut(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
+                const dnd_row_list_t *list) {
+  if (policy != DND_ERASE_WEIGHTED) return 0;
+  const int limit = confidence->row_limit == DND_LIMIT_BUILD ? geometry->row_parity : confidence->row_limit;
+  return list->overflow || list->candidates > limit;
+}
+
 uint32_t dnd_fail_key(int lost, int score) {
   return lost ? 1u << DND_SCORE_BITS : (uint32_t)score & ((1u << DND_SCORE_BITS) - 1);
 }
@@ -628,6 +646,13 @@ int dnd_col_erasures(const dnd_geometry_t *geometry, const dnd_confidence_t *con
     memcpy(positions, list->row, (size_t)count);
   }
   return count;
+}
+
+int dnd_col_cut(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
+                const dnd_failed_list_t *list) {
+  if (policy != DND_ERASE_WEIGHTED) return 0;
+  const int limit = confidence->col_limit == DND_LIMIT_BUILD ? geometry->col_parity : confidence->col_limit;
+  return list->count > limit;
 }
 
 /* Pass schedule */
@@ -745,15 +770,17 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
         }
 
         int erasure_count = 0;
+        int cut = 0;
         if (use_failed) {
           memcpy(erasures, failed_cols, (size_t)list_count);
           erasure_count = list_count;
         } else if (policy == DND_ERASE_FLAGS || policy == DND_ERASE_WEIGHTED) {
           erasure_count = dnd_row_erasures(geometry, &confidence, policy, &decoded->row_list[row], erasures);
+          cut = dnd_row_cut(geometry, &confidence, policy, &decoded->row_list[row]);
         }
         memcpy(decoded->erasure_pos[pass][row], erasures, (size_t)erasure_count);
 
-        dnd_word_decode(cols, geometry->row_parity, bytes, erasures, erasure_count, &result);
+        dnd_word_decode_cut(cols, geometry->row_parity, cut, bytes, erasures, erasure_count, &result);
         trace_word(decoded, pass, row, erasures, erasure_count, &result);
         decoded->stats.erasures_used += erasure_count;
         if (result.accept) {
@@ -788,6 +815,7 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
 
       // Every column word of the pass takes the same erasures
       const int chosen_count = dnd_col_erasures(geometry, &confidence, policy, previous_list, failed_rows, chosen);
+      const int cut = dnd_col_cut(geometry, &confidence, policy, previous_list);
       const int use_list = (policy == DND_ERASE_FAILED && failed_row_count <= geometry->col_parity) ||
                            policy == DND_ERASE_WEIGHTED;
       decoded->pass_erasure_lists[pass] = use_list ? chosen_count : -1;
@@ -797,7 +825,7 @@ void dnd_decode_block(const dnd_geometry_t *geometry, const dnd_config_t *config
         memcpy(decoded->erasure_pos[pass][col], erasures, (size_t)erasure_count);
 
         column_of(geometry, &decoded->corrected, col, word);
-        dnd_word_decode(rows, geometry->col_parity, word, erasures, erasure_count, &result);
+        dnd_word_decode_cut(rows, geometry->col_parity, cut, word, erasures, erasure_count, &result);
         trace_word(decoded, pass, col, erasures, erasure_count, &result);
         decoded->stats.erasures_used += erasure_count;
         if (result.accept) {

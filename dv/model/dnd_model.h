@@ -139,6 +139,10 @@ void dnd_word_syndromes(int n, int parity, const uint8_t *word, uint8_t *syndrom
 void dnd_word_decode(int n, int parity, const uint8_t *word, const uint8_t *erasure_pos,
                      int erasure_count, dnd_word_result_t *result);
 
+/* A word whose weighted erasure list was cut is accepted only with 2e + f <= parity - 2 */
+void dnd_word_decode_cut(int n, int parity, int cut, const uint8_t *word, const uint8_t *erasure_pos,
+                         int erasure_count, dnd_word_result_t *result);
+
 /* Product code block in matrix order */
 typedef struct {
   uint8_t byte[DND_MAX_DIM][DND_MAX_DIM];
@@ -237,6 +241,8 @@ void dnd_rank_list(const uint8_t *rank, int length, int cutoff, int parity, dnd_
 /* Erasures of a row word under a policy, or -1 for errors only. FAILED is not a row rule here. */
 int dnd_row_erasures(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
                      const dnd_row_list_t *list, uint8_t *positions);
+int dnd_row_cut(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
+                const dnd_row_list_t *list);
 
 /* Failed-row key: lost and missing rows above every intact row, then the higher score. Lost rows
    carry a zero score so that they rank by row among themselves. */
@@ -256,6 +262,8 @@ void dnd_failed_list(const dnd_geometry_t *geometry, const uint8_t *failed, cons
 /* Erasures of a column word under a policy from the previous row pass's list, or -1 for errors only */
 int dnd_col_erasures(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
                      const dnd_failed_list_t *list, const uint8_t *failed_rows, uint8_t *positions);
+int dnd_col_cut(const dnd_geometry_t *geometry, const dnd_confidence_t *confidence, int policy,
+                const dnd_failed_list_t *list);
 
 /* Pass schedule and its outcome */
 typedef struct {

@@ -3037,9 +3037,10 @@ static void test_weighted_limits(void) {
     dnd_decode_block(geo, &config, &framed, &decoded);
     int right = decoded.row_list[60].candidates == 11 && decoded.word_erasures[1][60] == 8;
     for (int index = 0; index < 8; index++) right &= decoded.erasure_pos[1][60][index] == 4 + 15 * index;
-    snprintf(name, sizeof(name), "k = %d: the eight lowest ranked erased, 8 + 2 x 1 within parity, row corrected", limit);
-    check(right && decoded.word_state[1][60] == DND_WORD_ACCEPTED && decoded.word_errors[1][60] == 1 &&
-              memcmp(decoded.corrected.byte[60], block.byte[60], (size_t)geo->cols) == 0,
+    snprintf(name, sizeof(name), "k = %d: the eight lowest ranked erased, cut row with 8 + 2 x 1 past 8 fails untouched",
+             limit);
+    check(right && decoded.word_state[1][60] == DND_WORD_FAILED &&
+              memcmp(decoded.corrected.byte[60], framed.stored.byte[60], (size_t)geo->cols) == 0,
           name);
   }
   config.policy[0] = DND_ERASE_FLAGS;
@@ -3071,16 +3072,24 @@ static void test_weighted_limits(void) {
     dnd_frame(geo, &stream, &framed);
     for (int limit = 16; limit >= 15; limit--) {
       dnd_config_default(&config);
-      config.passes = 2;
+      config.passes = 4;
       config.policy[1] = DND_ERASE_WEIGHTED;
       config.confidence.col_limit = limit;
       const int expected = failed_rows <= limit ? failed_rows : 14;
+      const int left_out = failed_rows - expected;
       const int clean = decodes_clean(&config);
       int right = decoded.pass_failures[1] == failed_rows && decoded.failed_list[1].count == failed_rows &&
-                  decoded.pass_erasure_lists[2] == expected;
+                  decoded.pass_erasure_lists[2] == expected && decoded.pass_failures[2] == 8 * left_out;
       for (int index = 0; index < expected; index++) right &= decoded.erasure_pos[2][0][index] == 10 + index;
-      snprintf(name, sizeof(name), "%d failed rows, F = %d: rows 10 to %d erased and the block corrects in pass 2",
-               failed_rows, limit, 10 + expected - 1);
+
+      // Columns holding an error of a row left out have e = 1 and f = 14, past the cut margin
+      for (int col = 0; col < 8 * left_out; col++) {
+        right &= decoded.word_state[2][8 * expected + col] == DND_WORD_FAILED;
+      }
+      snprintf(name, sizeof(name),
+               "%d failed rows, F = %d: rows 10 to %d erased, %d columns of the rows left out fail pass 2, "
+               "the block corrects by pass 4",
+               failed_rows, limit, 10 + expected - 1, 8 * left_out);
       check(right && clean && decoded.stats.cols_uncorrectable == 0, name);
     }
     config.policy[1] = DND_ERASE_FAILED;
@@ -3101,14 +3110,15 @@ static void test_weighted_limits(void) {
   }
   dnd_frame(geo, &stream, &framed);
   dnd_config_default(&config);
-  config.passes = 2;
+  config.passes = 4;
   config.policy[1] = DND_ERASE_WEIGHTED;
   const int clean = decodes_clean(&config);
   static const int want[] = {26, 25, 24, 23, 22, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20};
-  int right = decoded.pass_erasure_lists[2] == 14;
+  int right = decoded.pass_erasure_lists[2] == 14 && decoded.pass_failures[2] == 24;
   for (int index = 0; index < 14; index++) right &= decoded.erasure_pos[2][0][index] == want[index];
   for (int index = 0; index < 16; index++) right &= decoded.failed_list[1].row[index] == want[index];
-  check(right && clean, "rows 22 to 26 with the highest scores go first, then rows 10 to 18");
+  check(right && clean,
+        "rows 22 to 26 with the highest scores go first, then rows 10 to 18, the columns of rows 19 to 21 fail pass 2");
 
   printf("weighted: a lost row beside failed rows ranks first\n");
   dnd_stream_from_block(geo, &block, &stream);
@@ -3342,6 +3352,108 @@ static void test_channel(void) {
   dnd_stream_free(&again);
 }
 
+/* Codeword with errors and erasures at distinct random positions */
+static void damaged_word(int n, int parity, int errors, int erasures, uint64_t *seed, uint8_t *sent,
+                         uint8_t *received, uint8_t *erasure_pos) {
+  uint8_t data[DND_MAX_DIM];
+  uint8_t used[DND_MAX_DIM];
+
+  for (int index = 0; index < n - parity; index++) data[index] = (uint8_t)dnd_random(seed);
+  dnd_word_encode(n, n - parity, data, sent);
+  memcpy(received, sent, (size_t)n);
+  memset(used, 0, sizeof(used));
+  for (int index = 0; index < errors + erasures; index++) {
+    int position;
+    do position = (int)(dnd_random(seed) % n); while (used[position]);
+    used[position] = 1;
+    received[position] ^= (uint8_t)(1 + dnd_random(seed) % 255);
+    if (index >= errors) erasure_pos[index - errors] = (uint8_t)position;
+  }
+}
+
+/* Count the trials whose decode is accepted and gives the sent word */
+static int cut_decodes(int n, int parity, int cut, int errors, int erasures, int trials, uint64_t *seed) {
+  int right = 0;
+  for (int trial = 0; trial < trials; trial++) {
+    uint8_t sent[DND_MAX_DIM];
+    uint8_t received[DND_MAX_DIM];
+    uint8_t erasure_pos[DND_MAX_PARITY];
+    dnd_word_result_t result;
+
+    damaged_word(n, parity, errors, erasures, seed, sent, received, erasure_pos);
+    dnd_word_decode_cut(n, parity, cut, received, erasure_pos, erasures, &result);
+    if (!result.accept) continue;
+    for (int fix = 0; fix < result.fix_count; fix++) received[result.fix_pos[fix]] ^= result.fix_value[fix];
+    right += memcmp(received, sent, (size_t)n) == 0;
+  }
+  return right;
+}
+
+static void test_weighted_cut_margin(void) {
+  const int trials = 40;
+  uint64_t seed = 23;
+  const int rows = geo->rows;
+  const int cols = geo->cols;
+  const int row_parity = geo->row_parity;
+  const int col_parity = geo->col_parity;
+
+  printf("weighted: a cut word keeps two parity symbols out of the correction\n");
+  check(cut_decodes(rows, col_parity, 1, 1, 14, trials, &seed) == 0, "cut column word with e = 1, f = 14 fails");
+  check(cut_decodes(rows, col_parity, 0, 1, 14, trials, &seed) == trials,
+        "the same column word without a cut is corrected");
+  check(cut_decodes(rows, col_parity, 1, 1, 12, trials, &seed) == trials, "cut column word with e = 1, f = 12 is corrected");
+  check(cut_decodes(rows, col_parity, 0, 0, 16, trials, &seed) == trials, "uncut column word with f = 16 is corrected");
+  check(cut_decodes(rows, col_parity, 1, 7, 0, trials, &seed) == trials, "cut column word with e = 7, f = 0 is corrected");
+  check(cut_decodes(rows, col_parity, 1, 0, 15, trials, &seed) == 0, "cut column word with f = 15 fails");
+  check(cut_decodes(cols, row_parity, 1, 4, 0, trials, &seed) == trials, "cut row word with k = 0 and e = 4 is corrected");
+  check(cut_decodes(cols, row_parity, 1, 5, 0, trials, &seed) == 0, "cut row word with k = 0 and e = 5 fails");
+  check(cut_decodes(cols, row_parity, 0, 5, 0, trials, &seed) == trials, "the same row word without a cut is corrected");
+  check(cut_decodes(cols, row_parity, 1, 1, 6, trials, &seed) == trials, "cut row word with e = 1, f = 6 is corrected");
+  check(cut_decodes(cols, row_parity, 1, 1, 7, trials, &seed) == 0, "cut row word with e = 1, f = 7 fails");
+  check(cut_decodes(small_geometry.cols, small_geometry.row_parity, 1, 1, 0, trials, &seed) == trials &&
+            cut_decodes(small_geometry.cols, small_geometry.row_parity, 1, 1, 1, trials, &seed) == 0 &&
+            cut_decodes(small_geometry.rows, small_geometry.col_parity, 1, 1, 2, trials, &seed) == trials &&
+            cut_decodes(small_geometry.rows, small_geometry.col_parity, 1, 2, 1, trials, &seed) == 0,
+        "small geometry: cut words accept 2e + f up to 2 in rows and 4 in columns");
+
+  // Decide the cut from the list and the limit
+  dnd_confidence_t confidence = {0, 0, 0};
+  dnd_row_list_t list;
+  dnd_failed_list_t failed;
+  uint8_t positions[DND_MAX_DIM];
+
+  printf("weighted: a list is cut exactly when a weighted pass leaves a suspect out\n");
+  memset(&list, 0, sizeof(list));
+  list.candidates = 1;
+  list.count = 1;
+  list.pos[0] = 40;
+  check(dnd_row_cut(geo, &confidence, DND_ERASE_WEIGHTED, &list) &&
+            dnd_row_erasures(geo, &confidence, DND_ERASE_WEIGHTED, &list, positions) == 0,
+        "k = 0 with one suspect is cut to no erasures");
+  confidence.row_limit = 1;
+  check(!dnd_row_cut(geo, &confidence, DND_ERASE_WEIGHTED, &list), "k = 1 with one suspect is not cut");
+  list.candidates = row_parity;
+  list.count = row_parity;
+  confidence.row_limit = row_parity;
+  check(!dnd_row_cut(geo, &confidence, DND_ERASE_WEIGHTED, &list), "ten suspects at k = 10 are not cut");
+  list.overflow = 1;
+  check(dnd_row_cut(geo, &confidence, DND_ERASE_WEIGHTED, &list), "an overflowing row is cut at k = 10");
+  check(!dnd_row_cut(geo, &confidence, DND_ERASE_FLAGS, &list) && !dnd_row_cut(geo, &confidence, DND_ERASE_NONE, &list),
+        "FLAGS and NONE never cut");
+
+  memset(&failed, 0, sizeof(failed));
+  failed.count = 17;
+  failed.held = col_parity;
+  confidence.col_limit = col_parity;
+  check(dnd_col_cut(geo, &confidence, DND_ERASE_WEIGHTED, &failed), "17 failed rows are cut at F = 16");
+  check(!dnd_col_cut(geo, &confidence, DND_ERASE_FAILED, &failed), "FAILED never cuts");
+  failed.count = col_parity;
+  check(!dnd_col_cut(geo, &confidence, DND_ERASE_WEIGHTED, &failed), "16 failed rows at F = 16 are not cut");
+  confidence.col_limit = DND_LIMIT_BUILD;
+  failed.count = 17;
+  check(dnd_col_cut(geo, &confidence, DND_ERASE_WEIGHTED, &failed), "the build limit stands for 16 columns");
+}
+
 static void test_weighted(void) {
   test_weighted_ranks();
   test_weighted_selection();
@@ -3349,6 +3461,7 @@ static void test_weighted(void) {
   test_weighted_limits();
   test_weighted_later_passes();
   test_weighted_config();
+  test_weighted_cut_margin();
   test_channel();
 }
 
