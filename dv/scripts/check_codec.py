@@ -123,7 +123,9 @@ class Model:
         positions = (ctypes.c_uint8 * self.library.max_dim)()
         count = self.library.dnd_row_erasures(ctypes.byref(self.geometry), ctypes.byref(confidence), policy,
                                               ctypes.byref(row_list), positions)
-        return row_list, list(positions[:count])
+        cut = self.library.dnd_row_cut(ctypes.byref(self.geometry), ctypes.byref(confidence), policy,
+                                       ctypes.byref(row_list))
+        return row_list, list(positions[:count]), cut
 
     def col_erasures(self, failed, confidence, policy):
         size = self.library.max_dim
@@ -140,13 +142,16 @@ class Model:
         positions = (ctypes.c_uint8 * size)()
         count = self.library.dnd_col_erasures(ctypes.byref(self.geometry), ctypes.byref(confidence), policy,
                                               ctypes.byref(failed_list), in_order, positions)
-        return failed_list, list(positions[:count])
+        cut = self.library.dnd_col_cut(ctypes.byref(self.geometry), ctypes.byref(confidence), policy,
+                                       ctypes.byref(failed_list))
+        return failed_list, list(positions[:count]), cut
 
-    def decode(self, n, parity, word, erasures):
+    def decode(self, n, parity, word, erasures, cut):
         source = (ctypes.c_uint8 * n)(*word)
         positions = (ctypes.c_uint8 * max(1, len(erasures)))(*erasures)
         result = self.library.WordResult()
-        self.library.dnd_word_decode(n, parity, source, positions, len(erasures), ctypes.byref(result))
+        self.library.dnd_word_decode_cut(n, parity, int(cut), source, positions, len(erasures),
+                                         ctypes.byref(result))
         corrected = list(word)
         if result.accept:
             for index in range(result.fix_count):
@@ -377,6 +382,10 @@ def rule_row_erasures(ranks, cutoff, row_limit, parity, policy):
     return []
 
 
+def rule_cut(suspects, limit, policy):
+    return policy == "WEIGHTED" and suspects > limit
+
+
 def rule_failed_order(failed):
     def key(row):
         lost, score = failed[row]
@@ -393,9 +402,19 @@ def rule_col_erasures(failed, col_limit, parity, policy):
     return []
 
 
-def compare_decodes(model, tally, rs, n, parity, codeword, word, erased, case, classes):
-    result, ours = model.decode(n, parity, word, erased)
+def compare_decodes(model, tally, rs, n, parity, codeword, word, erased, cut, case, classes):
+    result, ours = model.decode(n, parity, word, erased, cut)
     theirs = reedsolo_decode(rs, word, erased)
+
+    # Refuse a cut word whose reedsolo correction uses the two parity symbols kept for detection
+    capacity = parity - 2 if cut else parity
+    if theirs is not None and 2 * sum(1 for p in range(n) if theirs[p] != word[p] and p not in erased) + \
+            len(erased) > capacity:
+        theirs = None
+        if cut:
+            classes["cut, refused past the margin"] = classes.get("cut, refused past the margin", 0) + 1
+    parity = capacity
+
     errors = sum(1 for p in range(n) if word[p] != codeword[p] and p not in erased)
     if 2 * errors + len(erased) <= parity:
         classes["within capacity"] = classes.get("within capacity", 0) + 1
@@ -443,10 +462,13 @@ def check_weighted_rows(model, codec, tally, rng, count, classes):
         codeword = codec.encode(n, [rng.randrange(256) for _ in range(n - parity)])
         ranks, chosen = row_ranks(rng, n, cutoff, suspects)
 
-        row_list, erased = model.row_erasures(ranks, confidence, policy[name])
+        row_list, erased, cut = model.row_erasures(ranks, confidence, policy[name])
         expected = rule_row_erasures(ranks, cutoff, limit, parity, name)
+        suspects = sum(1 for rank in ranks if rank <= cutoff)
         case = f"row {name} cutoff {cutoff} k={limit} candidates {row_list.candidates}"
         tally.check(erased == expected, f"{case}: model erased {erased}, rule gives {expected}")
+        tally.check(bool(cut) == rule_cut(suspects, limit, name),
+                    f"{case}: model cut {cut}, rule gives {rule_cut(suspects, limit, name)}")
 
         # Errors on most suspects and now and then on a byte outside them
         word = list(codeword)
@@ -456,7 +478,8 @@ def check_weighted_rows(model, codec, tally, rng, count, classes):
         others = [col for col in range(n) if col not in chosen]
         for col in rng.sample(others, rng.choice((0, 0, 1, 2))):
             word[col] ^= rng.randrange(1, 256)
-        compare_decodes(model, tally, rs, n, parity, codeword, word, erased, case, classes)
+        compare_decodes(model, tally, rs, n, parity, codeword, word, erased, rule_cut(suspects, limit, name), case,
+                        classes)
 
 
 def failed_rows(rng, rows, count):
@@ -480,7 +503,7 @@ def check_weighted_cols(model, codec, tally, rng, count, classes):
         confidence = model.confidence(0, model.geometry.row_parity, limit)
         failed = failed_rows(rng, n, rows_failed)
 
-        failed_list, erased = model.col_erasures(failed, confidence, policy[name])
+        failed_list, erased, cut = model.col_erasures(failed, confidence, policy[name])
         order = rule_failed_order(failed)
         held = min(len(order), parity)
         case = f"column {name} F={limit} failed rows {rows_failed}"
@@ -490,6 +513,8 @@ def check_weighted_cols(model, codec, tally, rng, count, classes):
         expected = rule_col_erasures(failed, limit, parity, name)
         tally.check(sorted(erased) == sorted(expected) and (name == "FAILED" or erased == expected),
                     f"{case}: model erased {erased}, rule gives {expected}")
+        tally.check(bool(cut) == rule_cut(rows_failed, limit, name),
+                    f"{case}: model cut {cut}, rule gives {rule_cut(rows_failed, limit, name)}")
 
         # Most failed rows hold an error in this column, and now and then a row that did not fail
         codeword = codec.encode(n, [rng.randrange(256) for _ in range(n - parity)])
@@ -500,7 +525,8 @@ def check_weighted_cols(model, codec, tally, rng, count, classes):
         others = [row for row in range(n) if row not in failed]
         for row in rng.sample(others, rng.choice((0, 0, 0, 1))):
             word[row] ^= rng.randrange(1, 256)
-        compare_decodes(model, tally, rs, n, parity, codeword, word, erased, case, classes)
+        compare_decodes(model, tally, rs, n, parity, codeword, word, erased, rule_cut(rows_failed, limit, name),
+                        case, classes)
 
 
 def main():
