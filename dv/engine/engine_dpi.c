@@ -156,6 +156,15 @@ DPI_EXPORT int dnd_engine_case(int n, int parity, int errors, int erasures, int 
   return 0;
 }
 
+/* Refuse the current word as a cut word when 2e + f leaves fewer than two parity symbols free */
+DPI_EXPORT void dnd_engine_cut(int cut) {
+  const int used = 2 * current.expected.error_count + current.expected.erasure_count;
+  if (cut && current.expected.accept && used > current.parity - 2) {
+    current.expected.accept = 0;
+    current.expected.fix_count = 0;
+  }
+}
+
 DPI_EXPORT int dnd_engine_syndrome(int lane) {
   return lane < current.parity ? current.syndromes[lane] : 0;
 }

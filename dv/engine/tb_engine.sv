@@ -49,6 +49,7 @@ module tb_engine;
     input int erasures,
     input int shape
   );
+  import "DPI-C" function void dnd_engine_cut(input int cut);
   import "DPI-C" function int dnd_engine_syndrome(input int lane);
   import "DPI-C" function int dnd_engine_erasure(input int lane);
   import "DPI-C" function int dnd_engine_expected(input int field);
@@ -150,8 +151,8 @@ module tb_engine;
     string kind_name;
     if (word.kind == CW_ROW) kind_name = "row";
     else kind_name = "column";
-    text = $sformatf("%s index %0d first_pass %0b force_fail %0b f=%0d", kind_name, word.index,
-                     word.first_pass, word.force_fail, word.erasure_count);
+    text = $sformatf("%s index %0d first_pass %0b force_fail %0b cut %0b f=%0d", kind_name,
+                     word.index, word.first_pass, word.force_fail, word.cut, word.erasure_count);
     text = {text, "\n    syndromes"};
     for (int lane = 0; lane < code_parity(word.kind); lane++)
       text = {text, $sformatf(" %02h", word.syndrome[lane])};
@@ -203,19 +204,21 @@ module tb_engine;
 
   // Build jobs from the C codec
 
-  function automatic pending_t make_job(cw_kind_e kind, bit first_pass, bit force_fail,
-                                        int errors, int erasures, int shape);
+  function automatic pending_t make_cut_job(cw_kind_e kind, bit first_pass, bit force_fail,
+                                            bit cut, int errors, int erasures, int shape);
     pending_t item;
     if (dnd_engine_case(code_length(kind), code_parity(kind), errors, erasures, shape) != 0)
       $fatal(1, "case refused: e=%0d f=%0d shape %0d", errors, erasures, shape);
     check(dnd_engine_expected(FIELD_MODEL_OK) != 0,
           $sformatf("codec missed its own injected damage: e=%0d f=%0d shape %0d", errors,
                     erasures, shape));
+    dnd_engine_cut(int'(cut));
 
     item.job = '0;
     item.job.kind = kind;
     item.job.first_pass = first_pass;
     item.job.force_fail = force_fail;
+    item.job.cut = cut;
     item.job.index = INDEX_W'(next_index);
     item.job.erasure_count = COUNT_W'(erasures);
     for (int lane = 0; lane < MAX_PARITY; lane++) begin
@@ -224,7 +227,8 @@ module tb_engine;
     end
     next_index++;
 
-    item.note = $sformatf("codec Lr %0d", dnd_engine_expected(FIELD_REG_LENGTH));
+    item.note = $sformatf("codec Lr %0d%s", dnd_engine_expected(FIELD_REG_LENGTH),
+                          cut ? ", cut list" : "");
     if (shape == SHAPE_SHORTENED)
       item.note = {item.note, $sformatf(", shortened root at -%0d", dnd_engine_expected(FIELD_DEPTH))};
 
@@ -246,19 +250,30 @@ module tb_engine;
     return item;
   endfunction
 
-  // Draw damage on both sides of capacity
+  function automatic pending_t make_job(cw_kind_e kind, bit first_pass, bit force_fail,
+                                        int errors, int erasures, int shape);
+    return make_cut_job(kind, first_pass, force_fail, 1'b0, errors, erasures, shape);
+  endfunction
+
+  // Draw damage on both sides of capacity, a third of the words with a cut list
   function automatic pending_t random_job(cw_kind_e kind, bit first_pass);
     int parity = code_parity(kind);
-    int erasures = dnd_engine_random(parity + 1);
+    bit cut = dnd_engine_random(3) == 0;
+    int erasures = dnd_engine_random(cut ? parity - 1 : parity + 1);
     int errors = dnd_engine_random((parity - erasures) / 2 + 3);
     int draw = dnd_engine_random(20);
-    if (draw == 0) return make_job(kind, first_pass, 1'b0, 0, erasures, SHAPE_CLEAN);
+    if (draw == 0) return make_cut_job(kind, first_pass, 1'b0, cut, 0, erasures, SHAPE_CLEAN);
     if (draw == 1)
-      return make_job(kind, first_pass, 1'b0, 1 + dnd_engine_random((parity - erasures) / 2 + 1),
-                      erasures, SHAPE_SHORTENED);
+      return make_cut_job(kind, first_pass, 1'b0, cut,
+                          1 + dnd_engine_random((parity - erasures) / 2 + 1), erasures,
+                          SHAPE_SHORTENED);
     if (draw == 2 && errors + erasures <= parity)
-      return make_job(kind, first_pass, 1'b0, errors, erasures, SHAPE_PARITY);
-    return make_job(kind, first_pass, draw == 3 && !first_pass, errors, erasures, SHAPE_ANYWHERE);
+      return make_cut_job(kind, first_pass, 1'b0, cut, errors, erasures, SHAPE_PARITY);
+
+    // Lost rows are never cut
+    if (draw == 3 && !first_pass && !cut)
+      return make_cut_job(kind, first_pass, 1'b1, 1'b0, errors, erasures, SHAPE_ANYWHERE);
+    return make_cut_job(kind, first_pass, 1'b0, cut, errors, erasures, SHAPE_ANYWHERE);
   endfunction
 
   // Drive inputs at the falling edge. A job can then follow a handshake with no gap, and no
@@ -420,6 +435,18 @@ module tb_engine;
       isolated(make_job(kind, first_pass, 1, 0, 0, SHAPE_CLEAN));
       isolated(make_job(kind, first_pass, 1, 0, parity, SHAPE_CLEAN));
     end
+
+    // Keep two parity symbols free in cut words
+    isolated(make_cut_job(kind, first_pass, 0, 1, 0, 0, SHAPE_CLEAN));
+    isolated(make_cut_job(kind, first_pass, 0, 1, 0, parity - 2, SHAPE_ANYWHERE));
+    isolated(make_cut_job(kind, first_pass, 0, 1, 1, parity - 4, SHAPE_ANYWHERE));
+    isolated(make_cut_job(kind, first_pass, 0, 1, 1, parity - 3, SHAPE_ANYWHERE));
+    isolated(make_cut_job(kind, first_pass, 0, 1, 1, parity - 2, SHAPE_ANYWHERE));
+    isolated(make_cut_job(kind, first_pass, 0, 1, t - 1, 0, SHAPE_ANYWHERE));
+    isolated(make_cut_job(kind, first_pass, 0, 1, t, 0, SHAPE_ANYWHERE));
+    isolated(make_cut_job(kind, first_pass, 0, 1, t - 1, 1, SHAPE_ANYWHERE));
+    isolated(make_cut_job(kind, first_pass, 0, 1, 2, parity - 6, SHAPE_PARITY));
+    isolated(make_cut_job(kind, first_pass, 0, 1, 2, parity - 5, SHAPE_PARITY));
 
     // Draw random damage, one word at a time
     repeat (40) isolated(random_job(kind, first_pass));
