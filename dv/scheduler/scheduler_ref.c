@@ -81,6 +81,7 @@ static uint8_t list_pos[DND_MAX_DIM][DND_MAX_PARITY];
 static int job_count[SCHED_MAX_PASSES + 1][DND_MAX_DIM];
 static uint8_t job_pos[SCHED_MAX_PASSES + 1][DND_MAX_DIM][DND_MAX_PARITY];
 static uint8_t job_lost[SCHED_MAX_PASSES + 1][DND_MAX_DIM];
+static uint8_t job_cut[SCHED_MAX_PASSES + 1][DND_MAX_DIM];
 static int row_cuts;
 static int column_cuts;
 static int reordered_cuts;
@@ -403,6 +404,7 @@ static void run_passes(int passes, outcome_t *out, uint8_t *first_failed) {
         }
         job_lost[pass][row] = lost[row] != 0;
         job_count[pass][row] = 0;
+        job_cut[pass][row] = 0;
         if (lost[row]) {
           rank_insert(now_failed, now_lost, failed++, row, 1);
           continue;
@@ -419,12 +421,13 @@ static void run_passes(int passes, outcome_t *out, uint8_t *first_failed) {
             erasure_count = list_count[row];
           } else {
             erasure_count = row_take;
+            job_cut[pass][row] = 1;
             row_cuts += pass > 1;
           }
         }
         job_count[pass][row] = erasure_count;
         memcpy(job_pos[pass][row], erasures, (size_t)erasure_count);
-        dnd_word_decode(cols, geometry.row_parity, bytes, erasures, erasure_count, &result);
+        dnd_word_decode_cut(cols, geometry.row_parity, job_cut[pass][row], bytes, erasures, erasure_count, &result);
         out->stats.erasures_used += erasure_count;
         if (!result.accept) {
           rank_insert(now_failed, now_lost, failed++, row, 0);
@@ -447,6 +450,7 @@ static void run_passes(int passes, outcome_t *out, uint8_t *first_failed) {
     } else {
       /* Column pass: the failed rows are erasures while the parity or the limit holds them */
       int erasure_count = 0;
+      int cut = 0;
       uint8_t now_failed[DND_MAX_DIM];
       if (choice == DND_ERASE_FAILED && failed_row_count <= geometry.col_parity) {
         erasure_count = failed_row_count;
@@ -458,6 +462,7 @@ static void run_passes(int passes, outcome_t *out, uint8_t *first_failed) {
           int lowest_taken = 0;
           int lost_taken = 0;
           erasure_count = col_take;
+          cut = 1;
           column_cuts++;
           for (int entry = 0; entry < col_take; entry++) {
             int below_count = 0;
@@ -473,10 +478,11 @@ static void run_passes(int passes, outcome_t *out, uint8_t *first_failed) {
       }
       for (int col = 0; col < cols; col++) {
         job_lost[pass][col] = 0;
+        job_cut[pass][col] = (uint8_t)cut;
         job_count[pass][col] = erasure_count;
         memcpy(job_pos[pass][col], failed_rows, (size_t)erasure_count);
         for (int row = 0; row < rows; row++) word[row] = out->corrected.byte[row][col];
-        dnd_word_decode(rows, geometry.col_parity, word, failed_rows, erasure_count, &result);
+        dnd_word_decode_cut(rows, geometry.col_parity, cut, word, failed_rows, erasure_count, &result);
         out->stats.erasures_used += erasure_count;
         if (!result.accept) {
           now_failed[failed++] = (uint8_t)col;
@@ -788,6 +794,10 @@ int sched_ref_job_pos(int pass, int index, int entry) {
 
 int sched_ref_job_lost(int pass, int index) {
   return job_lost[pass][index];
+}
+
+int sched_ref_job_cut(int pass, int index) {
+  return job_cut[pass][index];
 }
 
 /* Which: 0 cut row jobs of later passes, 1 cut column passes, 2 of them choosing other rows than the

@@ -44,6 +44,7 @@ module tb_scheduler;
   import "DPI-C" function int sched_ref_job_count(int pass, int index);
   import "DPI-C" function int sched_ref_job_pos(int pass, int index, int entry);
   import "DPI-C" function int sched_ref_job_lost(int pass, int index);
+  import "DPI-C" function int sched_ref_job_cut(int pass, int index);
   import "DPI-C" function int sched_ref_cuts(int which);
   import "DPI-C" function int sched_ref_fail_count();
   import "DPI-C" function int sched_ref_fail_row(int entry);
@@ -322,10 +323,12 @@ module tb_scheduler;
         if (entry < count) expected[sched_ref_job_pos(pass, index, entry)] = 1'b1;
       end
       if (int'(job.erasure_count) != count || taken != expected || stray
-          || job.force_fail != (sched_ref_job_lost(pass, index) != 0)) begin
+          || job.force_fail != (sched_ref_job_lost(pass, index) != 0)
+          || job.cut != (sched_ref_job_cut(pass, index) != 0)) begin
         if (job_faults < 4) begin
-          $display("FAIL at cycle %0d: pass %0d word %0d, %0d erasures, forced %0b, expected %0d",
-                   cycle, pass, index, job.erasure_count, job.force_fail, count);
+          $display("FAIL at cycle %0d: pass %0d word %0d, %0d erasures, forced %0b, cut %0b, expected %0d cut %0b",
+                   cycle, pass, index, job.erasure_count, job.force_fail, job.cut, count,
+                   sched_ref_job_cut(pass, index));
         end
         job_faults++;
       end
