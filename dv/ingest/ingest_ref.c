@@ -128,6 +128,7 @@ typedef struct {
   uint8_t store_syndrome[ROWS][ROW_PARITY];
   uint8_t col_syndrome[COLS][COL_PARITY];
   int job_erasures[ROWS];
+  int job_cut[ROWS];
   dnd_codec_result_t result[ROWS];
   int rows_received;
   int rows_lost;
@@ -678,6 +679,19 @@ static int job_erasures(const slot_t *slot, int row) {
   }
 }
 
+/* A weighted pass-1 list is cut when the row holds more candidates than the limit */
+static int job_cut(const slot_t *slot, int row) {
+  return slot->policy == POLICY_WEIGHTED && (slot->overflow[row] || slot->flag_count[row] > slot->row_limit);
+}
+
+/* Refuse a cut word whose correction leaves fewer than two parity symbols free */
+static void apply_cut(dnd_codec_result_t *result, int cut) {
+  if (cut && result->accept && 2 * result->error_count + result->erasure_count > ROW_PARITY - 2) {
+    result->accept = 0;
+    result->fix_count = 0;
+  }
+}
+
 /* Failed-row order: lost and missing rows first by row, then intact rows by higher score, ties to
    the lower row */
 static int fail_before(const slot_t *slot, int a, int b) {
@@ -704,12 +718,15 @@ static void expect(slot_t *slot) {
     dnd_codec_syndromes(COLS, ROW_PARITY, slot->stored[row], slot->row_syndrome[row]);
     memset(&slot->result[row], 0, sizeof(slot->result[row]));
     slot->job_erasures[row] = 0;
+    slot->job_cut[row] = 0;
     if (state == ROW_INTACT) {
       int nonzero = 0;
       for (fix = 0; fix < ROW_PARITY; fix++) nonzero |= slot->row_syndrome[row][fix];
       slot->job_erasures[row] = job_erasures(slot, row);
+      slot->job_cut[row] = job_cut(slot, row);
       dnd_codec_decode(COLS, ROW_PARITY, slot->row_syndrome[row], slot->job_erasures[row],
                        slot->flag_pos[row], &slot->result[row]);
+      apply_cut(&slot->result[row], slot->job_cut[row]);
       failed = !slot->result[row].accept;
       if (failed) memcpy(slot->store_syndrome[row], slot->row_syndrome[row], ROW_PARITY);
       if (nonzero) slot->handoff[HANDOFF_FIRST_ERRORS]++;
@@ -937,6 +954,10 @@ DPI_EXPORT int ingest_ref_job_erasures(int slot_index, int row) {
   return slot_table[slot_index % SLOTS].job_erasures[row];
 }
 
+DPI_EXPORT int ingest_ref_job_cut(int slot_index, int row) {
+  return slot_table[slot_index % SLOTS].job_cut[row];
+}
+
 DPI_EXPORT int ingest_ref_handoff(int slot_index, int field) {
   const slot_t *slot = &slot_table[slot_index % SLOTS];
   if (field >= HANDOFF_FAIL_ROW) return slot->fail_row[(field - HANDOFF_FAIL_ROW) % FAIL_LIST];
@@ -949,10 +970,11 @@ DPI_EXPORT void ingest_ref_decode_load(int lane, int syndrome, int erasure) {
   decode_erasure[lane] = (uint8_t)erasure;
 }
 
-DPI_EXPORT int ingest_ref_decode(int erasure_count) {
+DPI_EXPORT int ingest_ref_decode(int erasure_count, int cut) {
   memset(&decode_result, 0, sizeof(decode_result));
   dnd_codec_decode(COLS, ROW_PARITY, decode_syndrome, erasure_count, decode_erasure,
                    &decode_result);
+  apply_cut(&decode_result, cut);
   return decode_result.accept;
 }
 

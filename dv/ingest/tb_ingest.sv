@@ -185,6 +185,10 @@ module tb_ingest #(
     input int slot,
     input int row
   );
+  import "DPI-C" function int ingest_ref_job_cut(
+    input int slot,
+    input int row
+  );
   import "DPI-C" function int ingest_ref_handoff(
     input int slot,
     input int field
@@ -194,7 +198,10 @@ module tb_ingest #(
     input int syndrome,
     input int erasure
   );
-  import "DPI-C" function int ingest_ref_decode(input int erasure_count);
+  import "DPI-C" function int ingest_ref_decode(
+    input int erasure_count,
+    input int cut
+  );
   import "DPI-C" function int ingest_ref_decode_field(input int field);
   import "DPI-C" function void ingest_ref_engines(input int engines);
   import "DPI-C" function int ingest_ref_choose(
@@ -877,7 +884,7 @@ module tb_ingest #(
     for (int lane = 0; lane < MAX_PARITY; lane++) begin
       ingest_ref_decode_load(lane, int'(job.syndrome[lane]), int'(job.erasure_pos[lane]));
     end
-    answer.result.accept = ingest_ref_decode(int'(job.erasure_count)) != 0;
+    answer.result.accept = ingest_ref_decode(int'(job.erasure_count), int'(job.cut)) != 0;
     answer.result.error_count = COUNT_W'(ingest_ref_decode_field(0));
     answer.result.erasure_count = COUNT_W'(ingest_ref_decode_field(1));
     count = ingest_ref_decode_field(2);
@@ -903,7 +910,8 @@ module tb_ingest #(
       if (row == ROWS) continue;
       if (row == int'(job.index)) begin
         ok = job.kind == CW_ROW && job.first_pass && !job.force_fail
-          && int'(job.erasure_count) == ingest_ref_job_erasures(slot, row);
+          && int'(job.erasure_count) == ingest_ref_job_erasures(slot, row)
+          && int'(job.cut) == ingest_ref_job_cut(slot, row);
         for (int lane = 0; lane < MAX_PARITY; lane++) begin
           ok &= int'(job.syndrome[lane]) == ingest_ref_raw_syndrome(slot, row, lane);
           if (lane < int'(job.erasure_count)) begin
@@ -915,8 +923,9 @@ module tb_ingest #(
         blocks[index].next_job_row = row + 1;
         if (!ok) begin
           $display(
-              "[ingest]   job row %0d: erasures %0d expected %0d, syndrome %h expected lane 0 %02x",
-              row, job.erasure_count, ingest_ref_job_erasures(slot, row), job.syndrome,
+              "[ingest]   job row %0d: erasures %0d expected %0d, cut %0b expected %0d, syndrome %h expected lane 0 %02x",
+              row, job.erasure_count, ingest_ref_job_erasures(slot, row), job.cut,
+              ingest_ref_job_cut(slot, row), job.syndrome,
               ingest_ref_raw_syndrome(slot, row, 0));
         end
         break;
