@@ -134,10 +134,7 @@
 
   // Passes 1 and 2 decode errors only and leave both rows and their eleven columns failed, so pass 3
   // is the first to see the flags
-  task automatic send_flags_third_pass(output int id);
-    commit_policies(4, POLICY_NONE, POLICY_NONE, POLICY_FLAGS);
-    id = tb_block_new();
-
+  task automatic place_flags_third_pass(input int id);
     // Place ten flagged errors in one row
     tb_block_row_errors(id, FLAGS_ROW_TEN, FLAGS_FIRST_COL, 10, FLAGS_STEP, 1);
 
@@ -151,6 +148,20 @@
 
     // Fill the eleven columns past the column code's reach
     for (int row = 50; row < 140; row += 10) tb_block_row_errors(id, row, FLAGS_FIRST_COL, 11, FLAGS_STEP, 0);
+  endtask
+
+  task automatic send_flags_third_pass(output int id);
+    commit_policies(4, POLICY_NONE, POLICY_NONE, POLICY_FLAGS);
+
+    // Draw the block again where an errors-only decode takes a row of eleven errors for a wrong codeword
+    for (int tries = 0; tries < 4; tries++) begin
+      id = tb_block_new();
+      place_flags_third_pass(id);
+      void'(tb_trace_block(id));
+      if (tb_trace_pass_failures(1) == 11 && tb_trace_pass_failures(2) == 11) break;
+      $display("[case] block %0d: pass 1 fails %0d rows and pass 2 %0d columns in the model, drawn again", id,
+               tb_trace_pass_failures(1), tb_trace_pass_failures(2));
+    end
 
     corner_send(id, 4);
     void'(tb_trace_block(id));
