@@ -171,8 +171,9 @@ function automatic bit row_limit_shown(input int pass, input int row_eleven, inp
   bit shown;
   int ten;
   ten = weighted_most(int'(BUILD.row_parity), limit, 10);
-  shown = word_matches(pass, row_eleven, WORD_ACCEPTED, weighted_most(int'(BUILD.row_parity), limit, 11), 1, 1'b1);
-  shown &= word_matches(pass, row_ten, WORD_ACCEPTED, ten, ten == 10 ? 0 : 1, 1'b1);
+  // A cut list leaves an error among the suspects left out, which the detection margin refuses
+  shown = word_matches(pass, row_eleven, WORD_FAILED, weighted_most(int'(BUILD.row_parity), limit, 11), -1, 1'b1);
+  shown &= word_matches(pass, row_ten, ten == 10 ? WORD_ACCEPTED : WORD_FAILED, ten, ten == 10 ? 0 : -1, 1'b1);
   for (int slot = 0; slot < int'(BUILD.row_parity) - 2; slot++) begin
     shown &= tb_trace_erasure(pass, row_eleven, slot) == first_col + step * slot;
   end
@@ -253,12 +254,14 @@ task automatic test_weighted_column_limit_leaves_parity();
       weighted_send(id, 2);
       expect_pass(1, rows[index], -1, "pass 1 fails the rows with eight errors");
       shown = tb_trace_failed_count(1) == rows[index] && tb_trace_erasure_list(2) == most;
-      shown &= word_matches(2, 8 * (outside - 10), WORD_ACCEPTED, most, most < rows[index] ? 1 : 0, 1'b1);
+      // A cut column holds an error of a row left out, which the detection margin refuses
+      shown &= word_matches(2, 8 * (outside - 10), most < rows[index] ? WORD_FAILED : WORD_ACCEPTED, most,
+                            most < rows[index] ? -1 : 0, 1'b1);
       tb_check(shown, "the column pass erases min(F, 14) of more than F failed rows and all of at most F");
       watched = watched_erasures_match(2, 8 * (outside - 10));
       tb_check(watched, "the engine erases the rows that the model chose");
       shown &= watched;
-      expect_clean("block clean after the column pass");
+      if (most == rows[index]) expect_clean("block clean after the column pass");
       weighted_note(CASE_WEIGHTED_COL_LIMIT, shown, $sformatf("%0d failed rows at F = %0d", rows[index],
                                                                limits[index]));
     end
@@ -341,14 +344,13 @@ task automatic test_weighted_column_pass_takes_highest_scores();
     watched = watched_erasures_match(2, PAIRED_COL);
     tb_check(watched, "the engine erases the rows that the model chose");
     shown &= watched;
-    expect_clean("block clean after the column pass");
 
+    // The columns that hold errors of the six rows left out are refused, so the block keeps them failed
     $display("[test] the same scores at cutoff 8, which must not change them");
     send_score_block(1'b0, 8, id);
     weighted_send(id, 2);
     shown &= score_list_shown(1'b0) && erasures_beyond_lowest_rows(PAIRED_COL);
     tb_check(shown, "the scores do not depend on the cutoff");
-    expect_clean("block clean after the column pass");
     shown &= weighted_block_ok;
 
     $display("[test] every failed row scored zero, so ties go to the lower rows");
@@ -454,7 +456,8 @@ function automatic bit tied_row_shown(input int pass, input int row);
            tb_trace_row_candidates(row), tb_trace_row_list(row, 0), tb_trace_row_list(row, 1),
            tb_trace_row_list(row, 2), tb_trace_row_list(row, 3), tb_trace_row_list(row, 4), tb_trace_row_list(row, 5),
            tb_trace_row_list(row, 6), tb_trace_row_list(row, 7), tb_trace_row_list(row, 8), tb_trace_row_list(row, 9));
-  return shown && word_matches(pass, row, WORD_ACCEPTED, 8, 1, 1'b1);
+  // One error lies among the candidates left out, which the detection margin refuses
+  return shown && word_matches(pass, row, WORD_FAILED, 8, -1, 1'b1);
 endfunction
 
 task automatic test_weighted_row_list_overflow_with_ties();
