@@ -1294,6 +1294,14 @@ blocks whose drop record the queue then refused, which locked further ring chang
 (review case C5). The queue now settles the room for a drop record in the first-beat cycle and reports
 it to the ingest, so only a block that gets a record captures the change.
 
+The plan of erasure selection by confidence let a weighted word whose list was cut use its two free
+parity symbols to correct one error. Decoding the same channel blocks in the reference model showed such
+words miscorrected most of the time (review case W5), so a word with a cut list now needs ``2e + f`` to
+leave two parity symbols over, and the job carries a ``cut`` bit to the Chien and Forney stage for it. The
+pass-1 failed-row lists insert one cycle after the outcome FIFO, because the insertion missed the clock
+in the same cycle. The queue of the output keeps the record settings of each entry in an array of its
+own, so that neither array of flops holds more than 4,096 bits.
+
 The keep rule at ``tlast`` also checks that no kept block of another bank still waits for its hand-off.
 The pass-1 failure list holds 16 positions and a count. The row syndromes and the row erasure info are two
 arrays instead of one wide word, because the corrector rewrites row syndromes without touching the info.
