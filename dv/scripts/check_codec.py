@@ -529,6 +529,36 @@ def check_weighted_cols(model, codec, tally, rng, count, classes):
                         case, classes)
 
 
+def check_traced_words(model, codec, tally, path):
+    # Words past capacity that an uncut list let through, and that the cut rule refuses
+    try:
+        lines = [line.split() for line in path.read_text().splitlines() if line and not line.startswith("#")]
+    except OSError as error:
+        tally.check(False, f"traced words: {error}")
+        return
+    tally.check(len(lines) > 0, f"traced words: none in {path.name}")
+    for label, length, parity, cut, word, erased, decode, sent in lines:
+        n, parity, cut = int(length), int(parity), int(cut)
+        word, decode, sent = (list(bytes.fromhex(text)) for text in (word, decode, sent))
+        erasures = [] if erased == "-" else [int(p) for p in erased.split(",")]
+        rs = reedsolo.RSCodec(parity, nsize=n, fcr=0, prim=0x11D, generator=2)
+        held = 2 * sum(1 for p in range(n) if word[p] != sent[p] and p not in erasures) + len(erasures)
+        passed = tally.check(len(word) == n and not any(codec.syndromes(n, parity, sent)) and held > parity,
+                             f"{label}: not a word past capacity against a codeword as sent")
+
+        result, ours = model.decode(n, parity, word, erasures, cut)
+        theirs = reedsolo_decode(rs, word, erasures)
+        passed &= tally.check(result.accept == 1 and ours == decode and theirs == decode and decode != sent,
+                              f"{label}: model or reedsolo no longer gives the traced miscorrection")
+
+        result, ours = model.decode(n, parity, word, erasures, 1)
+        passed &= tally.check(result.accept == 0 and ours == word,
+                              f"{label}: accepted although its list is marked cut")
+        if passed:
+            print(f"  {label}: f={len(erasures)} held 2e+f={held}, same miscorrection as reedsolo, refused when cut",
+                  flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Cross-check the C codec against reedsolo.")
     parser.add_argument("--seed", type=int, default=1)
@@ -565,6 +595,10 @@ def main():
             check(model, codec, tally, rng, args.words, classes)
             for kind in sorted(classes):
                 print(f"  {kind:40s}{classes[kind]:6d}", flush=True)
+
+        cases = ROOT / "dv" / "tests" / "cases" / "weighted_miscorrections.txt"
+        print("traced words of the weighted comparison", flush=True)
+        check_traced_words(model, codec, tally, cases)
 
     print(f"{tally.passed} passed, {tally.failed} failed", flush=True)
     return 1 if tally.failed else 0
