@@ -1393,9 +1393,16 @@ sorted copy of every entry inserted since the last clear, in every cycle and at 
 order. The ``ingest`` and ``ingest_one_engine`` runs with ``+weighted_cases`` check ranks, row lists,
 scores, ranked pass-1 failure lists and pass-1 cuts against the ingest reference, and ``scheduler_p8``,
 ``scheduler_p4``, ``scheduler_p16`` and ``scheduler_engine1`` check the weighted later passes of both engines
-against the scheduler reference and the block model. ``make weighted-comparison`` decodes the same
-channel blocks with flags-only and weighted settings in the model and prints the rows and columns left
-failed. It is a measured figure, not a pass or fail.
+against the scheduler reference and the block model. ``make weighted-comparison`` decodes 12 channel
+blocks at each of 1,000, 1,500, 2,000 and 2,500 byte errors under flags only and under eight weighted
+settings (cutoff 2 or 3, ``WEIGHTED`` in every pass or in the row passes only, the limits at the parity
+counts or at 8 and 14) in the model, and prints the rows and columns left failed and the blocks
+miscorrected. Flags only also decodes blocks of its own, drawn from a separate seed stream, so that it
+decodes as many blocks (384) as the weighted settings together. It is a measured figure, not a pass or
+fail, and takes about half a minute of processor time. Run ``weighted_comparison 1 trace`` from the
+build's test folder to print every word that a miscorrected block accepted wrongly, with its erasures and
+their ranks, its cut, the errors it held and its decode, and give that output to
+``dv/scripts/trace_weighted.py``, which decodes each word again in reedsolo and fails if any differs.
 
 Cover points
 ------------
