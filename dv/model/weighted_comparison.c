@@ -157,7 +157,7 @@ static void print_trace_word(const dnd_geometry_t *geometry, const setting_t *se
     printf(" %d:%d", position, rank);
   }
 
-  // Errors held against the block as sent, erased ones starred
+  // Print the errors held against the block as sent, erased ones starred, the others of a row ranked
   printf("\ntrace:   held (position:error)");
   int held_errors = 0;
   int held_erased = 0;
@@ -169,11 +169,12 @@ static void print_trace_word(const dnd_geometry_t *geometry, const setting_t *se
     held_errors += !erased;
     held_erased += erased;
     printf(" %d:%02x%s", position, error, erased ? "*" : "");
+    if (row_pass && !erased) printf("(rank %d)", framed.rank[index][position]);
   }
   printf("\ntrace:   %d errors outside the erasures and %d on them, so 2e + f = %d against %d parity\n", held_errors,
          held_erased, 2 * held_errors + erasure_count, parity);
 
-  // Decode as accepted
+  // Print the decode it was accepted with
   printf("trace:   accepted with e = %d, f = %d, 2e + f = %d, fixes (position:value)", after->word_errors[pass][index],
          erasure_count, 2 * after->word_errors[pass][index] + erasure_count);
   for (int position = 0; position < length; position++) {
@@ -182,7 +183,7 @@ static void print_trace_word(const dnd_geometry_t *geometry, const setting_t *se
   }
   printf("\n");
 
-  // Word, erasures, decode and sent word for an outside decoder
+  // Print the word, erasures, decode and sent word for an outside decoder
   printf("word %d %d %d ", length, parity, cut);
   for (int position = 0; position < length; position++) printf("%02x", byte_of(input, row_pass, index, position));
   printf(" ");
