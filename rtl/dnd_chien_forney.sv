@@ -313,22 +313,17 @@ module dnd_chien_forney #(
 
   // Accept only if the root count and locator degree match the register length
   // A word with a cut erasure list keeps two more parity symbols out of the correction, because with
-  // only two left free a word with two errors among the suspects left out is mostly miscorrected.
-  logic accept_word;
-  logic margin_met;
+  // only two left free a word with two errors among the suspects left out is mostly miscorrected. The
+  // demand side is one bit wider than sum_t, so 2 * 31 + 2 cannot wrap.
+  typedef logic [SUM_W:0] margin_t;
 
-  assign margin_met = !collect_word_q.cut
-      || sum_t'({collect_word_q.reg_length, 1'b0}) + sum_t'(2)
-      <= sum_t'(collect_word_q.erasure_count) + sum_t'(parity_of(
-      collect_word_q.kind
-  ));
+  logic accept_word;
 
   assign accept_word = !collect_word_q.force_fail
-      && margin_met
       && collect_word_q.degree == collect_word_q.reg_length
       && root_count_q == collect_word_q.reg_length
-      && sum_t'({collect_word_q.reg_length, 1'b0}) <= sum_t'(collect_word_q.erasure_count)
-          + sum_t'(parity_of(
+      && margin_t'({collect_word_q.reg_length, 1'b0}) + margin_t'(collect_word_q.cut ? 2 : 0)
+          <= margin_t'(collect_word_q.erasure_count) + margin_t'(parity_of(
       collect_word_q.kind
   ));
 
