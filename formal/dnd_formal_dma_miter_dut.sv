@@ -175,7 +175,6 @@ module dnd_formal_dma_miter_dut (
                     && u_reference.u_queue.level_q == u_mutant.u_queue.level_q
                     && u_reference.u_queue.drop_level_q == u_mutant.u_queue.drop_level_q
                     && u_reference.u_queue.head_q == u_mutant.u_queue.head_q
-                    && u_reference.u_queue.head_settings_q == u_mutant.u_queue.head_settings_q
                     && u_reference.u_queue.drop_room_q == u_mutant.u_queue.drop_room_q
                     && u_reference.u_queue.done_q == u_mutant.u_queue.done_q
                     && u_reference.u_queue.fill_dropped_q == u_mutant.u_queue.fill_dropped_q;

@@ -173,7 +173,6 @@ module dnd_formal_queue_tie_miter_dut (
                   && u_one_reference.drop_level_q == u_one_mutant.drop_level_q
                   && u_one_reference.drop_room_q == u_one_mutant.drop_room_q
                   && u_one_reference.head_q == u_one_mutant.head_q
-                  && u_one_reference.head_settings_q == u_one_mutant.head_settings_q
                   && u_one_reference.done_q == u_one_mutant.done_q
                   && u_one_reference.fill_dropped_q == u_one_mutant.fill_dropped_q;
 
@@ -183,7 +182,6 @@ module dnd_formal_queue_tie_miter_dut (
                   && u_two_reference.drop_level_q == u_two_mutant.drop_level_q
                   && u_two_reference.drop_room_q == u_two_mutant.drop_room_q
                   && u_two_reference.head_q == u_two_mutant.head_q
-                  && u_two_reference.head_settings_q == u_two_mutant.head_settings_q
                   && u_two_reference.done_q == u_two_mutant.done_q
                   && u_two_reference.fill_dropped_q == u_two_mutant.fill_dropped_q;
 

@@ -62,6 +62,11 @@ module dnd_dma_queue #(
     confidence_cfg_t                  confidence;
   } settings_t;
 
+  typedef struct packed {
+    entry_t    entry;
+    settings_t settings;
+  } head_t;
+
   // Coverage skips this function, which runs only at elaboration
   // verilator coverage_off
   function automatic bitmap_t low_mask(int unsigned width);
@@ -76,25 +81,21 @@ module dnd_dma_queue #(
   localparam bitmap_t ROW_MASK = low_mask(BUILD.rows);
   localparam bitmap_t COL_MASK = low_mask(BUILD.cols);
 
-  entry_t                                       entries_q        [    DEPTH];
-  settings_t                                    settings_q       [    DEPTH];
+  entry_t                                       entries_q       [    DEPTH];
+  settings_t                                    settings_q      [    DEPTH];
   logic        [  POINTER_W-1:0]                write_q;
   logic        [  POINTER_W-1:0]                read_q;
   logic        [    LEVEL_W-1:0]                level_q;
   logic        [    LEVEL_W-1:0]                drop_level_q;
-  entry_t                                       arrival_entry;
-  entry_t                                       head_q;
-  entry_t                                       head_d;
-  settings_t                                    arrival_settings;
-  settings_t                                    head_settings_q;
-  settings_t                                    head_settings_d;
+  head_t                                        arrival;
+  head_t                                        head_q;
   logic        [  POINTER_W-1:0]                read_following;
   logic                                         arrival_is_drop;
   logic                                         head_is_drop;
   logic                                         push;
   logic                                         drop_room_q;
   logic                                         drop_room_next;
-  completion_t                                  completions_q    [BUF_COUNT];
+  completion_t                                  completions_q   [BUF_COUNT];
   completion_t [MAX_ENGINES-1:0]                completion_kept;
   logic        [MAX_ENGINES-1:0][BUF_COUNT-1:0] completes;
   logic        [  BUF_COUNT-1:0]                done_q;
@@ -111,26 +112,25 @@ module dnd_dma_queue #(
   assign overflow_o = arrival_valid_i && arrival_is_drop && !drop_room_q;
 
   always_comb begin
-    arrival_entry.header       = arrival_i.header;
-    arrival_entry.stream       = arrival_i.stream;
-    arrival_entry.arrival_time = arrival_i.arrival_time;
-    arrival_entry.buffer       = arrival_i.buffer;
-    arrival_entry.raw_mode     = arrival_i.raw_mode;
-    arrival_entry.passes       = arrival_i.passes;
-    arrival_entry.ring         = arrival_i.ring;
-    arrival_entry.ring_change  = arrival_i.ring_change;
-    arrival_entry.ring_epoch   = arrival_i.ring_epoch;
-    arrival_entry.multi_header = arrival_i.multi_header;
-    arrival_entry.drop_reason  = arrival_i.drop_reason;
+    arrival.entry.header       = arrival_i.header;
+    arrival.entry.stream       = arrival_i.stream;
+    arrival.entry.arrival_time = arrival_i.arrival_time;
+    arrival.entry.buffer       = arrival_i.buffer;
+    arrival.entry.raw_mode     = arrival_i.raw_mode;
+    arrival.entry.passes       = arrival_i.passes;
+    arrival.entry.ring         = arrival_i.ring;
+    arrival.entry.ring_change  = arrival_i.ring_change;
+    arrival.entry.ring_epoch   = arrival_i.ring_epoch;
+    arrival.entry.multi_header = arrival_i.multi_header;
+    arrival.entry.drop_reason  = arrival_i.drop_reason;
+    arrival.settings           = '{policy: arrival_i.policy, confidence: arrival_i.confidence};
   end
-
-  assign arrival_settings = '{policy: arrival_i.policy, confidence: arrival_i.confidence};
 
   // Store the entry
   always_ff @(posedge clk_i) begin
     if (push) begin
-      entries_q[write_q]  <= arrival_entry;
-      settings_q[write_q] <= arrival_settings;
+      entries_q[write_q]  <= arrival.entry;
+      settings_q[write_q] <= arrival.settings;
     end
   end
 
@@ -218,47 +218,43 @@ module dnd_dma_queue #(
   end
 
   // Register the head entry
-  // The copy tracks entries_q[read_q] through pops and through a push into the head slot. The DMA
-  // selects the ring and computes the next slot from the head, which keeps the array mux out of it.
+  // The copy tracks entries_q[read_q] and settings_q[read_q] through pops and through a push into the
+  // head slot. The DMA selects the ring and computes the next slot from the head, which keeps the array
+  // mux out of it.
   assign read_following = read_q == LAST ? '0 : read_q + 1'b1;
 
-  always_comb begin
-    if (pop_i) begin
-      head_d = push && write_q == read_following ? arrival_entry : entries_q[read_following];
-      head_settings_d = push && write_q == read_following ?
-          arrival_settings : settings_q[read_following];
-    end else begin
-      head_d = push && write_q == read_q ? arrival_entry : head_q;
-      head_settings_d = push && write_q == read_q ? arrival_settings : head_settings_q;
+  always_ff @(posedge clk_i) begin
+    if (pop_i && push && write_q == read_following) begin
+      head_q <= arrival;
+    end else if (pop_i) begin
+      head_q.entry    <= entries_q[read_following];
+      head_q.settings <= settings_q[read_following];
+    end else if (push && write_q == read_q) begin
+      head_q <= arrival;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    head_q          <= head_d;
-    head_settings_q <= head_settings_d;
-  end
-
   // Present the head
-  assign head_is_drop = head_q.drop_reason != DROP_NONE;
-  assign head_valid_o = level_q != '0 && (head_is_drop || done_q[head_q.buffer]);
-  assign head_completion_o = completions_q[head_q.buffer];
-  assign head_fill_dropped_o = fill_dropped_q[head_q.buffer];
+  assign head_is_drop = head_q.entry.drop_reason != DROP_NONE;
+  assign head_valid_o = level_q != '0 && (head_is_drop || done_q[head_q.entry.buffer]);
+  assign head_completion_o = completions_q[head_q.entry.buffer];
+  assign head_fill_dropped_o = fill_dropped_q[head_q.entry.buffer];
 
   always_comb begin
     head_o              = '0;
-    head_o.header       = head_q.header;
-    head_o.stream       = head_q.stream;
-    head_o.arrival_time = head_q.arrival_time;
-    head_o.buffer       = head_q.buffer;
-    head_o.raw_mode     = head_q.raw_mode;
-    head_o.passes       = head_q.passes;
-    head_o.policy       = head_settings_q.policy;
-    head_o.confidence   = head_settings_q.confidence;
-    head_o.ring         = head_q.ring;
-    head_o.ring_change  = head_q.ring_change;
-    head_o.ring_epoch   = head_q.ring_epoch;
-    head_o.multi_header = head_q.multi_header;
-    head_o.drop_reason  = head_q.drop_reason;
+    head_o.header       = head_q.entry.header;
+    head_o.stream       = head_q.entry.stream;
+    head_o.arrival_time = head_q.entry.arrival_time;
+    head_o.buffer       = head_q.entry.buffer;
+    head_o.raw_mode     = head_q.entry.raw_mode;
+    head_o.passes       = head_q.entry.passes;
+    head_o.policy       = head_q.settings.policy;
+    head_o.confidence   = head_q.settings.confidence;
+    head_o.ring         = head_q.entry.ring;
+    head_o.ring_change  = head_q.entry.ring_change;
+    head_o.ring_epoch   = head_q.entry.ring_epoch;
+    head_o.multi_header = head_q.entry.multi_header;
+    head_o.drop_reason  = head_q.entry.drop_reason;
   end
 
 `ifndef SYNTHESIS
@@ -309,7 +305,7 @@ module dnd_dma_queue #(
       release_i |-> done_q[release_buffer_i] && owned_q[release_buffer_i]);
   a_head_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      level_q != '0 |-> head_q == entries_q[read_q] && head_settings_q == settings_q[read_q]);
+      level_q != '0 |-> head_q.entry == entries_q[read_q] && head_q.settings == settings_q[read_q]);
   a_arrival_has_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrival_valid_i |-> arrival_i.ring.slots != '0 && int'(arrival_i.stream) < BUILD.streams);
