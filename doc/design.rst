@@ -806,8 +806,9 @@ Erasure lists
 ~~~~~~~~~~~~~
 
 Failures are recorded as the corrector reports them, with a full count, so nothing is searched at the
-barrier. A job whose weighted list was cut carries the ``cut`` bit, with which the Chien and Forney stage
-accepts the word only if ``2e + f`` leaves two parity symbols over. A column pass keeps its first 10 failed columns in column order. A row pass keeps its 16
+barrier. A job whose weighted list was cut carries the ``cut`` bit, and the Chien and Forney stage adds
+two to the demand of its capacity compare for it (``2e + f + 2`` at most the parity count), so such a word
+is accepted only if two parity symbols are left over. A column pass keeps its first 10 failed columns in column order. A row pass keeps its 16
 highest-ranked failed rows in a ranked list, with a lost row's key at the top and an intact row's score
 taken from its row info when its job is built. The list for pass 2 is the pass-1 list from the hand-off.
 A ``WEIGHTED`` column pass takes the first ``min(F, COL_PARITY - 2)`` entries when there are more failed
@@ -1300,7 +1301,8 @@ words miscorrected most of the time (review case W5), so a word with a cut list 
 leave two parity symbols over, and the job carries a ``cut`` bit to the Chien and Forney stage for it. The
 pass-1 failed-row lists insert one cycle after the outcome FIFO, because the insertion missed the clock
 in the same cycle. The queue of the output keeps the record settings of each entry in an array of its
-own, so that neither array of flops holds more than 4,096 bits.
+own, so that neither array of flops holds more than 4,096 bits. One head register holds the head entry
+with its settings and is loaded from both arrays at the same index.
 
 The keep rule at ``tlast`` also checks that no kept block of another bank still waits for its hand-off.
 The pass-1 failure list holds 16 positions and a count. The row syndromes and the row erasure info are two
