@@ -10,8 +10,10 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 from jobslots import Slots
@@ -221,17 +223,119 @@ def export_tree(tree):
     subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
 
 
-def run_make(tree, target, timeout):
+# First line of a failing check in each testbench's own words: FAIL in the unit testbenches, ERROR in the
+# output DMA's and the top level's. Each such line adds to the count that fails the run at its end.
+FAILED_CHECK = re.compile(r"^(\[[^\]]*\] )?(cycle \d+: )?(FAIL\b|ERROR\b)")
+
+
+def simulators(group):
+    # Simulator processes of one make run, found by their process group
+    found = []
+    for stat in pathlib.Path("/proc").glob("[0-9]*/stat"):
+        try:
+            text = stat.read_text()
+        except OSError:
+            continue
+        name = text[text.index("(") + 1:text.rindex(")")]
+        fields = text[text.rindex(")") + 2:].split()
+        if name == "sim" and int(fields[2]) == group:
+            found.append(int(stat.parent.name))
+    return found
+
+
+def run_make(tree, target, timeout, stop_at_failed_check=False):
+    """Run one make target in a copy and return its exit code (None on a time-out), its output, the CPU
+    seconds of make and every process it waited for, and the first failing check if the run was ended
+    there."""
     # Share the product tree's compiler cache, so that only the mutated unit is compiled again
     env = dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"), CCACHE_BASEDIR=str(tree))
-    try:
-        result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), target, "JOBS=2"],
-                                capture_output=True, text=True, timeout=timeout, env=env)
-        return result.returncode, result.stdout + result.stderr
-    except subprocess.TimeoutExpired as error:
-        output = [part.decode(errors="replace") if isinstance(part, bytes) else part
-                  for part in (error.stdout, error.stderr) if part]
-        return None, "".join(output) + f"\ntimed out after {timeout} s\n"
+    process = subprocess.Popen(["make", "--no-print-directory", "-C", str(tree), target, "JOBS=2"],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace",
+                               env=env, start_new_session=True)
+    output = []
+    failed_check = []
+
+    # End the simulator at the first failing check rather than let it run to its summary. Only the
+    # simulator is ended, so that make and its shell wait for it and its CPU time is counted.
+    def read():
+        for line in process.stdout:
+            output.append(line)
+            if stop_at_failed_check and not failed_check and FAILED_CHECK.match(line):
+                failed_check.append(line.strip())
+                for pid in simulators(process.pid):
+                    try:
+                        os.kill(pid, signal.SIGKILL)
+                    except ProcessLookupError:
+                        pass
+
+    reader = threading.Thread(target=read, daemon=True)
+    reader.start()
+    deadline = time.monotonic() + timeout
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline and not timed_out:
+            timed_out = True
+            os.killpg(process.pid, signal.SIGKILL)
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    reader.join(timeout=10)
+    cpu = usage.ru_utime + usage.ru_stime
+    log = "".join(output)
+    if timed_out:
+        return None, log + f"\ntimed out after {timeout} s\n", cpu, None
+    return process.returncode, log, cpu, failed_check[0] if failed_check else None
+
+
+def make_database(tree):
+    # Rules of the copy's makefiles, read without running any recipe
+    result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), "-pq", ".mutant-rules"],
+                            capture_output=True, text=True)
+    rules = {}
+    target = None
+    for line in result.stdout.splitlines():
+        if line.startswith("\t") and target is not None:
+            rules[target][1].append(line[1:])
+            continue
+        match = re.match(r"^([\w.-]+):(?!=)(.*)$", line)
+        if match and not line.startswith("#"):
+            target = match.group(1)
+            rules.setdefault(target, (match.group(2).split(), []))
+        elif not line.startswith("#"):
+            target = None
+    return rules
+
+
+SUB_MAKE = re.compile(r"^@?\$\(MAKE\) --no-print-directory (.*)$")
+
+
+def expand(tree, text):
+    # Expand a recipe's variables as make would
+    result = subprocess.run(["make", "--no-print-directory", "-s", "-C", str(tree), "--eval",
+                             f".mutant-words: ; @echo {text}", ".mutant-words"],
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def test_runs(tree, rules, test):
+    """Every run of a test, in the order of its test target: the main run with its further seeds, then the
+    follow-on runs, and the runs that an assertion must stop."""
+    def runs_of(target):
+        prerequisites, recipe = rules.get(target, ([], []))
+        calls = [SUB_MAKE.match(line.strip()) for line in recipe]
+        if recipe and all(calls):
+            runs = []
+            for call in calls:
+                for word in expand(tree, call.group(1)):
+                    runs += runs_of(word) if word.startswith("run-") else []
+            return runs
+        if not recipe and target.startswith("test-"):
+            return [run for name in prerequisites if name.startswith("run-") for run in runs_of(name)]
+        return [target] if target.startswith("run-") else []
+
+    return runs_of(f"test-{test}")
 
 
 def product_builds(names, test):
@@ -263,29 +367,39 @@ def run(args):
         lines = path.read_text().splitlines()
         number = locate(lines, int(row["line"]), row["old"])
         if number is None:
-            return row, "not run: line gone"
+            return row, "not run: line gone", 0.0
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"]
         path.write_text("\n".join(lines) + "\n")
         build_target = "build-top" if row["test"].startswith("top_") else f"build-{row['test']}"
-        code, log = run_make(tree, build_target, args.timeout)
+        code, log, cpu, _ = run_make(tree, build_target, args.timeout)
         if code is None:
             verdict = "not run: build timed out"
         elif code != 0:
             verdict = "not run: does not build"
         else:
-            code, run_log = run_make(tree, f"run-{row['test']}", args.timeout)
-            log += run_log
-            if code is None:
-                verdict = "survived (wall-clock time-out)"
-            elif code != 0:
-                verdict = "killed"
-            else:
-                verdict = "survived"
+            runs = test_runs(tree, make_database(tree), row["test"])
+            verdict = "survived" if runs else "not run: no run of the test found"
+
+            # Run every run of the test until one catches the fault
+            for target in runs:
+                code, run_log, run_cpu, failed_check = run_make(tree, target, args.timeout,
+                                                                stop_at_failed_check=True)
+                log += run_log
+                cpu += run_cpu
+                if code is None:
+                    verdict = f"survived (wall-clock time-out in {target})"
+                    break
+                if code != 0:
+                    verdict = f"killed by {target}"
+                    if failed_check:
+                        log += f"\n[mutant] {target} ended at its first failing check: {failed_check}\n"
+                    break
+        log += f"\n[mutant] {row['id']} {verdict}, {cpu:.1f} s CPU\n"
         (base / f"{row['id']}.log").write_text(log)
         if not args.keep:
             shutil.rmtree(tree)
-        return row, verdict
+        return row, verdict, cpu
 
     # Start the faults with the longest builds first, each in a job slot
     times = {}
@@ -328,13 +442,13 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows) or 1) as pool:
         futures = [pool.submit(run_in_slot, row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict = future.result()
+            row, verdict, cpu = future.result()
             results.append((row, verdict))
-            print(f"[mutant] {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}",
-                  flush=True)
+            print(f"[mutant] {row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']} {verdict}, "
+                  f"{cpu:.1f} s CPU", flush=True)
     slots.close()
     results.sort(key=lambda result: result[0]["id"])
-    killed = sum(1 for _, verdict in results if verdict == "killed")
+    killed = sum(1 for _, verdict in results if verdict.startswith("killed"))
     not_run = [row["id"] for row, verdict in results if verdict.startswith("not run")]
     survived = [row["id"] for row, verdict in results if verdict.startswith("survived")]
     waived = set(args.waive.split(",")) if args.waive else set()
