@@ -104,7 +104,9 @@ coverage: | $(filter test,$(MAKECMDGOALS))
 	$(PYTHON) scripts/coverage.py --data $(COVERAGE_DATA) --out $(BUILD_DIR)/coverage --expect "$(COVERAGE_TESTS)" \
 	  --variants "$(TOP_VARIANTS)" $(COVERAGE_ARGS)
 
-# Planted faults, one copy of the committed tree each. Waived survivors and their reasons:
+# Planted faults, one copy of the committed tree each. A fault takes the runs of its test target in order,
+# follow-on runs and runs that an assertion must stop included, until one of them catches it, and each
+# run ends at its first failing check. Waived survivors and their reasons:
 # M05 widens a loop over the locator terms by one, and the extra write falls outside the array,
 # which the language discards. M26 sets the data field of a read request, which the buffer pool never
 # reads for the drain port.

@@ -22,7 +22,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 TABLE_NOTE = ("# Planted faults: deliberate test bugs, each applied by scripts/mutants.py to a copy of the\n"
-              "# tree and run against the named test. They never change the product's RTL.\n")
+              "# tree and run against each run of the named test in turn. They never change the product's RTL.\n")
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
