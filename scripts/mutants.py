@@ -412,6 +412,13 @@ def run(args):
     slots = Slots(args.jobs)
     print(f"[mutant] {len(rows)} planted faults on {slots.describe()}", flush=True)
 
+    # Print whole lines from the fault threads, so that two reports never share a line
+    print_lock = threading.Lock()
+
+    def report(text):
+        with print_lock:
+            print(text, flush=True)
+
     def wait_for_product(row):
         # Let the product tree compile first, so that the fault's build finds the unchanged files in the
         # compiler cache. Only the time is at stake, so the wait is bounded.
@@ -425,14 +432,14 @@ def run(args):
                 if all((folder / name).exists() for name in needed):
                     return
             time.sleep(2)
-        print(f"[mutant] {row['id']} stopped waiting for the product build", flush=True)
+        report(f"[mutant] {row['id']} stopped waiting for the product build")
 
     def run_in_slot(row):
         if args.after:
             wait_for_product(row)
         slots.acquire()
         try:
-            print(f"[mutant] {row['id']} started ({row['test']})", flush=True)
+            report(f"[mutant] {row['id']} started ({row['test']})")
             return run_one(row)
         finally:
             slots.release()
@@ -444,8 +451,8 @@ def run(args):
         for future in concurrent.futures.as_completed(futures):
             row, verdict, cpu = future.result()
             results.append((row, verdict))
-            print(f"[mutant] {row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']} {verdict}, "
-                  f"{cpu:.1f} s CPU", flush=True)
+            report(f"[mutant] {row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']} {verdict}, "
+                   f"{cpu:.1f} s CPU")
     slots.close()
     results.sort(key=lambda result: result[0]["id"])
     killed = sum(1 for _, verdict in results if verdict.startswith("killed"))
