@@ -151,8 +151,8 @@ FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))
 # they are reported but do not fail the target.
 OPEN_PROOFS := pass_time_wait pass_time_wait_engine1
 # The direct wait budget proofs run to their five-minute limit, so they start first and do not hold
-# the last slot at the end of the run.
-FORMAL_FIRST := $(OPEN_PROOFS)
+# the last slot at the end of the run. The longest of the passing proofs follow them, longest first.
+FORMAL_FIRST := $(OPEN_PROOFS) wait_engine secded_read queue bound_bmc bound_bmc_engine1 pass_time pass_time_engine1
 FORMAL_ORDER := $(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(PROOFS) $(OPEN_PROOFS))
 .PHONY: formal $(addprefix proof-,$(PROOFS) $(OPEN_PROOFS))
 formal:
