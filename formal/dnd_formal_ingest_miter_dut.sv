@@ -405,6 +405,11 @@ module dnd_formal_ingest_miter_dut (
       && u_reference.u_tally.walk_left_q == u_mutant.u_tally.walk_left_q
       && u_reference.u_tally.walk_row_q == u_mutant.u_tally.walk_row_q
       && u_reference.u_tally.walking_q == u_mutant.u_tally.walking_q
+      && u_reference.u_tally.insert_q == u_mutant.u_tally.insert_q
+      && u_reference.u_tally.insert_key_q == u_mutant.u_tally.insert_key_q
+      && u_reference.u_tally.insert_row_q == u_mutant.u_tally.insert_row_q
+      && u_reference.u_tally.step_q == u_mutant.u_tally.step_q
+      && u_reference.u_tally.step_add_q == u_mutant.u_tally.step_add_q
       && failed_lists_match;
 
   // Tap the test-flip settings and their load
