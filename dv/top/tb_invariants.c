@@ -69,6 +69,9 @@ static long blocks_off;
 /* Column of every stored bit: data bits, then the check bits */
 static uint16_t code_column[INV_DATA_BITS + INV_CHECK_BITS];
 
+/* Check bits of each value of each data byte, the XOR of its bits' columns */
+static uint16_t byte_check[INV_WORD_BYTES][256];
+
 /* Supplied by the model glue: what the test flipped in the block a buffer holds */
 #ifdef __cplusplus
 extern "C" {
@@ -123,13 +126,22 @@ static void build_code(void) {
     }
   }
   for (int bit = 0; bit < INV_CHECK_BITS; bit++) code_column[INV_DATA_BITS + bit] = (uint16_t)(1u << bit);
+
+  // Tabulate by byte, because every buffer word of every boundary is encoded
+  for (int byte = 0; byte < INV_WORD_BYTES; byte++) {
+    for (int value = 0; value < 256; value++) {
+      uint16_t check = 0;
+      for (int bit = 0; bit < 8; bit++) {
+        if ((value >> bit) & 1) check ^= code_column[byte * 8 + bit];
+      }
+      byte_check[byte][value] = check;
+    }
+  }
 }
 
 static uint16_t encode_word(const uint8_t *data) {
   uint16_t check = 0;
-  for (int bit = 0; bit < INV_DATA_BITS; bit++) {
-    if ((data[bit / 8] >> (bit % 8)) & 1) check ^= code_column[bit];
-  }
+  for (int byte = 0; byte < INV_WORD_BYTES; byte++) check ^= byte_check[byte][data[byte]];
   return check;
 }
 
@@ -225,33 +237,46 @@ void tb_inv_done(int bank, int kind, int index, int accept) {
   if (accept && index < INV_MAX_DIM) banks[bank % INV_BANKS].pass_accepted[kind & 1][index] = 1;
 }
 
+/* Up to eight bits of a vector from the given bit on */
+static unsigned vector_bits(const svBitVecVal *bits, int first, int count) {
+  unsigned value = bits[first / 32] >> (first % 32);
+  if (first % 32 + count > 32) value |= bits[first / 32 + 1] << (32 - first % 32);
+  return value & ((1u << count) - 1u);
+}
+
 /* Copy a memory word or tile slice */
 void tb_inv_entry(int slot, int which, int index, int lsb, int width, const svBitVecVal *bits) {
   snapshot_t *snap = &snapshots[slot % INV_SLOTS];
-  for (int bit = 0; bit < width; bit++) {
-    int target = lsb + bit;
-    int value = (int)((bits[bit / 32] >> (bit % 32)) & 1u);
-    uint8_t *byte;
-    if (which == ENTRY_CHECK) {
+  if (which == ENTRY_CHECK) {
+    for (int bit = 0; bit < width; bit++) {
+      int target = lsb + bit;
+      int value = (int)((bits[bit / 32] >> (bit % 32)) & 1u);
       if (target >= INV_CHECK_BITS || index >= INV_MAX_WORDS) continue;
       if (value) snap->check_bits[index] = (uint16_t)(snap->check_bits[index] | (1u << target));
       else snap->check_bits[index] = (uint16_t)(snap->check_bits[index] & ~(1u << target));
-      continue;
     }
+    return;
+  }
+
+  // Copy a byte's share of the slice at a time
+  for (int bit = 0; bit < width;) {
+    int target = lsb + bit;
+    int shift = target % 8;
+    int count = 8 - shift < width - bit ? 8 - shift : width - bit;
+    unsigned mask = ((1u << count) - 1u) << shift;
+    uint8_t *byte;
     if (which == ENTRY_BUFFER) {
       byte = &snap->buffer_bytes[index * INV_WORD_BYTES + target / 8];
     } else if (target / 8 >= INV_MAX_PARITY) {
+      bit += count;
       continue;
     } else if (which == ENTRY_ROW) {
       byte = &snap->row_entry[index][target / 8];
     } else {
       byte = &snap->col_entry[index][target / 8];
     }
-    if (value) {
-      *byte = (uint8_t)(*byte | (1u << (target % 8)));
-    } else {
-      *byte = (uint8_t)(*byte & ~(1u << (target % 8)));
-    }
+    *byte = (uint8_t)((*byte & ~mask) | (vector_bits(bits, bit, count) << shift));
+    bit += count;
   }
 }
 
