@@ -1,5 +1,8 @@
 // Buffer word code reference
 
+// Count coverage of the design only, because the loops below run for every buffer word a testbench reads
+/* verilator coverage_off */
+
 package tb_word_code_pkg;
 
   localparam int unsigned DATA_BITS = 128;
@@ -57,11 +60,30 @@ package tb_word_code_pkg;
 
   localparam column_table_t COLUMNS = column_table();
 
-  // Sum the columns of every set bit
-  function automatic check_t syndrome(word_t word);
-    check_t sum = '0;
+  // Mark the bits whose column has each check bit set
+  typedef logic [CHECK_BITS-1:0][CODE_BITS-1:0] check_mask_t;
+
+  function automatic check_mask_t check_masks();
+    check_mask_t masks;
+    masks = '0;
     for (int unsigned position = 0; position < CODE_BITS; position++) begin
-      if (word[position]) sum ^= COLUMNS[position];
+      for (int unsigned check_bit = 0; check_bit < CHECK_BITS; check_bit++) begin
+        masks[check_bit][position] = COLUMNS[position][check_bit];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam check_mask_t CHECK_MASKS = check_masks();
+
+  // Sum the columns of every set bit, one check bit at a time, because a loop over the bits is slow in
+  // simulation. The two-state copy counts an unknown bit as clear, as a test of the bit would.
+  function automatic check_t syndrome(word_t word);
+    bit [CODE_BITS-1:0] known;
+    check_t sum;
+    known = word;
+    for (int unsigned check_bit = 0; check_bit < CHECK_BITS; check_bit++) begin
+      sum[check_bit] = ^(known & CHECK_MASKS[check_bit]);
     end
     return sum;
   endfunction
@@ -90,10 +112,14 @@ package tb_word_code_pkg;
     sum = syndrome(word);
     fixed = word;
     result.corrected = 1'b0;
-    for (int unsigned position = 0; position < CODE_BITS; position++) begin
-      if (sum == COLUMNS[position]) begin
-        fixed[position]  = ~word[position];
-        result.corrected = 1'b1;
+
+    // Search only a nonzero syndrome, since every column is nonzero
+    if (sum != '0) begin
+      for (int unsigned position = 0; position < CODE_BITS; position++) begin
+        if (sum == COLUMNS[position]) begin
+          fixed[position]  = ~word[position];
+          result.corrected = 1'b1;
+        end
       end
     end
     result.uncorrectable = sum != '0 && !result.corrected;
@@ -103,3 +129,6 @@ package tb_word_code_pkg;
   endfunction
 
 endpackage
+
+// Restore coverage for the cover points of the testbenches that follow in the file lists
+/* verilator coverage_on */
