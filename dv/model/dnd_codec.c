@@ -58,11 +58,18 @@ static int check_shape(int n, int parity) {
          parity < n;
 }
 
+/* Multiply from tables already built, for the inner loops */
+static uint8_t table_mul(uint8_t a, uint8_t b) {
+  if (a == 0 || b == 0) return 0;
+  return exp_table[log_table[a] + log_table[b]];
+}
+
 static uint8_t poly_eval(const uint8_t *poly, int size, uint8_t x) {
   uint8_t sum = 0;
   int i;
 
-  for (i = size - 1; i >= 0; i--) sum = (uint8_t)(dnd_codec_gf_mul(sum, x) ^ poly[i]);
+  build_tables();
+  for (i = size - 1; i >= 0; i--) sum = (uint8_t)(table_mul(sum, x) ^ poly[i]);
   return sum;
 }
 
@@ -104,10 +111,11 @@ int dnd_codec_syndromes(int n, int parity, const uint8_t *word, uint8_t *syndrom
   int p;
 
   if (!check_shape(n, parity)) return -1;
+  build_tables();
   for (j = 0; j < parity; j++) {
     uint8_t point = dnd_codec_gf_alpha(j);
     uint8_t sum = 0;
-    for (p = 0; p < n; p++) sum = (uint8_t)(dnd_codec_gf_mul(sum, point) ^ word[p]);
+    for (p = 0; p < n; p++) sum = (uint8_t)(table_mul(sum, point) ^ word[p]);
     syndromes[j] = sum;
   }
   return 0;
