@@ -593,8 +593,9 @@ First pass
 
 ``dnd_ingest_first_pass`` turns each row-end event of a live (not squashed) block into store writes and,
 for an intact row, into a pass-1 job. Under ``FLAGS`` the job carries the row's candidates when the row did
-not overflow. Under ``WEIGHTED`` it carries all of them when there are at most ``k``, else the first
-``min(k, ROW_PARITY - 2)``, which are the lowest-ranked because the list is kept in rank order. The job waits in a two-entry queue, and the row's syndromes and info wait in
+not overflow. Under ``WEIGHTED`` it carries all of them when there are at most ``k`` and the list did not
+overflow, else the first ``min(k, ROW_PARITY - 2)`` with the ``cut`` bit set. These are the lowest-ranked
+because the list is kept in rank order. The job waits in a two-entry queue, and the row's syndromes and info wait in
 a four-entry pending queue that pairs the results, which return in order.
 
 A lost row is written to the store when it ends. A pass-1 result of an intact row writes zero syndromes
@@ -810,9 +811,19 @@ barrier. A job whose weighted list was cut carries the ``cut`` bit, with which t
 accepts the word only if ``2e + f`` leaves two parity symbols over. A column pass keeps its first 10 failed columns in column order. A row pass keeps its 16
 highest-ranked failed rows in a ranked list, with a lost row's key at the top and an intact row's score
 taken from its row info when its job is built. The list for pass 2 is the pass-1 list from the hand-off.
-A ``WEIGHTED`` column pass takes the first ``min(F, COL_PARITY - 2)`` entries when there are more failed
-rows than ``F``, and a ``WEIGHTED`` row pass takes the first entries of the row's candidate list in the
-same way.
+
+The failure key (``key``, a lost bit and the score) is set in the job and travels with it through the
+key-equation solver, the Chien and Forney stage and the corrector, in the registers that already carry
+the index and the ``cut`` bit, and the scheduler inserts a failed row with the key of its done report. No
+store of keys is kept in the scheduler, so any number of codewords can be in flight. Column jobs and
+pass-1 jobs carry a zero key.
+
+The weighted rule is the function ``weighted_take`` of ``dnd_pkg``, which both the pass-1 job builder and
+the scheduler call. Given a count ``n``, an overflow bit, a limit and the parity count, it takes all ``n``
+when ``n`` is at most the limit and the list did not overflow, and otherwise takes ``min(limit, parity -
+2)`` and sets the ``cut`` bit. A ``WEIGHTED`` row pass gives it the row's candidate count and overflow bit
+with ``k``. A ``WEIGHTED`` column pass gives it the full count of failed rows of the previous row pass,
+with no overflow, and ``F``, and takes the entries from the head of the ranked list.
 
 Lost marks
 ~~~~~~~~~~

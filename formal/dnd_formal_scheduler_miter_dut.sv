@@ -164,7 +164,6 @@ module dnd_formal_scheduler_miter_dut (
                       && u_reference.u_failed_list.value_q == u_mutant.u_failed_list.value_q
                       && u_reference.u_failed_list.count_q == u_mutant.u_failed_list.count_q
                       && u_reference.u_failed_list.overflow_q == u_mutant.u_failed_list.overflow_q
-                      && u_reference.key_slots_q == u_mutant.key_slots_q
                       && u_reference.issue_index_q == u_mutant.issue_index_q
                       && u_reference.done_count_q == u_mutant.done_count_q
                       && u_reference.read_pending_q == u_mutant.read_pending_q
@@ -189,9 +188,7 @@ module dnd_formal_scheduler_miter_dut (
                       && u_reference.timing_q == u_mutant.timing_q
                       && u_reference.timer_q == u_mutant.timer_q
                       && u_reference.row_limit_q == u_mutant.row_limit_q
-                      && u_reference.col_limit_q == u_mutant.col_limit_q
-                      && u_reference.row_take_q == u_mutant.row_take_q
-                      && u_reference.col_take_q == u_mutant.col_take_q;
+                      && u_reference.col_limit_q == u_mutant.col_limit_q;
 
   // Tap the load of the memory counts
   assign idle_o = u_reference.state_q == SCHED_IDLE && !u_reference.timing_q;

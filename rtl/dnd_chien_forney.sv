@@ -62,6 +62,7 @@ module dnd_chien_forney #(
     logic               first_pass;
     logic               force_fail;
     logic               cut;
+    fail_key_t          key;
     logic [INDEX_W-1:0] index;
     count_t             erasure_count;
     count_t             reg_length;
@@ -161,6 +162,7 @@ module dnd_chien_forney #(
       context_q.first_pass    <= word_i.first_pass;
       context_q.force_fail    <= word_i.force_fail;
       context_q.cut           <= word_i.cut;
+      context_q.key           <= word_i.key;
       context_q.index         <= word_i.index;
       context_q.erasure_count <= word_i.erasure_count;
       context_q.reg_length    <= word_i.reg_length;
@@ -337,6 +339,7 @@ module dnd_chien_forney #(
       result_q.kind <= collect_word_q.kind;
       result_q.first_pass <= collect_word_q.first_pass;
       result_q.force_fail <= collect_word_q.force_fail;
+      result_q.key <= collect_word_q.key;
       result_q.index <= collect_word_q.index;
       result_q.accept <= accept_word;
       result_q.erasure_count <= collect_word_q.erasure_count;

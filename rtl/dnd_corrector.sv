@@ -108,6 +108,7 @@ module dnd_corrector #(
   // Mark valid fixes and count the nonzero ones
   logic                        s1_valid_q;
   cw_kind_e                    s1_kind_q;
+  fail_key_t                   s1_key_q;
   logic       [   INDEX_W-1:0] s1_index_q;
   logic                        s1_accept_q;
   logic       [   COUNT_W-1:0] s1_erasures_q;
@@ -162,6 +163,7 @@ module dnd_corrector #(
   always_ff @(posedge clk_i) begin
     if (s0_valid_q) begin
       s1_kind_q      <= s0_result_q.kind;
+      s1_key_q       <= s0_result_q.key;
       s1_index_q     <= s0_result_q.index;
       s1_accept_q    <= s0_result_q.accept;
       s1_erasures_q  <= s0_result_q.erasure_count;
@@ -179,6 +181,7 @@ module dnd_corrector #(
   // Add the address offsets and fold the multiplier exponents
   logic                        s2_valid_q;
   cw_kind_e                    s2_kind_q;
+  fail_key_t                   s2_key_q;
   logic       [   INDEX_W-1:0] s2_index_q;
   logic                        s2_accept_q;
   logic       [   COUNT_W-1:0] s2_erasures_q;
@@ -218,6 +221,7 @@ module dnd_corrector #(
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_kind_q      <= s1_kind_q;
+      s2_key_q       <= s1_key_q;
       s2_index_q     <= s1_index_q;
       s2_accept_q    <= s1_accept_q;
       s2_erasures_q  <= s1_erasures_q;
@@ -281,6 +285,7 @@ module dnd_corrector #(
   slot_t                        slot_q;
   slot_t                        last_slot_q;
   cw_kind_e                     active_kind_q;
+  fail_key_t                    active_key_q;
   logic        [   INDEX_W-1:0] active_index_q;
   logic                         active_accept_q;
   logic        [   COUNT_W-1:0] active_erasures_q;
@@ -317,6 +322,7 @@ module dnd_corrector #(
     if (s2_valid_q) begin
       last_slot_q         <= slot_t'((s2_kind_q == CW_ROW ? ROW_SLOTS : COL_SLOTS) - 1);
       active_kind_q       <= s2_kind_q;
+      active_key_q        <= s2_key_q;
       active_index_q      <= s2_index_q;
       active_accept_q     <= s2_accept_q;
       active_erasures_q   <= s2_erasures_q;
@@ -546,6 +552,7 @@ module dnd_corrector #(
   always_ff @(posedge clk_i) begin
     if (active_last) begin
       done_o.kind                 <= active_kind_q;
+      done_o.key                  <= active_key_q;
       done_o.index                <= active_index_q;
       done_o.accept               <= active_accept_q;
       done_o.erasure_count        <= active_erasures_q;

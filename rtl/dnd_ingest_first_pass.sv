@@ -66,8 +66,6 @@ module dnd_ingest_first_pass #(
   localparam int unsigned FIX_W = dnd_pkg::COUNT_W;
   localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
   localparam int unsigned PARITY = BUILD.row_parity;
-  // A weighted job that leaves candidates out keeps two parity symbols free
-  localparam int unsigned PARTIAL_MAX = PARITY - 2;
 
   logic                                                        live;
   logic                                                        intact;
@@ -97,7 +95,7 @@ module dnd_ingest_first_pass #(
   policy_e                                                     event_policy;
   limit_t                                                      event_limit;
   logic         [              FIX_W-1:0]                      all_or_none;
-  logic         [              FIX_W-1:0]                      weighted;
+  dnd_pkg::weighted_take_t                                     weighted;
   logic                                                        result_squashed;
 
   assign event_squashed = dnd_ingest_pkg::bank_flag(squash_i, event_i.frame.bank);
@@ -121,20 +119,13 @@ module dnd_ingest_first_pass #(
   // Choose the erasures of the pass-1 job
   assign all_or_none = event_i.info.overflow ? '0 : event_i.info.flag_count;
 
-  always_comb begin
-    if (!event_i.info.overflow && FIX_W'(event_i.info.flag_count) <= FIX_W'(event_limit)) begin
-      weighted = event_i.info.flag_count;
-    end else if (FIX_W'(event_limit) < FIX_W'(PARTIAL_MAX)) begin
-      weighted = FIX_W'(event_limit);
-    end else begin
-      weighted = FIX_W'(PARTIAL_MAX);
-    end
-  end
+  assign weighted = dnd_pkg::weighted_take((INDEX_W + 1)'(event_i.info.flag_count),
+                                           event_i.info.overflow, event_limit, PARITY);
 
   always_comb begin
     case (event_policy)
       dnd_pkg::ERASE_FLAGS:    erasures = all_or_none;
-      dnd_pkg::ERASE_WEIGHTED: erasures = weighted;
+      dnd_pkg::ERASE_WEIGHTED: erasures = weighted.count;
       default:                 erasures = '0;
     endcase
   end
@@ -147,8 +138,7 @@ module dnd_ingest_first_pass #(
     job.kind = dnd_pkg::CW_ROW;
     job.first_pass = 1'b1;
     job.force_fail = 1'b0;
-    job.cut   = event_policy == dnd_pkg::ERASE_WEIGHTED
-        && (event_i.info.overflow || FIX_W'(event_i.info.flag_count) > FIX_W'(event_limit));
+    job.cut = event_policy == dnd_pkg::ERASE_WEIGHTED && weighted.cut;
     job.index = event_i.frame.row;
     job.erasure_count = erasures;
     for (int lane = 0; lane < dnd_pkg::MAX_PARITY; lane++) begin
@@ -384,6 +374,8 @@ module dnd_ingest_first_pass #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       result_valid_q |-> result_q.index == pending_head.row && result_q.kind == dnd_pkg::CW_ROW
                          && result_q.first_pass);
+  a_result_without_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_q |-> result_q.key == '0);
   a_result_within_parity :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       result_valid_q && result_q.accept |->
@@ -399,7 +391,7 @@ module dnd_ingest_first_pass #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       live && intact && event_policy == dnd_pkg::ERASE_WEIGHTED |->
       erasures == event_i.info.flag_count && !event_i.info.overflow
-      || int'(erasures) <= int'(event_limit) && int'(erasures) <= int'(PARTIAL_MAX));
+      || int'(erasures) <= int'(event_limit) && int'(erasures) + 2 <= int'(PARITY));
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_o && !job_ready_i |=> job_valid_o && $stable(

@@ -52,6 +52,7 @@ module dnd_kes #(
   logic                          first_pass_q;
   logic                          force_fail_q;
   logic                          cut_q;
+  fail_key_t                     key_q;
   logic        [    INDEX_W-1:0] index_q;
   count_t                        erasure_count_q;
   symbol_t     [ MAX_PARITY-1:0] exponents_q;
@@ -201,6 +202,7 @@ module dnd_kes #(
       first_pass_q    <= job_i.first_pass;
       force_fail_q    <= job_i.force_fail;
       cut_q           <= job_i.cut;
+      key_q           <= job_i.key;
       index_q         <= job_i.index;
       erasure_count_q <= job_i.erasure_count;
       locator_q       <= first_locator(job_i.kind, job_i.erasure_pos[0]);
@@ -242,6 +244,7 @@ module dnd_kes #(
       result_q.first_pass    <= first_pass_q;
       result_q.force_fail    <= force_fail_q;
       result_q.cut           <= cut_q;
+      result_q.key           <= key_q;
       result_q.index         <= index_q;
       result_q.erasure_count <= erasure_count_q;
       result_q.reg_length    <= length_d;

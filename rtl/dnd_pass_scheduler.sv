@@ -65,8 +65,6 @@ module dnd_pass_scheduler #(
   localparam int unsigned COL_PARITY = BUILD.col_parity;
   localparam int unsigned FAIL_KEY_W = $bits(fail_key_t);
   localparam int unsigned LIST_COUNT_W = $clog2(COL_PARITY + 1);
-  localparam int unsigned KEY_SLOTS = 8;
-  localparam int unsigned KEY_SLOT_W = $clog2(KEY_SLOTS);
 
   localparam int unsigned PASS_SLOTS = 2 ** PASS_W;
 
@@ -113,12 +111,6 @@ module dnd_pass_scheduler #(
 
   localparam bitmap_t ROW_MASK = low_ones(BUILD.rows);
   localparam bitmap_t COL_MASK = low_ones(BUILD.cols);
-
-  // Size of a cut erasure list
-  function automatic logic [COUNT_W-1:0] cut_size(input logic [LIMIT_W-1:0] limit,
-                                                  input int unsigned parity);
-    return int'(limit) < int'(parity) - 2 ? COUNT_W'(limit) : COUNT_W'(parity - 2);
-  endfunction
 
   // Hold the block state
   sched_state_e                     state_q;
@@ -168,10 +160,8 @@ module dnd_pass_scheduler #(
   assign kind_parity = kind == CW_ROW ? BUILD.row_parity : BUILD.col_parity;
 
   // Weighted limits
-  logic       [LIMIT_W-1:0] row_limit_q;
-  logic       [LIMIT_W-1:0] col_limit_q;
-  logic       [COUNT_W-1:0] row_take_q;
-  logic       [COUNT_W-1:0] col_take_q;
+  logic           [LIMIT_W-1:0] row_limit_q;
+  logic           [LIMIT_W-1:0] col_limit_q;
 
   // Keep the previous pass's failures for erasures and count the current pass's
   counter_t                 previous_count_q;
@@ -179,27 +169,24 @@ module dnd_pass_scheduler #(
   counter_t                 current_count_q;
 
   // Choose each job's erasures
-  logic                     weighted_rows;
-  logic       [COUNT_W-1:0] flag_limit;
-  logic                     list_whole;
-  logic                     list_cut;
-  logic                     flags_whole;
-  logic                     flags_cut;
+  logic                         weighted_rows;
+  logic                         weighted_cols;
+  logic                         list_whole;
+  logic                         flags_whole;
+  weighted_take_t               row_take;
+  weighted_take_t               col_take;
+  logic                         weighted_cut;
 
   assign weighted_rows = policy == ERASE_WEIGHTED && kind == CW_ROW;
-  assign flag_limit = weighted_rows ? COUNT_W'(row_limit_q) : COUNT_W'(ROW_PARITY);
-  assign flags_whole = (weighted_rows || policy == ERASE_FLAGS && kind == CW_ROW)
-      && !row_rd_info_i.overflow && row_rd_info_i.flag_count <= flag_limit;
-  assign flags_cut = weighted_rows && !flags_whole;
+  assign weighted_cols = policy == ERASE_WEIGHTED && kind == CW_COL;
+  assign list_whole = policy == ERASE_FAILED && int'(previous_count_q) <= kind_parity;
+  assign flags_whole = policy == ERASE_FLAGS && kind == CW_ROW && !row_rd_info_i.overflow
+      && int'(row_rd_info_i.flag_count) <= ROW_PARITY;
 
-  always_comb begin
-    list_whole = policy == ERASE_FAILED && int'(previous_count_q) <= kind_parity;
-    list_cut   = 1'b0;
-    if (policy == ERASE_WEIGHTED && kind == CW_COL) begin
-      list_whole = previous_count_q <= counter_t'(col_limit_q);
-      list_cut   = !list_whole;
-    end
-  end
+  assign row_take = weighted_take((INDEX_W + 1)'(row_rd_info_i.flag_count), row_rd_info_i.overflow,
+                                  row_limit_q, ROW_PARITY);
+  assign col_take = weighted_take(previous_count_q, 1'b0, col_limit_q, COL_PARITY);
+  assign weighted_cut = weighted_rows && row_take.cut || weighted_cols && col_take.cut;
 
   // Issue one store read per job
   counter_t               issue_index_q;
@@ -235,7 +222,9 @@ module dnd_pass_scheduler #(
     job_next.first_pass = 1'b0;
     job_next.index = read_index_q;
     job_next.force_fail = row_lost;
-    job_next.cut = !row_lost && (list_cut || flags_cut);
+    job_next.cut = !row_lost && weighted_cut;
+    job_next.key.lost = row_lost;
+    job_next.key.score = kind == CW_ROW && !row_lost ? row_rd_info_i.score : '0;
     job_next.syndrome = kind == CW_ROW ? row_rd_syndrome_i : col_rd_data_i;
     job_next.erasure_count = '0;
     erasure_source = kind == CW_ROW && !list_whole ? row_rd_info_i.flag_pos : previous_pos_q;
@@ -243,12 +232,12 @@ module dnd_pass_scheduler #(
       job_next.erasure_count = '0;
     end else if (list_whole) begin
       job_next.erasure_count = COUNT_W'(previous_count_q);
-    end else if (list_cut) begin
-      job_next.erasure_count = col_take_q;
+    end else if (weighted_cols) begin
+      job_next.erasure_count = col_take.count;
     end else if (flags_whole) begin
       job_next.erasure_count = row_rd_info_i.flag_count;
-    end else if (flags_cut) begin
-      job_next.erasure_count = row_take_q;
+    end else if (weighted_rows) begin
+      job_next.erasure_count = row_take.count;
     end
 
     // Zero the positions past the count, because a cut list still holds the rest
@@ -283,23 +272,6 @@ module dnd_pass_scheduler #(
 
   assign job_valid_o = job_valid_q;
   assign job_o       = job_q;
-
-  // Keep each row's fail key until its result returns
-  // Results return in job order with at most eight codewords between the store read and the
-  // result, so the low bits of the index name a slot whose earlier key has been used.
-  fail_key_t [KEY_SLOTS-1:0] key_slots_q;
-  fail_key_t                 job_key;
-  fail_key_t                 result_key;
-
-  assign job_key.lost  = row_lost;
-  assign job_key.score = row_lost ? '0 : row_rd_info_i.score;
-  assign result_key    = key_slots_q[done_i.index[KEY_SLOT_W-1:0]];
-
-  always_ff @(posedge clk_i) begin
-    if (read_pending_q && kind == CW_ROW) begin
-      key_slots_q[read_index_q[KEY_SLOT_W-1:0]] <= job_key;
-    end
-  end
 
   // Sample the store flags after the hand-off
   // The store flags follow decode_bank_o, which changes at the start edge, so they are sampled one
@@ -438,7 +410,7 @@ module dnd_pass_scheduler #(
   logic      [LIST_COUNT_W-1:0]                 failed_listed;
 
   assign failure     = state_q == SCHED_PASS && done_valid_i && !done_i.accept;
-  assign failure_key = kind == CW_ROW ? ~result_key : '0;
+  assign failure_key = kind == CW_ROW ? ~done_i.key : '0;
 
   /* verilator lint_off PINCONNECTEMPTY */
   dnd_ranked_list #(
@@ -511,8 +483,6 @@ module dnd_pass_scheduler #(
       policy_q        <= handoff_i.policy;
       row_limit_q     <= handoff_i.confidence.row_limit;
       col_limit_q     <= handoff_i.confidence.col_limit;
-      row_take_q      <= cut_size(handoff_i.confidence.row_limit, ROW_PARITY);
-      col_take_q      <= cut_size(handoff_i.confidence.col_limit, COL_PARITY);
       rows_received_q <= handoff_i.rows_received;
       over_length_q   <= handoff_i.over_length;
       lost_rows_q     <= handoff_i.lost_rows;
@@ -788,7 +758,7 @@ module dnd_pass_scheduler #(
 
   always_ff @(posedge clk_i) begin
     if (read_pending_q) begin
-      job_cut_q <= !job_next.force_fail && (list_cut || flags_cut);
+      job_cut_q <= !job_next.force_fail && weighted_cut;
     end
   end
 
@@ -811,9 +781,13 @@ module dnd_pass_scheduler #(
   assert property (@(posedge clk_i) disable iff (in_reset)
     job_valid_o && job_cut_q |-> policy == ERASE_WEIGHTED && !job_o.force_fail);
 
-  a_key_slot_free :
+  a_column_result_without_key :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    state_q == SCHED_PASS |-> int'(issue_index_q) - int'(done_count_q) <= KEY_SLOTS);
+    done_valid_i && done_i.kind == CW_COL |-> done_i.key == '0);
+
+  a_lost_row_result_failed :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    done_valid_i && done_i.key.lost |-> !done_i.accept && done_i.key.score == '0);
 
   a_list_counts_failures :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -155,6 +155,28 @@ package dnd_pkg;
     logic [SCORE_W-1:0] score;
   } fail_key_t;
 
+  // Erasures of a weighted list
+  typedef struct packed {
+    logic               cut;
+    logic [COUNT_W-1:0] count;
+  } weighted_take_t;
+
+  // Take all n candidates up to the limit, else cut the list and keep two parity symbols free
+  function automatic weighted_take_t weighted_take(input logic [INDEX_W:0] count, input logic overflow,
+                                                   input logic [LIMIT_W-1:0] limit,
+                                                   input int unsigned parity);
+    weighted_take_t take;
+    take.cut = overflow || count > (INDEX_W + 1)'(limit);
+    if (!take.cut) begin
+      take.count = COUNT_W'(count);
+    end else if (int'(limit) + 2 < int'(parity)) begin
+      take.count = COUNT_W'(limit);
+    end else begin
+      take.count = COUNT_W'(parity - 2);
+    end
+    return take;
+  endfunction
+
   // Drop reasons that leave a record
   typedef enum logic [2:0] {
     DROP_NONE        = 3'd0,
@@ -245,12 +267,14 @@ package dnd_pkg;
   } cw_kind_e;
 
   // Decode job: positions are byte indices within the codeword in matrix order. A job whose weighted
-  // erasure list was cut keeps two parity symbols out of the correction, to detect errors with.
+  // erasure list was cut keeps two parity symbols out of the correction, to detect errors with. The
+  // key of a later-pass row rides with the job to its done result, for the failed-row ranking.
   typedef struct packed {
     cw_kind_e           kind;
     logic               first_pass;
     logic               force_fail;
     logic               cut;
+    fail_key_t          key;
     logic [INDEX_W-1:0] index;
     logic [COUNT_W-1:0] erasure_count;
     positions_t         erasure_pos;
@@ -263,6 +287,7 @@ package dnd_pkg;
     logic                             first_pass;
     logic                             force_fail;
     logic                             cut;
+    fail_key_t                        key;
     logic [INDEX_W-1:0]               index;
     logic [COUNT_W-1:0]               erasure_count;
     logic [COUNT_W-1:0]               reg_length;
@@ -275,6 +300,7 @@ package dnd_pkg;
     cw_kind_e           kind;
     logic               first_pass;
     logic               force_fail;
+    fail_key_t          key;
     logic [INDEX_W-1:0] index;
     logic               accept;
     logic [COUNT_W-1:0] error_count;
@@ -287,6 +313,7 @@ package dnd_pkg;
   // Codeword finished by the corrector
   typedef struct packed {
     cw_kind_e           kind;
+    fail_key_t          key;
     logic [INDEX_W-1:0] index;
     logic               accept;
     logic [COUNT_W-1:0] erasure_count;

@@ -151,8 +151,9 @@ module tb_engine;
     string kind_name;
     if (word.kind == CW_ROW) kind_name = "row";
     else kind_name = "column";
-    text = $sformatf("%s index %0d first_pass %0b force_fail %0b cut %0b f=%0d", kind_name,
-                     word.index, word.first_pass, word.force_fail, word.cut, word.erasure_count);
+    text = $sformatf("%s index %0d first_pass %0b force_fail %0b cut %0b key %0b/%0d f=%0d",
+                     kind_name, word.index, word.first_pass, word.force_fail, word.cut,
+                     word.key.lost, word.key.score, word.erasure_count);
     text = {text, "\n    syndromes"};
     for (int lane = 0; lane < code_parity(word.kind); lane++)
       text = {text, $sformatf(" %02h", word.syndrome[lane])};
@@ -166,8 +167,8 @@ module tb_engine;
 
   function automatic string describe_result(result_t word);
     string text;
-    text = $sformatf("accept %0b e=%0d f=%0d fixes %0d:", word.accept, word.error_count,
-                     word.erasure_count, word.fix_count);
+    text = $sformatf("accept %0b key %0b/%0d e=%0d f=%0d fixes %0d:", word.accept, word.key.lost,
+                     word.key.score, word.error_count, word.erasure_count, word.fix_count);
     for (int lane = 0; lane < MAX_PARITY; lane++)
       if (lane < word.fix_count || word.fix_pos[lane] != 0 || word.fix_value[lane] != 0)
         text = {text, $sformatf(" %0d:%02h", word.fix_pos[lane], word.fix_value[lane])};
@@ -178,7 +179,7 @@ module tb_engine;
   function automatic bit same_result(result_t got, result_t want);
     bit same;
     same = got.kind == want.kind && got.first_pass == want.first_pass &&
-        got.force_fail == want.force_fail && got.index == want.index &&
+        got.force_fail == want.force_fail && got.key == want.key && got.index == want.index &&
         got.accept == want.accept && got.error_count == want.error_count &&
         got.erasure_count == want.erasure_count && got.fix_count == want.fix_count;
     for (int lane = 0; lane < MAX_PARITY; lane++) begin
@@ -219,6 +220,9 @@ module tb_engine;
     item.job.first_pass = first_pass;
     item.job.force_fail = force_fail;
     item.job.cut = cut;
+    item.job.key.lost = force_fail;
+    // Give each job its own key, a fixed mix of its index
+    item.job.key.score = SCORE_W'(next_index * 1103 + 611);
     item.job.index = INDEX_W'(next_index);
     item.job.erasure_count = COUNT_W'(erasures);
     for (int lane = 0; lane < MAX_PARITY; lane++) begin
@@ -236,6 +240,7 @@ module tb_engine;
     item.expected.kind = kind;
     item.expected.first_pass = first_pass;
     item.expected.force_fail = force_fail;
+    item.expected.key = item.job.key;
     item.expected.index = item.job.index;
     item.expected.erasure_count = COUNT_W'(dnd_engine_expected(FIELD_ERASURES));
     if (!force_fail && dnd_engine_expected(FIELD_ACCEPT) != 0) begin

@@ -909,7 +909,7 @@ module tb_ingest #(
       while (row < ROWS && ingest_ref_row_state(slot, row) != ROW_INTACT) row++;
       if (row == ROWS) continue;
       if (row == int'(job.index)) begin
-        ok = job.kind == CW_ROW && job.first_pass && !job.force_fail
+        ok = job.kind == CW_ROW && job.first_pass && !job.force_fail && job.key == '0
           && int'(job.erasure_count) == ingest_ref_job_erasures(slot, row)
           && int'(job.cut) == ingest_ref_job_cut(slot, row);
         for (int lane = 0; lane < MAX_PARITY; lane++) begin

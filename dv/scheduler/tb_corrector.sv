@@ -214,6 +214,11 @@ module tb_corrector;
     value.kind = kind;
     value.index = INDEX_W'(index);
     value.accept = accept;
+    // Key a row by a fixed mix of its index, and mark some failed rows lost
+    if (kind == CW_ROW) begin
+      value.key.lost  = !accept && index % 7 == 3;
+      value.key.score = value.key.lost ? '0 : SCORE_W'(index * 1103 + 611);
+    end
     value.erasure_count = COUNT_W'($urandom_range(0, positions.size()));
     if (!accept) return value;
     positions.sort();
@@ -254,6 +259,7 @@ module tb_corrector;
   function automatic cw_done_t done_of(result_t value);
     cw_done_t expect_value = '0;
     expect_value.kind = value.kind;
+    expect_value.key = value.key;
     expect_value.index = value.index;
     expect_value.accept = value.accept;
     expect_value.erasure_count = value.erasure_count;

@@ -317,6 +317,11 @@ module tb_scheduler;
       automatic bitmap_t taken = '0;
       automatic bitmap_t expected = '0;
       automatic bit stray = 1'b0;
+      automatic fail_key_t key = '0;
+      if (job.kind == CW_ROW) begin
+        key.lost  = sched_ref_job_lost(pass, index) != 0;
+        key.score = key.lost ? '0 : SCORE_W'(sched_ref_row_score(index));
+      end
       for (int entry = 0; entry < MAX_PARITY; entry++) begin
         if (entry < int'(job.erasure_count)) taken[job.erasure_pos[entry]] = 1'b1;
         else if (job.erasure_pos[entry] != '0) stray = 1'b1;
@@ -324,11 +329,11 @@ module tb_scheduler;
       end
       if (int'(job.erasure_count) != count || taken != expected || stray
           || job.force_fail != (sched_ref_job_lost(pass, index) != 0)
-          || job.cut != (sched_ref_job_cut(pass, index) != 0)) begin
+          || job.cut != (sched_ref_job_cut(pass, index) != 0) || job.key != key) begin
         if (job_faults < 4) begin
-          $display("FAIL at cycle %0d: pass %0d word %0d, %0d erasures, forced %0b, cut %0b, expected %0d cut %0b",
-                   cycle, pass, index, job.erasure_count, job.force_fail, job.cut, count,
-                   sched_ref_job_cut(pass, index));
+          $display("FAIL at cycle %0d: pass %0d word %0d, %0d erasures, forced %0b, cut %0b, key %0b/%0d, expected %0d cut %0b key %0b/%0d",
+                   cycle, pass, index, job.erasure_count, job.force_fail, job.cut, job.key.lost,
+                   job.key.score, count, sched_ref_job_cut(pass, index), key.lost, key.score);
         end
         job_faults++;
       end
@@ -336,7 +341,7 @@ module tb_scheduler;
     end
   end
 
-  // Most codewords between the store read and the result, which the key slots must cover
+  // Most codewords between the store read and the result
   int most_in_flight = 0;
 
   always @(posedge clk) begin
