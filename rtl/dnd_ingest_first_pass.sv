@@ -12,6 +12,7 @@ module dnd_ingest_first_pass #(
     parameter type lost_range_t = dnd_ingest_pkg::lost_range_t,
     parameter type policy_e = dnd_pkg::erasure_policy_e,
     parameter type limit_t = dnd_ingest_pkg::limit_t,
+    parameter type take_t = dnd_pkg::weighted_take_t,
     parameter int unsigned JOB_DEPTH = 2,
     parameter int unsigned PENDING_DEPTH = 4,
     parameter int unsigned FIX_DEPTH = 4
@@ -95,7 +96,7 @@ module dnd_ingest_first_pass #(
   policy_e                                                     event_policy;
   limit_t                                                      event_limit;
   logic         [              FIX_W-1:0]                      all_or_none;
-  dnd_pkg::weighted_take_t                                     weighted;
+  take_t                                                       weighted;
   logic                                                        result_squashed;
 
   assign event_squashed = dnd_ingest_pkg::bank_flag(squash_i, event_i.frame.bank);
@@ -119,8 +120,9 @@ module dnd_ingest_first_pass #(
   // Choose the erasures of the pass-1 job
   assign all_or_none = event_i.info.overflow ? '0 : event_i.info.flag_count;
 
-  assign weighted = dnd_pkg::weighted_take((INDEX_W + 1)'(event_i.info.flag_count),
-                                           event_i.info.overflow, event_limit, PARITY);
+  assign weighted = dnd_pkg::weighted_take(
+      (INDEX_W + 1)'(event_i.info.flag_count), event_i.info.overflow, event_limit, PARITY
+  );
 
   always_comb begin
     case (event_policy)

@@ -164,9 +164,9 @@ module dnd_pass_scheduler #(
   logic           [LIMIT_W-1:0] col_limit_q;
 
   // Keep the previous pass's failures for erasures and count the current pass's
-  counter_t                 previous_count_q;
-  positions_t               previous_pos_q;
-  counter_t                 current_count_q;
+  counter_t                     previous_count_q;
+  positions_t                   previous_pos_q;
+  counter_t                     current_count_q;
 
   // Choose each job's erasures
   logic                         weighted_rows;
@@ -183,8 +183,9 @@ module dnd_pass_scheduler #(
   assign flags_whole = policy == ERASE_FLAGS && kind == CW_ROW && !row_rd_info_i.overflow
       && int'(row_rd_info_i.flag_count) <= ROW_PARITY;
 
-  assign row_take = weighted_take((INDEX_W + 1)'(row_rd_info_i.flag_count), row_rd_info_i.overflow,
-                                  row_limit_q, ROW_PARITY);
+  assign row_take = weighted_take(
+      (INDEX_W + 1)'(row_rd_info_i.flag_count), row_rd_info_i.overflow, row_limit_q, ROW_PARITY
+  );
   assign col_take = weighted_take(previous_count_q, 1'b0, col_limit_q, COL_PARITY);
   assign weighted_cut = weighted_rows && row_take.cut || weighted_cols && col_take.cut;
 

@@ -162,9 +162,9 @@ package dnd_pkg;
   } weighted_take_t;
 
   // Take all n candidates up to the limit, else cut the list and keep two parity symbols free
-  function automatic weighted_take_t weighted_take(input logic [INDEX_W:0] count, input logic overflow,
-                                                   input logic [LIMIT_W-1:0] limit,
-                                                   input int unsigned parity);
+  function automatic weighted_take_t weighted_take(
+      input logic [INDEX_W:0] count, input logic overflow, input logic [LIMIT_W-1:0] limit,
+      input int unsigned parity);
     weighted_take_t take;
     take.cut = overflow || count > (INDEX_W + 1)'(limit);
     if (!take.cut) begin
