@@ -111,7 +111,7 @@ coverage: | $(filter test,$(MAKECMDGOALS))
 MUTANT_WAIVE := M05,M26
 
 # Survivors proved equivalent to the design by a miter each in formal/, rerun with every mutant run
-MUTANT_PROVED := M07,M12,M34,M36,M38,M46,M50,M51,M53,M56,M57,M59
+MUTANT_PROVED := M07,M12,M34,M36,M38,M46,M50,M51,M53,M56,M57
 # With the regression on the same command line, each fault waits for the product build of its test, and
 # then compiles only the files that its change reaches. The run name keeps it from taking the marks of
 # an earlier regression for those of this one.
