@@ -5,12 +5,13 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
 import time
 
-from jobslots import Slots
+from jobslots import Lent, Slots
 
 
 def known_failures(path):
@@ -50,6 +51,7 @@ def main():
     parser.add_argument("--logs", default="build/logs")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--jobs", type=int, default=3, help="tests at once when make gives no job slots")
+    parser.add_argument("--build-jobs", type=int, default=4, help="job slots that a shared build compiles in")
     parser.add_argument("--times", help="CPU seconds of each test, to start the longest first")
     parser.add_argument("--first", help="make target to build before any test")
     parser.add_argument("--first-needed-by", default="", help="tests that fail when that build fails")
@@ -92,8 +94,15 @@ def main():
     tests = list(dict.fromkeys(args.tests))
     order = sorted(range(len(tests)), key=lambda index: (-times.get(tests[index], 0.0), index))
     pending = list(builds) + [tests[index] for index in order]
-    slots = Slots(args.jobs)
+    slots = Slots(args.jobs, keep_own=True)
     print(f"[test] {len(tests)} tests on {slots.describe()}", flush=True)
+
+    # Under make -j a build's compiles would draw on the shared slots, where the tests, planted faults and
+    # proofs take nearly every slot that frees, and a top-level build was left with one compile. So the
+    # first build starts in this script's own slot, and each shared build is lent slots of its own up to
+    # its share, ahead of the tests. Without make's slots each build compiles with JOBS at once.
+    share = min(args.build_jobs, slots.total) if slots.shared else 1
+    lent = {}
 
     state = threading.Condition()
     build_state = {target: {"done": False, "ok": True} for target in builds}
@@ -103,17 +112,31 @@ def main():
 
     cpu_seconds = {}
 
+    # Stop a target with everything it started, because a compile or simulation left running would go on
+    # loading the machine
+    def stop(process):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
     # Reap make with wait4, whose usage figures include every process that make waited for
-    def run_make(name, target, log):
+    def run_make(name, target, log, pool=None):
+        env, fds = None, ()
+        if pool is not None:
+            env, fds = dict(os.environ, MAKEFLAGS=pool.flags), pool.fds
         with log.open("w") as out:
             process = subprocess.Popen(["make", "--no-print-directory", target], stdout=out,
-                                       stderr=subprocess.STDOUT)
-            timer = threading.Timer(args.timeout, process.kill)
+                                       stderr=subprocess.STDOUT, env=env, pass_fds=fds, start_new_session=True)
+            running[process.pid] = process
+            timer = threading.Timer(args.timeout, stop, (process,))
             timer.start()
             _, status, usage = os.wait4(process.pid, 0)
             process.returncode = os.waitstatus_to_exitcode(status)
             timed_out = not timer.is_alive()
             timer.cancel()
+            stop(process)
+            running.pop(process.pid, None)
             cpu_seconds[name] = usage.ru_utime + usage.ru_stime
             if timed_out:
                 out.write(f"\ntimed out after {args.timeout} s\n")
@@ -144,10 +167,18 @@ def main():
         start = time.time()
         print(f"[test] building {target}", flush=True)
         log = logs / f"{target}.log"
-        ok = run_make(target, target, log)
+        pool = lent.get(target)
+        ok = run_make(target, target, log, pool)
         with state:
+            slots_used = 1
+            if pool is not None:
+                del lent[target]
+                pool.close()
+                slots_used += pool.count
+                for _ in range(pool.count):
+                    slots.release()
             if ok:
-                print(f"[test] {target} built ({time.time() - start:.0f} s)", flush=True)
+                print(f"[test] {target} built ({time.time() - start:.0f} s, {slots_used} job slots)", flush=True)
             else:
                 print(f"[test] {target} FAILED, log {log}", flush=True)
                 for line in log.read_text().splitlines()[-25:]:
@@ -169,22 +200,60 @@ def main():
                 report(name, ok, time.time() - start, log)
             (done / name).touch()
         finally:
-            slots.release()
+            # Hand the slot straight on where a build waits for one
+            with state:
+                work = next_work()
+                slots.release(keep=work is not None and work[1] in builds)
+                state.notify_all()
 
     def ready(name):
         build = build_of(name)
         return build is None or build_state[build]["done"]
 
+    # Take the shared builds in order: start one, lend it slots up to its share, then go on to the next.
+    # The tests come after.
+    def next_work():
+        for target in builds:
+            if target in pending:
+                return "start", target
+            if target in lent and lent[target].count < share - 1:
+                return "lend", target
+        name = next((name for name in pending if ready(name)), None)
+        return ("start", name) if name else None
+
+    # Kill every running target when the runner itself is stopped
+    running = {}
+
+    def interrupted(number, _):
+        for process in list(running.values()):
+            stop(process)
+        sys.exit(128 + number)
+
+    signal.signal(signal.SIGTERM, interrupted)
+    signal.signal(signal.SIGINT, interrupted)
+
     # Start each test once a slot is free and the build it needs is done
     threads = []
-    while pending:
+    while pending or lent:
         with state:
-            while not any(ready(name) for name in pending):
+            while next_work() is None and (pending or lent):
+                slots.flush()
                 state.wait()
+            if not (pending or lent):
+                break
         slots.acquire()
         with state:
-            name = next(name for name in pending if ready(name))
+            work = next_work()
+            if work is None:
+                slots.release()
+                continue
+            kind, name = work
+            if kind == "lend":
+                lent[name].lend()
+                continue
             pending.remove(name)
+            if name in builds and share > 1:
+                lent[name] = Lent(slots.flags)
             build = build_of(name)
             if build is not None and not build_state[build]["ok"]:
                 slots.release()
