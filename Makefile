@@ -31,7 +31,7 @@ BUILD_OUT = $(BUILD_DIR)/$(BUILD)
 
 # Simulation builds run with assertions, coverage counters, random initial state and a fixed seed
 VL_SIM := $(VERILATOR) --cc --exe --main --timing --assert --coverage-line --coverage-user --output-groups 0 \
-	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl
+	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl dv/coverage.vlt
 
 # Compile a verilated testbench in the job slots of make, or with JOBS compiles where make gives none.
 # Keep the output ungrouped, because grouping follows the job count and so would give the planted-fault
