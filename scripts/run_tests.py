@@ -49,7 +49,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--logs", default="build/logs")
-    parser.add_argument("--timeout", type=int, default=1200)
+    # Stop a target only as a last resort, because the cycle watchdog of every testbench ends a hung
+    # simulation. The limit is more than twice the time of a top-level build pinned to two cores beside
+    # another build on a loaded machine, and longer than the whole test command may take.
+    parser.add_argument("--timeout", type=int, default=7200, help="wall-clock seconds of one target")
     parser.add_argument("--jobs", type=int, default=3, help="tests at once when make gives no job slots")
     parser.add_argument("--build-jobs", type=int, default=4, help="job slots that a shared build compiles in")
     parser.add_argument("--times", help="CPU seconds of each test, to start the longest first")
