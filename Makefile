@@ -56,7 +56,7 @@ UNIT_TESTS = codec model model_framing_gaps engine_p4 engine_p8 engine_p16 stora
 	dma_dvd_256 dma_small_64 regs regs_one_engine
 SIM_TESTS = sim_engine_p8 sim_dma_dvd_128 sim_secded sim_top_smoke sim_top_errors sim_top_syndrome_bank_handover sim_top_zero_lost_rows \
 	sim_top_reset_busy sim_top_sync
-TESTS ?= $(TOP_VARIANT_RUNS) $(UNIT_TESTS) $(SIM_TESTS) $(addprefix top_,$(TOP_RUNS))
+TESTS ?= $(TOP_VARIANT_RUNS) $(UNIT_TESTS) $(SIM_TESTS) $(filter-out $(RELEASE_RUNS),$(addprefix top_,$(TOP_RUNS)))
 
 .PHONY: all lint elab test $(addprefix lint-,$(BUILDS)) mutants synth clean
 
@@ -90,6 +90,14 @@ test:
 	  --record-times $(BUILD_DIR)/test_times.txt $(call test_runs,$(TESTS))
 
 include dv/tests.mk
+
+# Release runs, outside the test command: the second seeds of RELEASE_RUNS, with logs, coverage data and
+# times of their own
+.PHONY: release-runs
+release-runs:
+	$(PYTHON) scripts/run_tests.py --jobs 4 --first build-top --first-needed-by "$(RELEASE_RUNS)" \
+	  --logs $(BUILD_DIR)/release/logs --times dv/test_times.txt --run $(RUN_NAME) \
+	  --coverage-data $(BUILD_DIR)/release/coverage --record-times $(BUILD_DIR)/release/test_times.txt $(RELEASE_RUNS)
 
 # Line and branch coverage of the regression's own runs, with the test plan's cover points. Every
 # Verilator test must have left its data, so a regression that has not run is run first. Under make -j

@@ -233,6 +233,10 @@ TOP_RUNS += $(TOP_RUNS_WEIGHTED)
 
 # Twelve back-to-back blocks at the default build's sustained count of the latency table
 TOP_RUNS += sustained
+
+# Second seeds of runs whose behaviour the first seed already checks in the test command. They run in
+# make release-runs, once for every release.
+RELEASE_RUNS := top_long_b2b4_seed2 top_long_b2b6_seed2 top_long_b2b12_seed2 top_random_single_framing_faults_seed2
 TOP_ARGS_sustained := +sustained=12
 TOP_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw
 TOP_SOURCES := -f dv/top/top.f dv/top/top_dpi.c dv/top/tb_invariants.c $(MODEL_C) $(TOP_CFLAGS) --top-module tb
