@@ -32,6 +32,11 @@ that start with ``[case]``, and ends with a line of the form ``N passed, N faile
 reports every cover point as hit or missed. The corner tests place their errors by row and column of the
 default geometry, so you should not run them in the small-geometry build.
 
+The second seeds of the long runs at four, six and twelve passes and of the random single framing faults
+(``top_long_b2b4_seed2``, ``top_long_b2b6_seed2``, ``top_long_b2b12_seed2`` and
+``top_random_single_framing_faults_seed2``) are release runs. Their first seeds check the same behaviour
+in the test command, and ``make release-runs`` runs the second seeds for a release.
+
 Build variants
 ~~~~~~~~~~~~~~
 
