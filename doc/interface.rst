@@ -510,16 +510,15 @@ is not accepted is left unchanged.
 When you choose CONFIDENCE and POLICY, note that a list that fits within its limit is not cut. A
 ``WEIGHTED`` row with exactly ``k`` candidates at ``k = ROW_PARITY``, or a ``WEIGHTED`` column pass after
 exactly ``F`` failed rows at ``F = COL_PARITY``, therefore gives its words as many erasures as parity
-symbols, and they are accepted whatever they hold. To keep a detection margin, set ROW_LIMIT to at most
-``ROW_PARITY - 2`` and COL_LIMIT to at most ``COL_PARITY - 2`` (8 and 14 in the default build) and use
-``WEIGHTED`` in every pass that takes erasures. No word is then given more than ``parity - 2`` erasures. A
-cut word still keeps its two free symbols for detection, while a word whose suspects all fit is accepted
-up to the full capacity, as under ``FLAGS``. ``FLAGS`` with exactly ``ROW_PARITY`` candidates, and
-``FAILED`` after exactly as many failed rows or columns as the pass has parity symbols, can still leave a
-word with no parity to spare, as in release 1.2. In
-the reference model's channel comparison (four passes, 1,000 to 2,500 byte errors a block), weighted
-settings at the reset limits miscorrected 3 of 192 block decodes, the same settings with ROW_LIMIT 8 and
-COL_LIMIT 14 none of 192, and flags only none of 384 blocks.
+symbols, and such a word is accepted whatever it holds. Set ROW_LIMIT to at most ``ROW_PARITY - 2`` and
+COL_LIMIT to at most ``COL_PARITY - 2`` (8 and 14 in the default build), so that no weighted word is given
+more than ``parity - 2`` erasures. A cut word then keeps its two free symbols for detection, and a word
+whose suspects all fit is decoded up to the full capacity, as under ``FLAGS``. ``FLAGS`` with exactly
+``ROW_PARITY`` flags in a row, and ``FAILED`` after exactly as many failed rows or columns as the pass has
+parity symbols, still give a word as many erasures as parity symbols, as in release 1.2. In the reference
+model's channel comparison (four passes, 1,000 to 2,500 byte errors a block), weighted settings at the
+reset limits miscorrected 3 of 192 block decodes, the same settings with ROW_LIMIT 8 and COL_LIMIT 14 none
+of 192, and flags only none of 384 blocks.
 
 Lost rows
 ~~~~~~~~~
