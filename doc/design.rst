@@ -1169,9 +1169,9 @@ The ranked lists of release 1.3 insert in the cycle an entry arrives, with one c
 per entry and a shift. The pass-1 failed-row lists take their insertions from a register behind the
 outcome FIFO, because the FIFO's read mux, the key select and the 20-bit compare missed the clock by
 29 ps in one cycle. The row list keeps its insertion in the byte's cycle, since ``D0`` must not change.
-Synthesis of the default build of release 1.3 (``make synth``) meets the clock with a worst setup slack of
-+303.8 ps before layout, on statistics paths, in 291,055 cells. The synthesis estimate of the layout leaves
-24 ps, on the corrector's write-back into a buffer macro.
+Synthesis of the default build of the current release 1.3 RTL (``make synth``) meets the clock with a worst
+setup slack of +299.3 ps before layout, on statistics paths, in 292,223 cells. The synthesis estimate of the
+layout leaves 52 ps, on the corrector's write-back into a buffer macro.
 
 .. list-table:: Paths of the ranked lists, synthesis of the default build of release 1.3
    :header-rows: 1
@@ -1179,19 +1179,19 @@ Synthesis of the default build of release 1.3 (``make synth``) meets the clock w
    * - Path
      - Setup slack
    * - Worst path of the build
-     - +303.8 ps
+     - +299.3 ps
    * - Into the row candidate list
-     - +577.1 ps
+     - +687.6 ps
    * - Into the row end that reads the candidate list's next state
-     - +533.7 ps
+     - +626.1 ps
    * - Into the pass-1 failed-row lists
-     - +786.4 ps
+     - +698.0 ps
    * - Into the later-pass failed-row lists
-     - +628.1 ps
+     - +864.4 ps
    * - Into the later-pass jobs
-     - +693.1 ps
+     - +996.6 ps
    * - Corrector write-back through the pool's port mux into the macros
-     - +593.5 ps
+     - +712.1 ps
 
 Assertions
 ----------
