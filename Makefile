@@ -36,7 +36,9 @@ VL_SIM := $(VERILATOR) --cc --exe --main --timing --assert --coverage-line --cov
 # Compile a verilated testbench in the job slots of make, or with JOBS compiles where make gives none.
 # Keep the output ungrouped, because grouping follows the job count and so would give the planted-fault
 # copies other files to compile than the product tree. Code run only at start-up is compiled at -O0.
-VL_MAKE = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) \
+# The recipes name $(MAKE) themselves, because make hands its job slots only to a recipe line whose own
+# text holds it. A build whose recipe named it only through a variable compiled one file at a time.
+VL_MAKE_ARGS = --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) \
 	OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 VL_RUN_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2

@@ -11,7 +11,7 @@ build-$(1):
 	@echo "[build] $(1)"
 	{ $$(VL_SIM) -f $(3) $(4) $(5) --top-module $(2) -Mdir $$(BUILD_DIR)/test/$(1) -o sim \
 	  && $$(PYTHON) scripts/cold_classes.py $$(BUILD_DIR)/test/$(1)/V$(2)_classes.mk \
-	  && $$(VL_MAKE) -C $$(BUILD_DIR)/test/$(1) -f V$(2).mk; } > $$(BUILD_DIR)/test/$(1).build.log 2>&1 \
+	  && $$(MAKE) $$(VL_MAKE_ARGS) -C $$(BUILD_DIR)/test/$(1) -f V$(2).mk; } > $$(BUILD_DIR)/test/$(1).build.log 2>&1 \
 	  || { tail -40 $$(BUILD_DIR)/test/$(1).build.log; exit 1; }
 run-$(1):
 	@echo "[run] $(1)"
@@ -284,7 +284,7 @@ build-top $(addprefix build-,$(TOP_VARIANTS)): build-%:
 	@echo "[build] $*"
 	{ $(VL_SIM) $(TOP_SOURCES) $(TOP_PARAMS_$*) -Mdir $(BUILD_DIR)/test/$* -o sim \
 	  && $(PYTHON) scripts/cold_classes.py $(BUILD_DIR)/test/$*/Vtb_classes.mk \
-	  && $(VL_MAKE) -C $(BUILD_DIR)/test/$* -f Vtb.mk; } > $(BUILD_DIR)/test/$*.build.log 2>&1 \
+	  && $(MAKE) $(VL_MAKE_ARGS) -C $(BUILD_DIR)/test/$* -f Vtb.mk; } > $(BUILD_DIR)/test/$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD_DIR)/test/$*.build.log; exit 1; }
 
 $(addprefix run-,$(TOP_VARIANTS)): run-%:
