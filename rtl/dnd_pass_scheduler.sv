@@ -679,11 +679,13 @@ module dnd_pass_scheduler #(
   // verilog_format: on
 
   // Rows of the pass-1 failure list
+  // Scan only the COL_PARITY entries that the list keeps. Past them the hand-off carries row 0, also
+  // when more rows failed.
   bitmap_t listed_rows;
 
   always_comb begin
     listed_rows = '0;
-    for (int entry = 0; entry < MAX_PARITY; entry++) begin
+    for (int entry = 0; entry < COL_PARITY; entry++) begin
       if (counter_t'(entry) < previous_count_q) begin
         listed_rows[previous_pos_q[entry]] = 1'b1;
       end
