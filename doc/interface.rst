@@ -1097,8 +1097,8 @@ Dropped blocks
 A block dropped for want of a buffer or a syndrome bank, or dropped at its ``tlast`` because no engine
 could take it, gets a drop record and no data. The record takes a slot like any other, so the ring-full rule
 and the producer index apply to it. It holds the header, the arrival time, the stream, the pass count, the
-mode and the flags ``dropped``, ``drop_reason``, ``multi_header`` and ``ring_switch``. Every other field,
-including the decode and drain times, is zero.
+mode, the policy and confidence words and the flags ``dropped``, ``drop_reason``, ``multi_header`` and
+``ring_switch``. Every other field, including the decode and drain times, is zero.
 
 Blocks wait for the output in one queue of 16 entries. A block that holds a buffer always finds room,
 because there are only four buffers. A drop record is refused when twelve drop records are already
