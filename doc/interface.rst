@@ -1102,9 +1102,10 @@ mode, the policy and confidence words and the flags ``dropped``, ``drop_reason``
 
 Blocks wait for the output in one queue of 16 entries. A block that holds a buffer always finds room,
 because there are only four buffers. A drop record is refused when twelve drop records are already
-waiting. A waiting record counts until its own response has returned, and a drop that arrives in the same
-cycle as one leaves is still refused. A refused drop is counted (``dropped_queue_full``) and leaves no
-record. It is also counted under its drop reason, like every drop.
+waiting. The record of a block dropped for ``ENGINE_BUSY`` is not counted among them, because that block
+holds a buffer. A waiting record counts until its own response has returned, and a drop that arrives in
+the same cycle as one leaves is still refused. A refused drop is counted (``dropped_queue_full``) and
+leaves no record. It is also counted under its drop reason, like every drop.
 
 Ring change
 ~~~~~~~~~~~
