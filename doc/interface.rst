@@ -453,7 +453,8 @@ The figures in the table are those of the default build. In general 10 is ``ROW_
 ``COL_PARITY``, and the weighted choices keep at most ``ROW_PARITY - 2`` and ``COL_PARITY - 2``. The
 limits ``k`` (0 to ``ROW_PARITY``) and ``F`` (0 to ``COL_PARITY``) are the ROW_LIMIT and COL_LIMIT fields of
 CONFIDENCE, and ``n`` is the row's candidate count or the count of all failed rows of the previous row
-pass. When ``WEIGHTED`` leaves some suspects out, it erases at most ``parity - 2`` of them, and the word's
+pass. ``n`` counts as more than ``k`` when the row's overflow bit is set. When ``WEIGHTED`` leaves some
+suspects out, it erases at most ``parity - 2`` of them, and the word's
 erasure list is cut. A word with as many erasures as parity symbols has no parity to spare and is accepted
 whatever it holds, so the two symbols left free are what finds an error among the suspects left out. A
 word with a cut list keeps them for detection (section Acceptance). ``FAILED`` keeps the
