@@ -238,9 +238,9 @@ after ``A`` with one byte inserted in row ``r``, which gives marks at ``A``, ``A
 held-mark reading is kept because it serves a single fault (a short row), while the other reading serves
 a double fault.
 
-Stray bytes without a mark ahead of the row 0 mark cost row 0 only when there are at most 90 of them. From
-91 bytes on, they cannot be told from a row 0 that was cut short and lost its mark. The row 0 mark then
-opens row 1, and every later row is stored one row late.
+Stray bytes without a mark ahead of the row 0 mark cost row 0 only when there are at most 90
+(``floor((COLS - 1) / 2)``) of them. From one more on, they cannot be told from a row 0 that was cut short
+and lost its mark. The row 0 mark then opens row 1, and every later row is stored one row late.
 
 Two faults in one row can shift the later rows as well. Examples are a repeated start mark on the byte
 after ``A`` or on byte 181 together with an inserted byte, a false mark 150 bytes into a row with the next
@@ -524,9 +524,10 @@ of 192, and flags only none of 384 blocks.
 Lost rows
 ~~~~~~~~~
 
-A lost or missing row keeps a lost mark until a column pass ends with at most 10 failed columns. While it
-carries the mark, the row fails every row pass without being decoded, counts as a failed row for the
-next column pass and is reported failed. Once the mark is cleared, the row is decoded like any other row.
+A lost or missing row keeps a lost mark until a column pass ends with at most 10 (``ROW_PARITY``) failed
+columns. While it carries the mark, the row fails every row pass without being decoded, counts as a
+failed row for the next column pass and is reported failed. Once the mark is cleared, the row is decoded
+like any other row.
 
 If more than 16 (``COL_PARITY``) rows are lost or missing at the hand-off, every lost mark is kept to the
 end of the block. The column code cannot restore more rows than it has parity bytes, so a column pass that
