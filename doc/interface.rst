@@ -481,8 +481,8 @@ Each row also has a score, the sum of ``8 - rank`` over its stored bytes (0 to `
 cutoff. The score measures how unreliable the row was, and it ranks the failed rows of a row pass for a
 ``WEIGHTED`` column pass:
 
-* lost and missing rows come first, in row order,
-* intact failed rows follow by falling score,
+* rows that carry a lost mark come first, in row order,
+* the other failed rows follow by falling score,
 * rows of equal score go in row order.
 
 The failed rows of every row pass are kept in this order, the first ``COL_PARITY`` of them with the count
