@@ -566,9 +566,9 @@ The decoder never corrupts data without reporting it. Every byte that the output
 equals the byte sent at its position or lies in a row or a column that the block's record marks failed,
 unless the record's ``memory_error`` flag is set (section Memory protection). A dropped or discarded block
 writes no data. Positions are those of the block as sent, before any framing fault. For a raw block the
-written byte is compared with the byte received at its position, which is the byte sent there with the
-demodulator's error, if any. A position whose byte never arrived, because it was dropped or lay in a lost
-row, has no byte received, so whatever is written there must lie in a failed row or column.
+written byte is compared with the byte received at its position, which is the byte that framing stores
+there, a stray byte that takes a dropped byte's place included. Only a position that framing leaves
+without a byte has no byte received, and whatever is written there must lie in a failed row or column.
 
 This rule also holds when framing places rows wrongly (section Framing). A row stored one row late is a
 valid row codeword, so its row is not failed. A shift always leaves a row lost or missing, however, and
