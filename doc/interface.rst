@@ -562,18 +562,25 @@ without these marks the record would report bytes as good that were never receiv
 Delivered bytes
 ~~~~~~~~~~~~~~~
 
-The decoder never corrupts data without reporting it. Every byte that the output writes for a block either
-equals the byte sent at its position or lies in a row or a column that the block's record marks failed,
-unless the record's ``memory_error`` flag is set (section Memory protection). A dropped or discarded block
-writes no data. Positions are those of the block as sent, before any framing fault. For a raw block the
-written byte is compared with the byte received at its position, which is the byte that framing stores
-there, a stray byte that takes a dropped byte's place included. Only a position that framing leaves
-without a byte has no byte received, and whatever is written there must lie in a failed row or column.
+Within the correction capability of the codes, the decoder never corrupts data without reporting it. Every
+byte that the output writes for a block either equals the byte sent at its position or lies in a row or a
+column that the block's record marks failed, unless the record's ``memory_error`` flag is set (section
+Memory protection). A dropped or discarded block writes no data. Positions are those of the block as sent,
+before any framing fault. For a raw block the written byte is compared with the byte received at its
+position, which is the byte that framing stores there, a stray byte that takes a dropped byte's place
+included. Only a position that framing leaves without a byte has no byte received, and whatever is written
+there must lie in a failed row or column.
 
 This rule also holds when framing places rows wrongly (section Framing). A row stored one row late is a
 valid row codeword, so its row is not failed. A shift always leaves a row lost or missing, however, and
 while that row keeps its lost mark every column is failed. A short shift that the column passes correct
 clears the mark and leaves the bytes as sent.
+
+Past that capability, a word given as many erasures as parity symbols is accepted whatever it holds
+(section Acceptance), so it can carry a miscorrection of an earlier pass into the block without a failed
+row or column. Such words are given by ``FLAGS`` to a row with exactly ``ROW_PARITY`` candidates, by
+``FAILED`` after exactly ``ROW_PARITY`` failed columns or ``COL_PARITY`` failed rows, and by ``WEIGHTED``
+when a list exactly fills a limit set to the parity count.
 
 Syndrome invariants
 ~~~~~~~~~~~~~~~~~~~
