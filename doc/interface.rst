@@ -238,9 +238,9 @@ after ``A`` with one byte inserted in row ``r``, which gives marks at ``A``, ``A
 held-mark reading is kept because it serves a single fault (a short row), while the other reading serves
 a double fault.
 
-Stray bytes without a mark ahead of the row 0 mark cost row 0 only when there are at most 90 of them. From
-91 bytes on, they cannot be told from a row 0 that was cut short and lost its mark. The row 0 mark then
-opens row 1, and every later row is stored one row late.
+Stray bytes without a mark ahead of the row 0 mark cost row 0 only when there are at most 90
+(``floor((COLS - 1) / 2)``) of them. From one more on, they cannot be told from a row 0 that was cut short
+and lost its mark. The row 0 mark then opens row 1, and every later row is stored one row late.
 
 Two faults in one row can shift the later rows as well. Examples are a repeated start mark on the byte
 after ``A`` or on byte 181 together with an inserted byte, a false mark 150 bytes into a row with the next
@@ -453,7 +453,8 @@ The figures in the table are those of the default build. In general 10 is ``ROW_
 ``COL_PARITY``, and the weighted choices keep at most ``ROW_PARITY - 2`` and ``COL_PARITY - 2``. The
 limits ``k`` (0 to ``ROW_PARITY``) and ``F`` (0 to ``COL_PARITY``) are the ROW_LIMIT and COL_LIMIT fields of
 CONFIDENCE, and ``n`` is the row's candidate count or the count of all failed rows of the previous row
-pass. When ``WEIGHTED`` leaves some suspects out, it erases at most ``parity - 2`` of them, and the word's
+pass. ``n`` counts as more than ``k`` when the row's overflow bit is set. When ``WEIGHTED`` leaves some
+suspects out, it erases at most ``parity - 2`` of them, and the word's
 erasure list is cut. A word with as many erasures as parity symbols has no parity to spare and is accepted
 whatever it holds, so the two symbols left free are what finds an error among the suspects left out. A
 word with a cut list keeps them for detection (section Acceptance). ``FAILED`` keeps the
@@ -480,8 +481,8 @@ Each row also has a score, the sum of ``8 - rank`` over its stored bytes (0 to `
 cutoff. The score measures how unreliable the row was, and it ranks the failed rows of a row pass for a
 ``WEIGHTED`` column pass:
 
-* lost and missing rows come first, in row order,
-* intact failed rows follow by falling score,
+* rows that carry a lost mark come first, in row order,
+* the other failed rows follow by falling score,
 * rows of equal score go in row order.
 
 The failed rows of every row pass are kept in this order, the first ``COL_PARITY`` of them with the count
@@ -523,9 +524,10 @@ of 192, and flags only none of 384 blocks.
 Lost rows
 ~~~~~~~~~
 
-A lost or missing row keeps a lost mark until a column pass ends with at most 10 failed columns. While it
-carries the mark, the row fails every row pass without being decoded, counts as a failed row for the
-next column pass and is reported failed. Once the mark is cleared, the row is decoded like any other row.
+A lost or missing row keeps a lost mark until a column pass ends with at most 10 (``ROW_PARITY``) failed
+columns. While it carries the mark, the row fails every row pass without being decoded, counts as a
+failed row for the next column pass and is reported failed. Once the mark is cleared, the row is decoded
+like any other row.
 
 If more than 16 (``COL_PARITY``) rows are lost or missing at the hand-off, every lost mark is kept to the
 end of the block. The column code cannot restore more rows than it has parity bytes, so a column pass that
@@ -560,18 +562,25 @@ without these marks the record would report bytes as good that were never receiv
 Delivered bytes
 ~~~~~~~~~~~~~~~
 
-The decoder never corrupts data without reporting it. Every byte that the output writes for a block either
-equals the byte sent at its position or lies in a row or a column that the block's record marks failed,
-unless the record's ``memory_error`` flag is set (section Memory protection). A dropped or discarded block
-writes no data. Positions are those of the block as sent, before any framing fault. For a raw block the
-written byte is compared with the byte received at its position, which is the byte sent there with the
-demodulator's error, if any. A position whose byte never arrived, because it was dropped or lay in a lost
-row, has no byte received, so whatever is written there must lie in a failed row or column.
+Within the correction capability of the codes, the decoder never corrupts data without reporting it. Every
+byte that the output writes for a block either equals the byte sent at its position or lies in a row or a
+column that the block's record marks failed, unless the record's ``memory_error`` flag is set (section
+Memory protection). A dropped or discarded block writes no data. Positions are those of the block as sent,
+before any framing fault. For a raw block the written byte is compared with the byte received at its
+position, which is the byte that framing stores there, a stray byte that takes a dropped byte's place
+included. Only a position that framing leaves without a byte has no byte received, and whatever is written
+there must lie in a failed row or column.
 
 This rule also holds when framing places rows wrongly (section Framing). A row stored one row late is a
 valid row codeword, so its row is not failed. A shift always leaves a row lost or missing, however, and
 while that row keeps its lost mark every column is failed. A short shift that the column passes correct
 clears the mark and leaves the bytes as sent.
+
+Past that capability, a word given as many erasures as parity symbols is accepted whatever it holds
+(section Acceptance), so it can carry a miscorrection of an earlier pass into the block without a failed
+row or column. Such words are given by ``FLAGS`` to a row with exactly ``ROW_PARITY`` candidates, by
+``FAILED`` after exactly ``ROW_PARITY`` failed columns or ``COL_PARITY`` failed rows, and by ``WEIGHTED``
+when a list exactly fills a limit set to the parity count.
 
 Syndrome invariants
 ~~~~~~~~~~~~~~~~~~~
@@ -1097,14 +1106,15 @@ Dropped blocks
 A block dropped for want of a buffer or a syndrome bank, or dropped at its ``tlast`` because no engine
 could take it, gets a drop record and no data. The record takes a slot like any other, so the ring-full rule
 and the producer index apply to it. It holds the header, the arrival time, the stream, the pass count, the
-mode and the flags ``dropped``, ``drop_reason``, ``multi_header`` and ``ring_switch``. Every other field,
-including the decode and drain times, is zero.
+mode, the policy and confidence words and the flags ``dropped``, ``drop_reason``, ``multi_header`` and
+``ring_switch``. Every other field, including the decode and drain times, is zero.
 
 Blocks wait for the output in one queue of 16 entries. A block that holds a buffer always finds room,
 because there are only four buffers. A drop record is refused when twelve drop records are already
-waiting. A waiting record counts until its own response has returned, and a drop that arrives in the same
-cycle as one leaves is still refused. A refused drop is counted (``dropped_queue_full``) and leaves no
-record. It is also counted under its drop reason, like every drop.
+waiting. The record of a block dropped for ``ENGINE_BUSY`` is not counted among them, because that block
+holds a buffer. A waiting record counts until its own response has returned, and a drop that arrives in
+the same cycle as one leaves is still refused. A refused drop is counted (``dropped_queue_full``) and
+leaves no record. It is also counted under its drop reason, like every drop.
 
 Ring change
 ~~~~~~~~~~~
