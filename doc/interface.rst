@@ -454,11 +454,10 @@ The figures in the table are those of the default build. In general 10 is ``ROW_
 limits ``k`` (0 to ``ROW_PARITY``) and ``F`` (0 to ``COL_PARITY``) are the ROW_LIMIT and COL_LIMIT fields of
 CONFIDENCE, and ``n`` is the row's candidate count or the count of all failed rows of the previous row
 pass. ``n`` counts as more than ``k`` when the row's overflow bit is set. When ``WEIGHTED`` leaves some
-suspects out, it erases at most ``parity - 2`` of them, and the word's
-erasure list is cut. A word with as many erasures as parity symbols has no parity to spare and is accepted
-whatever it holds, so the two symbols left free are what finds an error among the suspects left out. A
-word with a cut list keeps them for detection (section Acceptance). ``FAILED`` keeps the
-rule of release 1.2 exactly and is the reset policy of every pass after the first. The order of the
+suspects out, it erases at most ``parity - 2`` of them, and the word's erasure list is cut. A word with as
+many erasures as parity symbols has no parity to spare and is accepted whatever it holds, so the two
+symbols left free are what finds an error among the suspects left out. A word with a cut list keeps them
+for detection (section Acceptance). ``FAILED`` keeps the rule of release 1.2 exactly and is the reset policy of every pass after the first. The order of the
 erasures given to a word does not change its decode.
 
 Pass 1 decodes intact rows only. Lost and missing rows fail pass 1.
