@@ -1,7 +1,9 @@
 `verilator_config
 
-// Concurrent assertions sample the reset through disable iff, which is not a second reset path
-lint_off -rule SYNCASYNCNET
+// The synchronized reset is reported as data_rsp_o, whose tready is the reset itself, and every
+// synchronous sample of it is a concurrent assertion. Only the first such sample of a net is reported,
+// so this also passes any later synchronous use of the synchronized reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/dnd_top.sv" -match "*'data_rsp_o'*"
 
 // Geometry helpers take the whole build descriptor and read only some of its fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dnd_pkg.sv"
