@@ -1,8 +1,9 @@
 `verilator_config
 
-// The synchronized reset is reported as data_rsp_o, whose tready is the reset itself, and every
-// synchronous sample of it is a concurrent assertion. Only the first such sample of a net is reported,
-// so this also passes any later synchronous use of the synchronized reset.
+// The synchronized reset drives both tready outputs and the ingest's beat qualifier, and the write
+// channel's b_ready, as data, and concurrent assertions sample it through disable iff. Lint reports the
+// net under the name data_rsp_o, because that tready is the reset itself, and it names only the first
+// synchronous sample of a net, so this also passes any later synchronous use of the synchronized reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/dnd_top.sv" -match "*'data_rsp_o'*"
 
 // Geometry helpers take the whole build descriptor and read only some of its fields
