@@ -30,7 +30,9 @@ below. The ``top_axi64`` variant is the build with one engine, so it runs the de
 the default number of Chien lanes. Every top-level test prints its progress and the model's view of each case, in lines
 that start with ``[case]``, and ends with a line of the form ``N passed, N failed``. ``make coverage``
 reports every cover point as hit or missed. The corner tests place their errors by row and column of the
-default geometry, so you should not run them in the small-geometry build.
+default geometry, so you should not run them in the small-geometry build. The exception is
+``more_failed_rows_than_column_parity_row_0_clean``, which places its errors by the build's parity counts
+and runs in ``top_small``.
 
 The second seeds of the long runs at four, six and twelve passes and of the random single framing faults
 (``top_long_b2b4_seed2``, ``top_long_b2b6_seed2``, ``top_long_b2b12_seed2`` and
@@ -74,7 +76,7 @@ engines and 1 to 6 with one.
      - the small geometry
      - 4
      - ``smoke``, ``errors``, ``latency``, ``sustained``, ``memory_flip_smoke``,
-       ``latency_every_pass_count``
+       ``latency_every_pass_count``, ``more_failed_rows_than_column_parity_row_0_clean``
 
 The ``sustained`` test is given the table's count and fails unless the rule of section Latency, applied
 to the model's ``L``, gives the same count. It then expects a record for every block and no drop. The
@@ -123,6 +125,16 @@ Corner cases of the requirements
    * - Seventeen failed rows force an errors-only column pass.
      - ``top_17_failed_rows`` (the block of ``top_bitmaps_of_delivered_block``, with its trace checked)
      - trace (17 failures, erasure list of pass 2 empty)
+   * - More failed rows than column parity with row 0 clean, at the small geometry, three passes and
+       the reset POLICY and CONFIDENCE. Rows 1 to 7 each carry three errors, one more than the row code
+       corrects, so pass 1 fails seven rows, one more than its failed-row list keeps, and decodes row 0
+       clean. The errors fall in different columns, which pass 2 corrects errors only, or share three
+       columns, which pass 2 fails and pass 3 erases. Blocks cut after one and after two rows as encoded
+       fail pass 1 with 23 and 22 missing rows, whose lost marks are kept to the end of the block. Each
+       block is decoded on both engines and must reach its record with no assertion firing.
+     - ``top_small_more_failed_rows_than_column_parity_row_0_clean``
+     - trace (7 failures with row 0 accepted and pass 2 errors only; 23 and 22 lost rows), full-length
+       blocks delivered exact
    * - Reset in mid-block while the next block's header has already been accepted and another is
        presented through the reset.
      - ``top_reset_mid_block`` (the sequence of ``top_reset``, with the reset edges checked), ``top_reset_busy``

@@ -274,7 +274,8 @@ TOP_TESTS_top_p16_axi256 := smoke errors latency sustained short_row_then_failed
 	latency_every_pass_count
 TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke sustained latency latency_every_pass_count \
 	commit_refuses_pass_counts_out_of_range engine_busy_truncated_block engine_busy_at_tlast_boundary
-TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke latency_every_pass_count weighted_small_geometry
+TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke latency_every_pass_count weighted_small_geometry \
+	more_failed_rows_than_column_parity_row_0_clean
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
 # The default build shares the variants' rule, with no parameters

@@ -511,6 +511,137 @@
     check_producers(1);
   endtask
 
+  // More failed rows than column parity, row 0 clean
+
+  // Rows 1 to COL_PARITY + 1 each carry one error more than the row code corrects, so pass 1 fails one
+  // row more than its failed-row list keeps, and row 0, decoded clean, is not among them. A block cut
+  // after its first one or two rows does the same with its missing rows.
+  localparam int PAST_PARITY_ROWS = int'(BUILD.col_parity) + 1;
+  localparam int PAST_PARITY_ERRORS = int'(BUILD.row_parity) / 2 + 1;
+  localparam int PAST_PARITY_PASSES = 3;
+
+  // Send a block of stream 0 with no gaps, wait for its record and give the engine that took it
+  task automatic send_past_parity(input int id, output int engine);
+    send(id, 0, 64);
+    wait_records(longint'(latency_of(PAST_PARITY_PASSES)) + 20_000);
+    engine = tb_block_model(id, MODEL_ENGINE);
+    $display("[case] block %0d: %0d beats from cycle %0d to tlast at %0d, engine %0d", id, tb_block_beats(id),
+             tb_block_cycle(id, 0), tb_block_cycle(id, 1), engine);
+    tb_check(tb_block_cycle(id, 1) - tb_block_cycle(id, 0) == longint'(tb_block_beats(id) - 1),
+             "the block arrives with no gaps");
+    tb_check(engine >= 0, "the block is kept and decoded");
+  endtask
+
+  // Whether the model's trace of the block shows pass 1 failing rows 1 to COL_PARITY + 1 and no other
+  function automatic bit past_parity_pass_1(input bit show);
+    bit shown;
+    shown = tb_trace_lost_rows(1) == 0 && tb_trace_pass_failures(1) == PAST_PARITY_ROWS
+        && tb_trace_failed_count(1) == PAST_PARITY_ROWS && word_matches(1, 0, WORD_ACCEPTED, 0, 0, show);
+    for (int row = 1; row <= PAST_PARITY_ROWS; row++) shown &= word_matches(1, row, WORD_FAILED, 0, -1, 1'b0);
+    return shown;
+  endfunction
+
+  // Full-length block. With spread set, the errors of the rows fall in different columns and pass 2
+  // corrects them errors only. Otherwise the rows share their error columns, which pass 2 fails and
+  // pass 3 gives the rows as erasures.
+  task automatic send_failed_rows_past_parity(input bit spread, output int engine);
+    int id;
+    int tries;
+    tries = 0;
+    do begin
+      id = tb_block_new();
+      tb_block_exact(id);
+      for (int row = 1; row <= PAST_PARITY_ROWS; row++) begin
+        if (spread) tb_block_row_errors(id, row, PAST_PARITY_ERRORS * row, PAST_PARITY_ERRORS, 1, 0);
+        else tb_block_row_errors(id, row, 3, PAST_PARITY_ERRORS, 5, 0);
+      end
+      void'(tb_trace_block(id));
+      tries++;
+
+      // Draw the error values again where a row's errors decode as a wrong codeword
+      if (!past_parity_pass_1(1'b0)) $display("[case] block %0d: pass 1 fails %0d rows in the model, drawn again", id,
+                                               tb_trace_pass_failures(1));
+    end while (!past_parity_pass_1(1'b0) && tries < 4);
+
+    $display("[test] %0d rows from row 1 with %0d errors each, %0s columns", PAST_PARITY_ROWS, PAST_PARITY_ERRORS,
+             spread ? "in different" : "sharing their");
+    send_past_parity(id, engine);
+    void'(tb_trace_block(id));
+    tb_check(past_parity_pass_1(1'b1), "pass 1 fails rows 1 to COL_PARITY + 1 and decodes row 0 clean");
+    expect_pass(1, PAST_PARITY_ROWS, -1, "pass 1 fails one row more than the column parity");
+    $display("[case] pass-1 failed-row list: %0d rows, %0d kept, first %0d, last kept %0d", tb_trace_failed_count(1),
+             int'(BUILD.col_parity), tb_trace_failed_row(1, 0), tb_trace_failed_row(1, int'(BUILD.col_parity) - 1));
+    for (int entry = 0; entry < int'(BUILD.col_parity); entry++) begin
+      tb_check(tb_trace_failed_row(1, entry) >= 1 && tb_trace_failed_row(1, entry) <= PAST_PARITY_ROWS,
+               "the failed-row list keeps failed rows only");
+    end
+    if (spread) begin
+      expect_pass(2, 0, -1, "pass 2 decodes errors only and corrects every column");
+    end else begin
+      expect_pass(2, PAST_PARITY_ERRORS, -1, "pass 2 decodes errors only and fails the shared columns");
+      expect_pass(3, 0, PAST_PARITY_ERRORS, "pass 3 erases the failed columns and corrects the rows");
+    end
+    expect_clean("block delivered exact after three passes");
+  endtask
+
+  // A block cut after its first rows, which are as encoded. The rows it misses are more than the column
+  // parity, so every lost mark is kept to the end of the block.
+  task automatic send_cut_after_rows(input int rows_sent, output int engine);
+    int id;
+    int missing;
+    bit shown;
+    string rows_text;
+    missing = int'(BUILD.rows) - rows_sent;
+    id = tb_block_new();
+    tb_block_truncate(id, tb_index(rows_sent, 0));
+    rows_text = rows_sent == 1 ? "one row" : $sformatf("%0d rows", rows_sent);
+    $display("[test] block cut after %s, %0d beats, marks on the first beat of each row", rows_text,
+             tb_block_beats(id));
+    tb_check(tb_block_beats(id) == rows_sent * int'(BUILD.cols), "the cut block ends on the last beat of its rows");
+    send_past_parity(id, engine);
+    void'(tb_trace_block(id));
+    shown = tb_trace_lost_rows(1) == missing && tb_trace_pass_failures(1) == missing
+        && tb_trace_failed_count(1) == missing;
+    for (int row = 0; row < rows_sent; row++) shown &= word_matches(1, row, WORD_ACCEPTED, 0, 0, 1'b1);
+    for (int row = rows_sent; row < int'(BUILD.rows); row++) shown &= tb_trace_row_lost(row) != 0;
+    expect_pass(1, missing, -1, "pass 1 fails the missing rows");
+    tb_check(shown, "pass 1 fails the missing rows alone and decodes the rows received clean");
+    tb_check(tb_trace_lost_rows(PAST_PARITY_PASSES) == missing, "every lost mark is kept into the last pass");
+    $display("[case] delivered block: %0d rows and %0d columns failed", tb_trace_rows_failed(), tb_trace_cols_failed());
+    tb_check(tb_trace_rows_failed() >= missing && tb_trace_cols_failed() == int'(BUILD.cols),
+             "the missing rows and every column are reported failed");
+  endtask
+
+  // Each case on every engine, the blocks taking the engines in turn
+  task automatic test_more_failed_rows_than_column_parity_row_0_clean();
+    int engines_seen[4][2];
+    string names[4] = '{"failed rows in different columns", "failed rows sharing their columns",
+                        "block cut after one row", "block cut after two rows"};
+    $display("[test] more failed rows than column parity with row 0 clean, %0d passes, reset POLICY and CONFIDENCE",
+             PAST_PARITY_PASSES);
+    default_config(1, PAST_PARITY_PASSES);
+    for (int kind = 0; kind < 4; kind++) begin
+      engines_seen[kind] = '{0, 0};
+      for (int round = 0; round < int'(BUILD.engines); round++) begin
+        int engine;
+        case (kind)
+          0: send_failed_rows_past_parity(1'b1, engine);
+          1: send_failed_rows_past_parity(1'b0, engine);
+          2: send_cut_after_rows(1, engine);
+          default: send_cut_after_rows(2, engine);
+        endcase
+        if (engine >= 0 && engine < 2) engines_seen[kind][engine]++;
+      end
+      $display("[case] %s: %0d blocks on engine 0, %0d on engine 1", names[kind], engines_seen[kind][0],
+               engines_seen[kind][1]);
+      tb_check(engines_seen[kind][0] > 0 && (BUILD.engines < 2 || engines_seen[kind][1] > 0),
+               "the case is decoded on every engine");
+    end
+    check_counters();
+    check_producers(1);
+    check_statistics(1);
+  endtask
+
   task automatic run_corner_test(input string test, output bit found);
     found = 1'b1;
     case (test)
@@ -525,6 +656,7 @@
       "reset_mid_block": test_reset_mid_block();
       "stream_without_ring": test_stream_without_ring();
       "raw_block_with_lost_rows": test_raw_block_with_lost_rows();
+      "more_failed_rows_than_column_parity_row_0_clean": test_more_failed_rows_than_column_parity_row_0_clean();
       default: found = 1'b0;
     endcase
   endtask
