@@ -76,7 +76,8 @@ engines and 1 to 6 with one.
      - the small geometry
      - 4
      - ``smoke``, ``errors``, ``latency``, ``sustained``, ``memory_flip_smoke``,
-       ``latency_every_pass_count``, ``more_failed_rows_than_column_parity_row_0_clean``
+       ``latency_every_pass_count``, ``weighted_small_geometry``,
+       ``more_failed_rows_than_column_parity_row_0_clean``
 
 The ``sustained`` test is given the table's count and fails unless the rule of section Latency, applied
 to the model's ``L``, gives the same count. It then expects a record for every block and no drop. The
