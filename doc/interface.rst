@@ -1431,7 +1431,7 @@ Register map
      - CONSUMER
      - RW
      - 0x0
-     - Consumer index. A write is ignored while RING_SWITCH is set.
+     - Consumer index. Reads the DMA's consumer index. A write is ignored while RING_SWITCH is set.
    * - 0x114 + 0x20 x stream
      - PRODUCER
      - RO
