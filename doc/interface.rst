@@ -1188,7 +1188,9 @@ Bus protocol
 ~~~~~~~~~~~~
 
 Every transfer completes with zero wait states. PREADY is low while the decoder is in reset and in
-the first cycle after reset is released, and high from then on.
+the first cycle after reset is released, and high from then on. Start no transfer while the decoder
+is in reset. A transfer whose setup phase is the first cycle after reset completes with zero wait
+states.
 
 - Read data and the error response are taken in the setup phase. A read returns the value the
   register held in the setup cycle.
@@ -2107,8 +2109,8 @@ after reset, which takes 256 cycles. A block that starts in that time is dropped
 discarded because the decoder is still disabled. The source must resume at a block boundary after a reset,
 as a demodulator that shares the reset does. A header that is presented when reset ends is accepted in
 the first cycle and belongs to the next block. A data beat in the first cycle after reset is taken like
-any later beat. ``pready`` rises one cycle later, so a register access that starts in the first cycle
-after reset completes with one wait state.
+any later beat. ``pready`` rises one cycle later, in time for the access phase of a register transfer
+set up in the first cycle (section Bus protocol).
 
 Meeting requests
 ----------------
