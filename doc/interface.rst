@@ -1198,6 +1198,8 @@ states.
 - PSLVERR is asserted in the access phase of a read or write of an unmapped word and of a write to
   a read-only register. A read of an unmapped word returns zero, and a failed write changes
   nothing.
+- An address that is not a multiple of four is treated as an unmapped word.
+- Bits outside a register's fields read zero, and writes to them have no effect.
 - PSTRB and PPROT are ignored. Every write is a full-word write.
 - Registers that belong to a stream are mapped only for streams below the build's stream count.
   The words of the other streams are unmapped.
