@@ -309,6 +309,10 @@ decision looks at the last block, it means the last block that was kept, never a
      - output
      - Discarded and counted, no record, the producer index does not move
 
+When several of the first five cases hold, the first row that applies decides. Either of the last two
+cases can also meet a block that an earlier row dropped, which is then counted under both and gets no
+record.
+
 At a pass count that the build sustains (section Latency), a run of full-length blocks at the block period
 is never dropped for ``NO_BANK`` or ``ENGINE_BUSY``. In the default build it is not dropped for
 ``NO_BUFFER`` either while the output keeps to the drain time of section Write order. Only a truncated
