@@ -121,7 +121,7 @@ The request and response structs are type parameters of ``dnd_top``. Their defau
    * - ``sync_i``
      - in
      - logic
-     - Asynchronous timebase sync pulse
+     - Asynchronous timebase sync pulse, of a minimum width (section Timebase)
 
 Data stream
 -----------
@@ -2077,6 +2077,8 @@ TIME_LOAD_LO in the cycle that follows edge E2, two edges after E0, and counts u
 there. The load value is taken in the cycle before E2. Only a rising edge loads, so sync_i must go
 low and high again for the next load. A sync_i held high through reset loads once after reset. Its E0 is the edge that ends the first cycle after reset, because the synchronizer is held in reset until then, so the timebase reads the load value from the fourth cycle after reset.
 Because sync_i is asynchronous, an edge that comes too close to E0 can be sampled one edge later.
+Hold sync_i high for at least two clk_i cycles, and low for at least two between pulses, so that every
+pulse loads once.
 
 A read of TIME_LO returns bits 31 to 0 of the count and copies bits 63 to 32 into a latch. A read
 of TIME_HI returns the latch, so you should read TIME_LO first and TIME_HI second to get one
