@@ -2088,11 +2088,12 @@ Statistics
 ----------
 
 For every stream the statistics keep a running total of each count, and the sum of each count over
-the stream's last eight decoded blocks. Records of dropped blocks are ignored. STAT_FILL gives the
-number of decoded blocks in the window (0 to 8), and until the window is full the missing blocks
-count as zero. The totals are 32 bits wide and stop at all ones. They and the window sums are
-cleared only by reset.
+the stream's last eight decoded blocks. Dropped blocks and blocks discarded for a full ring are
+ignored. STAT_FILL gives the number of decoded blocks in the window (0 to 8), and until the window is
+full the missing blocks count as zero. The totals are 32 bits wide and stop at all ones. They and the
+window sums are cleared only by reset.
 
+A decoded block's record is issued in the second cycle after its last data response is accepted.
 A record issued by the DMA in cycle t is taken into the stream's STAT_FILL, totals and window sums
 together, at the end of cycle t + 1. At the end of cycle t + 2 each window sum is compared with its
 threshold in the active configuration. If the sum before the block was at or below the threshold and
