@@ -2033,37 +2033,54 @@ The counters are 32 bits wide, stop at all ones and are cleared only by reset. E
 event pulses of the ingest or the output DMA, except the two memory counters, which add a block's
 memory counts (section Memory protection).
 
+A counter takes each count at the end of the cycle that the table gives. Because a read returns the
+value of its setup cycle, it shows the count when its setup phase is in the next cycle or later.
+
 .. list-table:: Event counters
    :header-rows: 1
 
    * - Register
      - Counts
+     - Counted at the end of
    * - COUNT_DISCARDED_DISABLED
      - Blocks discarded because the decoder was disabled at their first beat
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_NO_HEADER
      - Blocks dropped without a header
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_BAD_STREAM
      - Blocks dropped for an invalid stream tag (at or above the stream count, or a ring without slots)
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_NO_BUFFER
      - Blocks dropped because no buffer was free
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_NO_BANK
      - Blocks dropped because no syndrome bank was free
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_ENGINE_BUSY
      - Blocks dropped at their ``tlast`` because no engine could take them
+     - The cycle after the block's ``tlast``
    * - COUNT_STALE_HEADER
      - Headers discarded as stale
+     - The cycle after the newer header is accepted
    * - COUNT_OVER_LENGTH
      - Blocks with more than ``ROWS * COLS`` beats
+     - The third cycle after the block's first beat past ``ROWS * COLS``
    * - COUNT_DROPPED_QUEUE_FULL
      - Drops that found the DMA queue full and left no record
+     - The second cycle after the block's first beat
    * - COUNT_DISCARDED_RING_FULL
      - Blocks discarded because their ring was full
+     - The cycle after the block's ring-full check (section Indices)
    * - COUNT_WRITE_ERROR
      - AXI write error responses
+     - The cycle after the response is accepted
    * - COUNT_MEMORY_CORRECTED
      - Buffer reads that corrected a flipped bit, summed over blocks
+     - The cycle after the output is done with the block (section Counts and flag)
    * - COUNT_MEMORY_UNCORRECTABLE
      - Buffer reads that found an uncorrectable word, summed over blocks
+     - The cycle after the output is done with the block (section Counts and flag)
 
 Timebase
 --------
@@ -2194,8 +2211,8 @@ Where a case is not listed, the two requests touch different state and their ord
    * - A write of one to a ``STAT_CROSSED`` bit and a new crossing in the cycle after the access phase,
        in which the clear acts
      - The bit stays set
-   * - A counter read and an event that increments the counter
-     - The read returns the value before the increment
+   * - A counter read whose setup phase is the cycle in which the counter takes a count
+     - The read returns the value before that count
    * - A ``TIME_LO`` read and a sync load
      - The read returns the count of its setup cycle
    * - A drop record leaving the queue and a new drop record when the queue holds twelve
