@@ -121,7 +121,7 @@ The request and response structs are type parameters of ``dnd_top``. Their defau
    * - ``sync_i``
      - in
      - logic
-     - Asynchronous timebase sync pulse
+     - Asynchronous timebase sync pulse, of a minimum width (section Timebase)
 
 Data stream
 -----------
@@ -308,6 +308,10 @@ decision looks at the last block, it means the last block that was kept, never a
    * - Ring full when the block's turn comes at the output
      - output
      - Discarded and counted, no record, the producer index does not move
+
+When several of the first five cases hold, the first row that applies decides. Either of the last two
+cases can also meet a block that an earlier row dropped, which is then counted under both and gets no
+record.
 
 At a pass count that the build sustains (section Latency), a run of full-length blocks at the block period
 is never dropped for ``NO_BANK`` or ``ENGINE_BUSY``. In the default build it is not dropped for
@@ -1197,7 +1201,9 @@ Bus protocol
 ~~~~~~~~~~~~
 
 Every transfer completes with zero wait states. PREADY is low while the decoder is in reset and in
-the first cycle after reset is released, and high from then on.
+the first cycle after reset is released, and high from then on. Start no transfer while the decoder
+is in reset. A transfer whose setup phase is the first cycle after reset completes with zero wait
+states.
 
 - Read data and the error response are taken in the setup phase. A read returns the value the
   register held in the setup cycle.
@@ -1205,6 +1211,8 @@ the first cycle after reset is released, and high from then on.
 - PSLVERR is asserted in the access phase of a read or write of an unmapped word and of a write to
   a read-only register. A read of an unmapped word returns zero, and a failed write changes
   nothing.
+- An address that is not a multiple of four is treated as an unmapped word.
+- Bits outside a register's fields read zero, and writes to them have no effect.
 - PSTRB and PPROT are ignored. Every write is a full-word write.
 - Registers that belong to a stream are mapped only for streams below the build's stream count.
   The words of the other streams are unmapped.
@@ -1440,7 +1448,7 @@ Register map
      - CONSUMER
      - RW
      - 0x0
-     - Consumer index. A write is ignored while RING_SWITCH is set.
+     - Consumer index. Reads the DMA's consumer index. A write is ignored while RING_SWITCH is set.
    * - 0x114 + 0x20 x stream
      - PRODUCER
      - RO
@@ -2034,37 +2042,54 @@ The counters are 32 bits wide, stop at all ones and are cleared only by reset. E
 event pulses of the ingest or the output DMA, except the two memory counters, which add a block's
 memory counts (section Memory protection).
 
+A counter takes each count at the end of the cycle that the table gives. Because a read returns the
+value of its setup cycle, it shows the count when its setup phase is in the next cycle or later.
+
 .. list-table:: Event counters
    :header-rows: 1
 
    * - Register
      - Counts
+     - Counted at the end of
    * - COUNT_DISCARDED_DISABLED
      - Blocks discarded because the decoder was disabled at their first beat
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_NO_HEADER
      - Blocks dropped without a header
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_BAD_STREAM
      - Blocks dropped for an invalid stream tag (at or above the stream count, or a ring without slots)
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_NO_BUFFER
      - Blocks dropped because no buffer was free
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_NO_BANK
      - Blocks dropped because no syndrome bank was free
+     - The cycle after the block's first beat
    * - COUNT_DROPPED_ENGINE_BUSY
      - Blocks dropped at their ``tlast`` because no engine could take them
+     - The cycle after the block's ``tlast``
    * - COUNT_STALE_HEADER
      - Headers discarded as stale
+     - The cycle after the newer header is accepted
    * - COUNT_OVER_LENGTH
      - Blocks with more than ``ROWS * COLS`` beats
+     - The third cycle after the block's first beat past ``ROWS * COLS``
    * - COUNT_DROPPED_QUEUE_FULL
      - Drops that found the DMA queue full and left no record
+     - The second cycle after the block's first beat
    * - COUNT_DISCARDED_RING_FULL
      - Blocks discarded because their ring was full
+     - The cycle after the block's ring-full check (section Indices)
    * - COUNT_WRITE_ERROR
      - AXI write error responses
+     - The cycle after the response is accepted
    * - COUNT_MEMORY_CORRECTED
      - Buffer reads that corrected a flipped bit, summed over blocks
+     - The cycle after the output is done with the block (section Counts and flag)
    * - COUNT_MEMORY_UNCORRECTABLE
      - Buffer reads that found an uncorrectable word, summed over blocks
+     - The cycle after the output is done with the block (section Counts and flag)
 
 Timebase
 --------
@@ -2078,6 +2103,8 @@ TIME_LOAD_LO in the cycle that follows edge E2, two edges after E0, and counts u
 there. The load value is taken in the cycle before E2. Only a rising edge loads, so sync_i must go
 low and high again for the next load. A sync_i held high through reset loads once after reset. Its E0 is the edge that ends the first cycle after reset, because the synchronizer is held in reset until then, so the timebase reads the load value from the fourth cycle after reset.
 Because sync_i is asynchronous, an edge that comes too close to E0 can be sampled one edge later.
+Hold sync_i high for at least two clk_i cycles, and low for at least two between pulses, so that every
+pulse loads once.
 
 A read of TIME_LO returns bits 31 to 0 of the count and copies bits 63 to 32 into a latch. A read
 of TIME_HI returns the latch, so you should read TIME_LO first and TIME_HI second to get one
@@ -2087,11 +2114,12 @@ Statistics
 ----------
 
 For every stream the statistics keep a running total of each count, and the sum of each count over
-the stream's last eight decoded blocks. Records of dropped blocks are ignored. STAT_FILL gives the
-number of decoded blocks in the window (0 to 8), and until the window is full the missing blocks
-count as zero. The totals are 32 bits wide and stop at all ones. They and the window sums are
-cleared only by reset.
+the stream's last eight decoded blocks. Dropped blocks and blocks discarded for a full ring are
+ignored. STAT_FILL gives the number of decoded blocks in the window (0 to 8), and until the window is
+full the missing blocks count as zero. The totals are 32 bits wide and stop at all ones. They and the
+window sums are cleared only by reset.
 
+A decoded block's record is issued in the second cycle after its last data response is accepted.
 A record issued by the DMA in cycle t is taken into the stream's STAT_FILL, totals and window sums
 together, at the end of cycle t + 1. At the end of cycle t + 2 each window sum is compared with its
 threshold in the active configuration. If the sum before the block was at or below the threshold and
@@ -2116,8 +2144,8 @@ after reset, which takes 256 cycles. A block that starts in that time is dropped
 discarded because the decoder is still disabled. The source must resume at a block boundary after a reset,
 as a demodulator that shares the reset does. A header that is presented when reset ends is accepted in
 the first cycle and belongs to the next block. A data beat in the first cycle after reset is taken like
-any later beat. ``pready`` rises one cycle later, so a register access that starts in the first cycle
-after reset completes with one wait state.
+any later beat. ``pready`` rises one cycle later, in time for the access phase of a register transfer
+set up in the first cycle (section Bus protocol).
 
 Meeting requests
 ----------------
@@ -2192,8 +2220,8 @@ Where a case is not listed, the two requests touch different state and their ord
    * - A write of one to a ``STAT_CROSSED`` bit and a new crossing in the cycle after the access phase,
        in which the clear acts
      - The bit stays set
-   * - A counter read and an event that increments the counter
-     - The read returns the value before the increment
+   * - A counter read whose setup phase is the cycle in which the counter takes a count
+     - The read returns the value before that count
    * - A ``TIME_LO`` read and a sync load
      - The read returns the count of its setup cycle
    * - A drop record leaving the queue and a new drop record when the queue holds twelve
