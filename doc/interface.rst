@@ -946,8 +946,8 @@ The write master follows these rules:
 * A burst has at most 16 beats and never crosses a 4 KB boundary. The data area is cut into bursts of 16
   beats, shortened where a boundary or the end of the area falls. The record is one burst of
   ``128 / (AXI_DATA_WIDTH / 8)`` beats.
-* At most eight bursts are outstanding, counted from the cycle their address is presented until their
-  response is accepted.
+* At most eight bursts are outstanding, counted from the cycle their address is presented through the
+  cycle in which their response is accepted.
 * The beats of a burst are presented only after its address has been accepted, so W never leads AW.
 * Every strobe is set, except in the last beat of a data area whose length is not a multiple of the beat
   width. There only the bytes of the data area are enabled.
