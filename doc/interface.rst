@@ -905,9 +905,12 @@ ready, and the cycle in which the output has finished the block before it. A dec
 decode-complete (``T + L``), a block dropped at its first beat in the cycle after that beat, and a block
 dropped at its ``tlast`` for ``ENGINE_BUSY`` at ``T + D0``. The output has finished a block in the cycle in
 which the write response to its record is accepted, or in the cycle of its own check if it was discarded.
-The first block after reset waits only for its own ready cycle. A CONSUMER write reaches the output in the
-cycle after its access phase (section Rings), so it is seen by a check at least two cycles after that
-access phase, and a write whose access phase is the cycle just before the check is not.
+The first block after reset waits only for its own ready cycle. The output takes the block from the queue
+in the cycle before the check. In that cycle it ends a pending ring change that the block carries and
+switches to the block's ring if the stream's ring differs (section Ring change), so the check is made on
+the block's ring. A CONSUMER write reaches the output in the cycle after its access phase (section Rings),
+so it is seen by a check at least two cycles after that access phase, and a write whose access phase is the
+cycle just before the check is not.
 
 Blocks can become ready out of arrival order, because ``L`` depends on the pass count and the two engines
 complete independently. A four-pass block that ends after a twelve-pass block, for example, is ready
@@ -1133,13 +1136,13 @@ which is why it carries the change too. A block whose drop record is refused bec
 gets no record, so it captures nothing. The change then stays uncaptured and ``RING_PENDING`` stays
 one.
 
-The change ends, and ``RING_PENDING`` clears, in the cycle in which the output takes from the queue
-the first block that carries it, before any of that block's writes. If that block's ring differs from
-the ring the stream has at the output, the output adopts it or switches to it as described above. If it
-is the same ring, nothing else happens. You can rely on the order only: the bit reads one after the
-first beat of the capturing block and zero once that block's record has landed. Note that the first
-ring a stream is given after reset is a ring change like any other, so it stays pending until the
-output takes the stream's first block.
+The change ends, and ``RING_PENDING`` clears, in the cycle in which the output takes from the queue the
+first block that carries it, the cycle before that block's ring-full check and writes (section Indices).
+If that block's ring differs from the ring the stream has at the output, the output adopts it or
+switches to it as described above. If it is the same ring, nothing else happens. You can rely on the
+order only: the bit reads one after the first beat of the capturing block and zero once that block's
+record has landed. Note that the first ring a stream is given after reset is a ring change like any
+other, so it stays pending until the output takes the stream's first block.
 
 A commit that changes the stream's ring is refused while ``RING_SWITCH`` is set or while a queued
 block has captured the pending change. Until a block has captured it, you can change the ring again,
