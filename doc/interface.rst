@@ -936,9 +936,10 @@ returned, it advances the producer index and releases the buffer. Then it takes 
 block has no data, so its record is written at once.
 
 The record's drain time is the timebase value in the cycle in which the last data response is accepted.
-With the write channel ready half the time and responses returning within 256 cycles, a decoded block of
-the default build at 128 bits takes at most 5,200 cycles from its first buffer read to its record's
-response.
+A decoded block of the default build at 128 bits takes at most 5,243 cycles from its first buffer read to
+its record's response in corrected mode, and at most 5,919 cycles in raw mode, while AW and W are each
+ready in at least one of every two consecutive cycles and every response is accepted at most 256 cycles
+after the last beat of its burst.
 
 Bursts
 ~~~~~~

@@ -649,9 +649,13 @@ that no test checks is marked none, with the reason.
    * - Data in ascending addresses, the record after every data response, then the producer index
      - Write order
      - ``dma_dvd_128``, ``dma_dvd_256``, ``dma_small_64``, every top-level test
-   * - The drain time is the cycle of the last data response, within 5,200 cycles at 128 bits
+   * - The drain time is the cycle of the last data response. At 128 bits a block drains within 5,243
+       cycles in corrected mode and 5,919 in raw mode while AW and W are each ready at least every other
+       cycle and each response returns within 256 cycles of its burst's last beat
      - Write order
-     - every record, ``dma_dvd_128``
+     - every record, ``dma_dvd_128`` for corrected blocks with AW and W stalled at random. No test drives
+       the alternating stalls that bring a block to the bound or times a raw block, so the two figures
+       are derived from the burst, outstanding and response limits and not measured
    * - Burst type, ID, size, length, 4 KB boundary, eight outstanding, W after AW, strobes, stable payloads
        and the AW fields
      - Bursts
