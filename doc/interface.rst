@@ -941,6 +941,9 @@ its record's response in corrected mode, and at most 5,919 cycles in raw mode, w
 ready in at least one of every two consecutive cycles and every response is accepted at most 256 cycles
 after the last beat of its burst.
 
+A released buffer is cleared for 256 cycles, as after reset. A block's first beat can take it from the
+258th cycle after the cycle in which the record's response is accepted.
+
 Bursts
 ~~~~~~
 
