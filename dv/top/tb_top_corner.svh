@@ -522,8 +522,7 @@
 
   // Send a block of stream 0 with no gaps, wait for its record and give the engine that took it
   task automatic send_past_parity(input int id, output int engine);
-    send(id, 0, 64);
-    wait_records(longint'(latency_of(PAST_PARITY_PASSES)) + 20_000);
+    corner_send(id, PAST_PARITY_PASSES);
     engine = tb_block_model(id, MODEL_ENGINE);
     $display("[case] block %0d: %0d beats from cycle %0d to tlast at %0d, engine %0d", id, tb_block_beats(id),
              tb_block_cycle(id, 0), tb_block_cycle(id, 1), engine);
@@ -546,9 +545,9 @@
   // pass 3 gives the rows as erasures.
   task automatic send_failed_rows_past_parity(input bit spread, output int engine);
     int id;
-    int tries;
-    tries = 0;
-    do begin
+
+    // Draw the error values again where a row's errors decode as a wrong codeword
+    for (int tries = 0; tries < 4; tries++) begin
       id = tb_block_new();
       tb_block_exact(id);
       for (int row = 1; row <= PAST_PARITY_ROWS; row++) begin
@@ -556,12 +555,9 @@
         else tb_block_row_errors(id, row, 3, PAST_PARITY_ERRORS, 5, 0);
       end
       void'(tb_trace_block(id));
-      tries++;
-
-      // Draw the error values again where a row's errors decode as a wrong codeword
-      if (!past_parity_pass_1(1'b0)) $display("[case] block %0d: pass 1 fails %0d rows in the model, drawn again", id,
-                                               tb_trace_pass_failures(1));
-    end while (!past_parity_pass_1(1'b0) && tries < 4);
+      if (past_parity_pass_1(1'b0)) break;
+      $display("[case] block %0d: pass 1 fails %0d rows in the model, drawn again", id, tb_trace_pass_failures(1));
+    end
 
     $display("[test] %0d rows from row 1 with %0d errors each, %0s columns", PAST_PARITY_ROWS, PAST_PARITY_ERRORS,
              spread ? "in different" : "sharing their");
