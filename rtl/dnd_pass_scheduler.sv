@@ -64,7 +64,9 @@ module dnd_pass_scheduler #(
   localparam int unsigned ROW_PARITY = BUILD.row_parity;
   localparam int unsigned COL_PARITY = BUILD.col_parity;
   localparam int unsigned FAIL_KEY_W = $bits(fail_key_t);
-  localparam int unsigned LIST_COUNT_W = $clog2(COL_PARITY + 1);
+  // Size the failed list for the next pass, which takes up to ROW_PARITY columns or COL_PARITY rows
+  localparam int unsigned LIST_DEPTH = ROW_PARITY > COL_PARITY ? ROW_PARITY : COL_PARITY;
+  localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
 
   localparam int unsigned PASS_SLOTS = 2 ** PASS_W;
 
@@ -406,8 +408,8 @@ module dnd_pass_scheduler #(
   // column goes in with key zero, which keeps the list in column order.
   logic                                         failure;
   fail_key_t                                    failure_key;
-  logic      [  COL_PARITY-1:0][FAIL_KEY_W-1:0] failed_key;
-  logic      [  COL_PARITY-1:0][   INDEX_W-1:0] failed_index;
+  logic      [  LIST_DEPTH-1:0][FAIL_KEY_W-1:0] failed_key;
+  logic      [  LIST_DEPTH-1:0][   INDEX_W-1:0] failed_index;
   logic      [LIST_COUNT_W-1:0]                 failed_listed;
 
   assign failure     = state_q == SCHED_PASS && done_valid_i && !done_i.accept;
@@ -415,7 +417,7 @@ module dnd_pass_scheduler #(
 
   /* verilator lint_off PINCONNECTEMPTY */
   dnd_ranked_list #(
-      .DEPTH  (COL_PARITY),
+      .DEPTH  (LIST_DEPTH),
       .KEY_W  (FAIL_KEY_W),
       .VALUE_W(INDEX_W)
   ) u_failed_list (
@@ -445,7 +447,7 @@ module dnd_pass_scheduler #(
       end
     end else if (state_q == SCHED_BARRIER) begin
       previous_pos_q <= '0;
-      for (int entry = 0; entry < COL_PARITY; entry++) begin
+      for (int entry = 0; entry < LIST_DEPTH; entry++) begin
         previous_pos_q[entry] <= failed_index[entry];
       end
     end
@@ -795,8 +797,8 @@ module dnd_pass_scheduler #(
   a_list_counts_failures :
   assert property (@(posedge clk_i) disable iff (in_reset)
     state_q == SCHED_PASS || state_q == SCHED_BARRIER |->
-      int'(failed_listed) == (int'(current_count_q) < COL_PARITY ?
-                              int'(current_count_q) : COL_PARITY));
+      int'(failed_listed) == (int'(current_count_q) < LIST_DEPTH ?
+                              int'(current_count_q) : LIST_DEPTH));
 
   a_failed_columns_in_order :
   assert property (@(posedge clk_i) disable iff (in_reset)
@@ -804,7 +806,7 @@ module dnd_pass_scheduler #(
   // verilog_format: on
 
   // Failed rows in rank order
-  for (genvar entry = 0; entry + 1 < COL_PARITY; entry++) begin : g_rank_checks
+  for (genvar entry = 0; entry + 1 < LIST_DEPTH; entry++) begin : g_rank_checks
     fail_key_t ahead;
     fail_key_t behind;
 
