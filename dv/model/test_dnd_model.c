@@ -1191,6 +1191,248 @@ static void test_schedule(void) {
   dnd_stream_free(&stream);
 }
 
+/* Builds with more row than column parity */
+
+static const dnd_geometry_t wide_rows = {24, 20, 8, 4, 2};
+
+static int slow_codeword(int n, int parity, const uint8_t *word) {
+  for (int j = 0; j < parity; j++) {
+    uint8_t sum = 0;
+    for (int position = 0; position < n; position++) sum = slow_mul(sum, slow_pow(j)) ^ word[position];
+    if (sum) return 0;
+  }
+  return 1;
+}
+
+/* Reset policies on a block without flags or lost rows. Pass 1 decodes errors only, and each later pass
+   erases the failures of the pass before while they fit its parity. */
+typedef struct {
+  dnd_matrix_t corrected;
+  uint8_t row_failed[DND_MAX_DIM];
+  uint8_t col_failed[DND_MAX_DIM];
+  dnd_block_stats_t stats;
+  int pass_failures[DND_MAX_PASSES + 1];
+  int erasure_lists[DND_MAX_PASSES + 1];
+} failed_schedule_t;
+
+static void failed_schedule(const dnd_geometry_t *geometry, const dnd_matrix_t *received, int passes,
+                            failed_schedule_t *out) {
+  uint8_t failed[DND_MAX_DIM];
+  int failed_count = 0;
+
+  memset(out, 0, sizeof(*out));
+  memcpy(&out->corrected, received, sizeof(out->corrected));
+  for (int pass = 1; pass <= passes; pass++) {
+    const int row_pass = pass % 2;
+    const int words = row_pass ? geometry->rows : geometry->cols;
+    const int n = row_pass ? geometry->cols : geometry->rows;
+    const int parity = row_pass ? geometry->row_parity : geometry->col_parity;
+    const int erase = pass > 1 && failed_count <= parity;
+    const int erasure_count = erase ? failed_count : 0;
+    uint8_t now_failed[DND_MAX_DIM];
+    int now_count = 0;
+
+    out->erasure_lists[pass] = erase ? erasure_count : -1;
+    for (int index = 0; index < words; index++) {
+      uint8_t word[DND_MAX_DIM];
+      uint8_t fixed[DND_MAX_DIM];
+      for (int position = 0; position < n; position++) {
+        word[position] = row_pass ? out->corrected.byte[index][position] : out->corrected.byte[position][index];
+      }
+
+      const int accept = independent_decode(n, parity, word, failed, erasure_count, fixed);
+      out->stats.erasures_used += erasure_count;
+      if (pass == 1) out->stats.rows_first_pass_errors += !slow_codeword(n, parity, word);
+      if (!accept) {
+        now_failed[now_count++] = (uint8_t)index;
+        continue;
+      }
+      for (int position = 0; position < n; position++) {
+        out->stats.symbols_corrected += fixed[position] != word[position];
+        if (row_pass) out->corrected.byte[index][position] = fixed[position];
+        else out->corrected.byte[position][index] = fixed[position];
+      }
+    }
+    memcpy(failed, now_failed, (size_t)now_count);
+    failed_count = now_count;
+    out->pass_failures[pass] = now_count;
+  }
+
+  // Fail what is not a codeword after the last pass
+  for (int row = 0; row < geometry->rows; row++) {
+    out->row_failed[row] = (uint8_t)!slow_codeword(geometry->cols, geometry->row_parity, out->corrected.byte[row]);
+    out->stats.rows_uncorrectable += out->row_failed[row];
+  }
+  for (int col = 0; col < geometry->cols; col++) {
+    uint8_t word[DND_MAX_DIM];
+    for (int row = 0; row < geometry->rows; row++) word[row] = out->corrected.byte[row][col];
+    out->col_failed[col] = (uint8_t)!slow_codeword(geometry->rows, geometry->col_parity, word);
+    out->stats.cols_uncorrectable += out->col_failed[col];
+  }
+}
+
+static int same_as_schedule(const dnd_geometry_t *geometry, int passes, const failed_schedule_t *want) {
+  int same = decoded.stats.rows_first_pass_errors == want->stats.rows_first_pass_errors &&
+             decoded.stats.rows_uncorrectable == want->stats.rows_uncorrectable &&
+             decoded.stats.cols_uncorrectable == want->stats.cols_uncorrectable &&
+             decoded.stats.symbols_corrected == want->stats.symbols_corrected &&
+             decoded.stats.erasures_used == want->stats.erasures_used;
+  for (int pass = 1; pass <= passes; pass++) {
+    same &= decoded.pass_failures[pass] == want->pass_failures[pass];
+    if (pass > 1) same &= decoded.pass_erasure_lists[pass] == want->erasure_lists[pass];
+  }
+  for (int row = 0; row < geometry->rows; row++) {
+    same &= decoded.row_failed[row] == want->row_failed[row];
+    same &= memcmp(decoded.corrected.byte[row], want->corrected.byte[row], (size_t)geometry->cols) == 0;
+  }
+  for (int col = 0; col < geometry->cols; col++) same &= decoded.col_failed[col] == want->col_failed[col];
+  return same;
+}
+
+static void test_row_parity_above_column_parity(void) {
+  static const int error_rows[] = {0, 1, 2, 7, 19};
+  static const int error_cols[] = {5, 7, 8, 15, 16, 18};
+  static failed_schedule_t want;
+  static dnd_matrix_t received;
+  dnd_system_t *system = malloc(sizeof(*system));
+  const dnd_geometry_t *geometry = &wide_rows;
+  uint32_t latency[DND_MAX_PASSES + 1];
+  dnd_stream_t stream;
+  dnd_config_t config;
+  dnd_expected_t expected;
+  uint64_t seed = 2024;
+
+  printf("schedule: ROW_PARITY 8, COL_PARITY 4, a FAILED row pass after six failed columns\n");
+  dnd_stream_init(&stream);
+  dnd_block_random(geometry, &seed, &block);
+  dnd_stream_from_block(geometry, &block, &stream);
+  for (int row = 0; row < 5; row++) {
+    for (int col = 0; col < 6; col++) {
+      dnd_stream_xor(&stream, dnd_stream_index(geometry, error_rows[row], error_cols[col]),
+                     (uint8_t)(1 + 7 * error_rows[row] + error_cols[col]));
+    }
+  }
+  dnd_frame(geometry, &stream, &framed);
+  dnd_config_reset(&config, geometry);
+  dnd_decode_block(geometry, &config, &framed, &decoded);
+  printf("  failures per pass: %d %d %d %d, erasure lists of passes 2 to 4: %d %d %d\n", decoded.pass_failures[1],
+         decoded.pass_failures[2], decoded.pass_failures[3], decoded.pass_failures[4], decoded.pass_erasure_lists[2],
+         decoded.pass_erasure_lists[3], decoded.pass_erasure_lists[4]);
+  check(decoded.pass_failures[1] == 5 && decoded.pass_failures[2] == 6 && decoded.pass_failures[3] == 0 &&
+            decoded.pass_failures[4] == 0,
+        "six failed columns at COL_PARITY 4: passes fail 5 rows, 6 columns, then nothing");
+  check(decoded.pass_erasure_lists[2] == -1 && decoded.pass_erasure_lists[3] == 6 &&
+            decoded.pass_erasure_lists[4] == 0,
+        "six failed columns at COL_PARITY 4: pass 2 errors only, pass 3 erases the six columns");
+  int erased_right = 1;
+  for (int row = 0; row < geometry->rows; row++) {
+    erased_right &= decoded.word_erasures[3][row] == 6;
+    for (int slot = 0; slot < 6; slot++) erased_right &= decoded.erasure_pos[3][row][slot] == error_cols[slot];
+  }
+  check(erased_right, "six failed columns at COL_PARITY 4: every row of pass 3 erases columns 5, 7, 8, 15, 16, 18");
+
+  // Send it as the only block of stream 0
+  for (int passes = 1; passes <= DND_MAX_PASSES; passes++) latency[passes] = dnd_decode_latency(geometry, 4, passes);
+  latency[0] = 0;
+  dnd_system_init(system, geometry, latency, dnd_handoff_delay(geometry, 4));
+  config.enable = 1;
+  config.ring[0].base = 0x100000;
+  config.ring[0].slots = 4;
+  config.ring[0].stride = 0x400;
+  dnd_system_config(system, &config);
+  dnd_system_header(system, 10, 0x0000000000000001ull);
+  dnd_system_block(system, &stream, 20, 20 + 479, &expected);
+
+  // Check the record worked out by hand. Pass 3 gives all 24 rows the six failed columns as erasures,
+  // and each of the five rows takes six nonzero fixes.
+  const dnd_record_t *record = &expected.record;
+  int bitmaps_clear = 1;
+  for (int index = 0; index < DND_MAX_DIM / 8; index++) {
+    bitmaps_clear &= !record->row_failed[index] && !record->col_failed[index];
+  }
+  printf("  record: rows failed %d, columns failed %d, corrected %d, erasures %d\n", record->stats.rows_uncorrectable,
+         record->stats.cols_uncorrectable, record->stats.symbols_corrected, record->stats.erasures_used);
+  check(expected.outcome == DND_OUTCOME_DECODED && record->passes == 4 && bitmaps_clear,
+        "six failed columns at COL_PARITY 4: record marks no row or column failed");
+  check(record->stats.rows_first_pass_errors == 5 && record->stats.rows_uncorrectable == 0 &&
+            record->stats.cols_uncorrectable == 0 && record->stats.symbols_corrected == 30 &&
+            record->stats.erasures_used == 144,
+        "six failed columns at COL_PARITY 4: 30 symbols corrected with 144 erasures");
+  int delivered_right = expected.data_bytes == dnd_delivered_bytes(geometry, 0);
+  for (int row = 0; delivered_right && row < dnd_data_rows(geometry); row++) {
+    delivered_right &= memcmp(&expected.data[row * dnd_data_cols(geometry)], block.byte[row],
+                              (size_t)dnd_data_cols(geometry)) == 0;
+  }
+  check(delivered_right, "six failed columns at COL_PARITY 4: block delivered as encoded");
+  dnd_expected_free(&expected);
+
+  printf("schedule: ROW_PARITY 8, COL_PARITY 4, random blocks with 5 to 8 failed columns before a FAILED row pass\n");
+  int in_range = 0;
+  int agree = 0;
+  const int trials = 8;
+  for (int trial = 0; trial < trials; trial++) {
+    uint8_t chosen_row[DND_MAX_DIM];
+    uint8_t chosen_col[DND_MAX_DIM];
+    const int col_count = 5 + trial % 4;
+    const int row_count = 5 + (int)(dnd_random(&seed) % 4u);
+
+    // Draw the rows and columns whose crossings hold the errors
+    dnd_block_random(geometry, &seed, &block);
+    memcpy(&received, &block, sizeof(received));
+    memset(chosen_row, 0, sizeof(chosen_row));
+    memset(chosen_col, 0, sizeof(chosen_col));
+    for (int count = 0; count < row_count;) {
+      const int row = (int)(dnd_random(&seed) % (uint32_t)geometry->rows);
+      if (chosen_row[row]) continue;
+      chosen_row[row] = 1;
+      count++;
+    }
+    for (int count = 0; count < col_count;) {
+      const int col = (int)(dnd_random(&seed) % (uint32_t)geometry->cols);
+      if (chosen_col[col]) continue;
+      chosen_col[col] = 1;
+      count++;
+    }
+    for (int row = 0; row < geometry->rows; row++) {
+      for (int col = 0; col < geometry->cols; col++) {
+        if (chosen_row[row] && chosen_col[col]) received.byte[row][col] ^= (uint8_t)(1 + dnd_random(&seed) % 255u);
+      }
+    }
+
+    // Add one error to some other rows, and in odd trials one to a chosen row outside the columns
+    for (int row = 0; row < geometry->rows; row++) {
+      if (chosen_row[row] || dnd_random(&seed) % 3u) continue;
+      received.byte[row][dnd_random(&seed) % (uint32_t)geometry->cols] ^= (uint8_t)(1 + dnd_random(&seed) % 255u);
+    }
+    if (trial % 2) {
+      int row = 0;
+      int col = 0;
+      while (!chosen_row[row]) row++;
+      while (chosen_col[col]) col++;
+      received.byte[row][col] ^= 0x5a;
+    }
+
+    dnd_stream_from_block(geometry, &received, &stream);
+    dnd_frame(geometry, &stream, &framed);
+    dnd_config_reset(&config, geometry);
+    dnd_decode_block(geometry, &config, &framed, &decoded);
+    failed_schedule(geometry, &received, config.passes, &want);
+    const int shown = want.pass_failures[2] > geometry->col_parity && want.pass_failures[2] <= geometry->row_parity &&
+                      want.erasure_lists[3] == want.pass_failures[2];
+    const int same = same_as_schedule(geometry, config.passes, &want);
+    printf("  block %d: %d rows by %d columns, failures per pass %d %d %d %d, rows failed %d, %s\n", trial, row_count,
+           col_count, want.pass_failures[1], want.pass_failures[2], want.pass_failures[3], want.pass_failures[4],
+           want.stats.rows_uncorrectable, same ? "model agrees" : "model DIFFERS");
+    in_range += shown;
+    agree += same;
+  }
+  check(in_range == trials, "random blocks: every pass 2 fails 5 to 8 columns and pass 3 erases them");
+  check(agree == trials, "random blocks: FAILED passes agree with the test's own decoder and schedule");
+
+  dnd_stream_free(&stream);
+  free(system);
+}
+
 /* Raw blocks whose failed rows a column pass clears */
 
 static void check_raw_marks(const char *name, const dnd_config_t *config, const dnd_stream_t *stream,
@@ -3480,6 +3722,7 @@ int main(int argc, char **argv) {
   test_block_end();
   test_stray_bytes();
   test_schedule();
+  test_row_parity_above_column_parity();
   test_raw_bitmaps();
   test_lost_marks();
   test_system();
