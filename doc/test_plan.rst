@@ -136,6 +136,17 @@ Corner cases of the requirements
      - ``top_small_more_failed_rows_than_column_parity_row_0_clean``
      - trace (7 failures with row 0 accepted and pass 2 errors only; 23 and 22 lost rows), full-length
        blocks delivered exact
+   * - A ``FAILED`` row pass after a column pass that fails more columns than ``COL_PARITY`` and at most
+       ``ROW_PARITY``, in a build of 24 rows and 20 columns with ``ROW_PARITY`` 8 and ``COL_PARITY`` 4, at
+       four passes and the reset POLICY and CONFIDENCE. Rows 0, 1, 2, 7 and 19 each carry errors in
+       columns 5, 7, 8, 15, 16 and 18, so pass 1 fails the five rows, pass 2 runs errors only and fails the
+       six columns, and pass 3 gives every row the six columns as erasures and restores the block. Eight
+       seeded random blocks of the same build fail 5 to 8 columns in pass 2, and half of them also carry
+       an error outside those columns in one failed row.
+     - ``model``
+     - trace (5, 6, 0 and 0 failures, six erasures in every row of pass 3), a record with no failed row or
+       column, 30 symbols corrected and 144 erasures used, and the block delivered exact. The random blocks
+       are compared with the test's own decoder given the erasures of the reset policies.
    * - Reset in mid-block while the next block's header has already been accepted and another is
        presented through the reset.
      - ``top_reset_mid_block`` (the sequence of ``top_reset``, with the reset edges checked), ``top_reset_busy``
@@ -562,6 +573,10 @@ that no test checks is marked none, with the reason.
      - Passes
      - ``top_latency``, ``top_row_10_erasures``, ``top_row_11_erasures``, ``top_col_2e_f_16``,
        ``top_col_2e_f_17``
+   * - A ``FAILED`` row pass takes every failed column of the previous column pass while there are at most
+       ``ROW_PARITY`` of them, also in a build with fewer column than row parity symbols
+     - Passes
+     - ``model``
    * - Acceptance needs the degree, the root count over valid positions and ``2 L_r - f`` within the parity
      - Acceptance
      - ``engine_p4``, ``engine_p8``, ``engine_p16``, ``top_shortened_root``, ``top_parity_errors``
