@@ -153,9 +153,9 @@ checker-faults:
 	  fi; \
 	done
 
-# Proofs at the small geometry, run side by side in the job slots of make, or FORMAL_JOBS at once without
-# them. Each must end in PASS.
-PROOFS := pool queue dma scheduler scheduler_engine1 engine corrector bound bound_engine1 bound_bmc bound_bmc_engine1 \
+# Proofs at the small geometry, and one of the scheduler with more row than column parity, run side by
+# side in the job slots of make, or FORMAL_JOBS at once without them. Each must end in PASS.
+PROOFS := pool queue dma scheduler scheduler_engine1 scheduler_row_parity engine corrector bound bound_engine1 bound_bmc bound_bmc_engine1 \
 	pass_time pass_time_engine1 pass_time_deadline pass_time_deadline_engine1 wait_budget wait_budget_engine1 \
 	wait_engine wait_engine_engine1 secded secded_read secded_linear secded_double ranked_list
 FORMAL_JOBS ?= $(words $(PROOFS) $(OPEN_PROOFS))

@@ -1441,6 +1441,12 @@ build's test folder to print every word that a miscorrected block accepted wrong
 their ranks, its cut, the errors it held and its decode, and give that output to
 ``dv/scripts/trace_weighted.py``, which decodes each word again in reedsolo and fails if any differs.
 
+The ``scheduler``, ``scheduler_engine1`` and ``scheduler_row_parity`` proofs show that the scheduler's
+failed list holds every failure of a pass up to ``max(ROW_PARITY, COL_PARITY)``, in rank order, and that
+a ``FAILED`` row pass gives every row that is not lost the failed columns of the pass before when there
+are at most ``ROW_PARITY`` of them. They run at the small build and with 8 row and 4 column parity bytes
+(Formal proofs, section Failed list).
+
 Cover points
 ------------
 
