@@ -226,6 +226,15 @@ package tb_top_pkg;
   localparam int RECORD_MEMORY_UNCORRECTABLE = 7;
   localparam int RECORD_POLICY = 8;
   localparam int RECORD_CONFIDENCE = 9;
+  localparam int RECORD_ROWS_FIRST_PASS_ERRORS = 10;
+  localparam int RECORD_ROWS_UNCORRECTABLE = 11;
+  localparam int RECORD_COLS_UNCORRECTABLE = 12;
+  localparam int RECORD_SYMBOLS_CORRECTED = 13;
+  localparam int RECORD_ERASURES_USED = 14;
+  localparam int RECORD_ROWS_MARKED = 15;
+  localparam int RECORD_COLS_MARKED = 16;
+  localparam int RECORD_MATCHES_MODEL = 17;
+  localparam int RECORD_BYTES_NOT_AS_SENT = 18;
 
   // Rules of the model that drop a block for ENGINE_BUSY
   localparam int BUSY_NONE = 0;

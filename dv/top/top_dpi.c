@@ -159,6 +159,8 @@ typedef struct {
   long long ready;
   int record_order;
   dnd_record_t record;
+  int record_matches;
+  int bytes_not_as_sent;
 } block_view_t;
 
 static block_view_t block_view[MAX_BLOCKS];
@@ -1213,6 +1215,7 @@ static void view_start(int id, const dnd_expected_t *item, long long arrival) {
   view->tlast = -1;
   view->ready = -1;
   view->record_order = -1;
+  view->bytes_not_as_sent = -1;
 }
 
 static void view_end(int id, const dnd_expected_t *item, long long tlast) {
@@ -1404,9 +1407,18 @@ long long tb_block_cycle(int id, int which) {
   }
 }
 
+static int bitmap_population(const uint8_t *bitmap) {
+  int count = 0;
+  for (int index = 0; index < DND_MAX_DIM; index++) count += (bitmap[index / 8] >> (index % 8)) & 1;
+  return count;
+}
+
 /* The design's record of a block as it landed: 0 its place among the records checked, from 1, 1 flags,
    2 decode time, 3 drain time, 4 pass count, 5 arrival time, 6 and 7 its corrected and uncorrectable
-   memory reads, 8 and 9 its policy word and CONFIDENCE value. Gives -1 before the record has landed. */
+   memory reads, 8 and 9 its policy word and CONFIDENCE value, 10 to 14 its counts in record order, 15 and
+   16 the rows and columns its bitmaps mark failed, 17 whether the record and data area matched the model,
+   18 the data bytes that differ from the block as sent, or -1 where the block was not kept exact. Gives -1
+   before the record has landed. */
 long long tb_block_record(int id, int which) {
   const block_view_t *view = view_of(id);
   if (!view || !view->known || view->record_order < 0) return -1;
@@ -1420,7 +1432,16 @@ long long tb_block_record(int id, int which) {
     case 6: return view->record.memory_corrected;
     case 7: return view->record.memory_uncorrectable;
     case 8: return view->record.policy;
-    default: return view->record.confidence;
+    case 9: return view->record.confidence;
+    case 10: return view->record.stats.rows_first_pass_errors;
+    case 11: return view->record.stats.rows_uncorrectable;
+    case 12: return view->record.stats.cols_uncorrectable;
+    case 13: return view->record.stats.symbols_corrected;
+    case 14: return view->record.stats.erasures_used;
+    case 15: return bitmap_population(view->record.row_failed);
+    case 16: return bitmap_population(view->record.col_failed);
+    case 17: return view->record_matches;
+    default: return view->bytes_not_as_sent;
   }
 }
 
@@ -1960,6 +1981,7 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
     for (size_t index = 0; index < item->data_bytes; index++) {
       if (memory_read(slot_address + index) != exact_data[item->id][index]) wrong++;
     }
+    if (view) view->bytes_not_as_sent = wrong;
     if (wrong || got.stats.rows_uncorrectable || got.stats.cols_uncorrectable) {
       fail("block %d: delivered with %d bytes wrong, %d rows and %d columns failed", item->id, wrong,
            got.stats.rows_uncorrectable, got.stats.cols_uncorrectable);
@@ -1994,6 +2016,7 @@ static void check_record(int stream, uint64_t slot_address, slot_track_t *slot, 
     if (slot->data_responses) fail("block %d: drop record with %d data bursts", item->id, slot->data_responses);
   }
 
+  if (view) view->record_matches = checks_failed == errors;
   if (checks_failed == errors) {
     checks_passed++;
     if (verbose) {
