@@ -520,9 +520,14 @@
   localparam int PAST_PARITY_ERRORS = int'(BUILD.row_parity) / 2 + 1;
   localparam int PAST_PARITY_PASSES = 3;
 
+  // Space the shared error columns five apart, or closer where the row's errors would wrap past its last
+  // column onto a column already hit
+  localparam int PAST_PARITY_SPACING = int'(BUILD.cols) / PAST_PARITY_ERRORS;
+  localparam int PAST_PARITY_STEP = PAST_PARITY_SPACING < 5 ? PAST_PARITY_SPACING : 5;
+
   // Send a block of stream 0 with no gaps, wait for its record and give the engine that took it
-  task automatic send_past_parity(input int id, output int engine);
-    corner_send(id, PAST_PARITY_PASSES);
+  task automatic send_past_parity(input int id, input int passes, output int engine);
+    corner_send(id, passes);
     engine = tb_block_model(id, MODEL_ENGINE);
     $display("[case] block %0d: %0d beats from cycle %0d to tlast at %0d, engine %0d", id, tb_block_beats(id),
              tb_block_cycle(id, 0), tb_block_cycle(id, 1), engine);
@@ -552,7 +557,7 @@
       tb_block_exact(id);
       for (int row = 1; row <= PAST_PARITY_ROWS; row++) begin
         if (spread) tb_block_row_errors(id, row, PAST_PARITY_ERRORS * row, PAST_PARITY_ERRORS, 1, 0);
-        else tb_block_row_errors(id, row, 3, PAST_PARITY_ERRORS, 5, 0);
+        else tb_block_row_errors(id, row, 3, PAST_PARITY_ERRORS, PAST_PARITY_STEP, 0);
       end
       void'(tb_trace_block(id));
       if (past_parity_pass_1(1'b0)) break;
@@ -561,7 +566,7 @@
 
     $display("[test] %0d rows from row 1 with %0d errors each, %0s columns", PAST_PARITY_ROWS, PAST_PARITY_ERRORS,
              spread ? "in different" : "sharing their");
-    send_past_parity(id, engine);
+    send_past_parity(id, PAST_PARITY_PASSES, engine);
     void'(tb_trace_block(id));
     tb_check(past_parity_pass_1(1'b1), "pass 1 fails rows 1 to COL_PARITY + 1 and decodes row 0 clean");
     expect_pass(1, PAST_PARITY_ROWS, -1, "pass 1 fails one row more than the column parity");
@@ -594,7 +599,7 @@
     $display("[test] block cut after %s, %0d beats, marks on the first beat of each row", rows_text,
              tb_block_beats(id));
     tb_check(tb_block_beats(id) == rows_sent * int'(BUILD.cols), "the cut block ends on the last beat of its rows");
-    send_past_parity(id, engine);
+    send_past_parity(id, PAST_PARITY_PASSES, engine);
     void'(tb_trace_block(id));
     shown = tb_trace_lost_rows(1) == missing && tb_trace_pass_failures(1) == missing
         && tb_trace_failed_count(1) == missing;
