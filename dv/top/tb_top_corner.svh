@@ -643,6 +643,266 @@
     check_statistics(1);
   endtask
 
+  // More failed columns than column parity before a FAILED row pass
+
+  // Check the design's record of a block that must come out as sent against counts worked from the
+  // specification
+  task automatic expect_record_restored(input int id, input int first_pass_errors, input int symbols,
+                                        input int erasures);
+    $display("[case] record of block %0d: %0d rows and %0d columns marked failed, uncorrectable %0d and %0d",
+             id, tb_block_record(id, RECORD_ROWS_MARKED), tb_block_record(id, RECORD_COLS_MARKED),
+             tb_block_record(id, RECORD_ROWS_UNCORRECTABLE), tb_block_record(id, RECORD_COLS_UNCORRECTABLE));
+    $display("[case] record of block %0d: %0d rows failing pass 1, %0d symbols corrected, %0d erasures used", id,
+             tb_block_record(id, RECORD_ROWS_FIRST_PASS_ERRORS), tb_block_record(id, RECORD_SYMBOLS_CORRECTED),
+             tb_block_record(id, RECORD_ERASURES_USED));
+    $display("[case] block %0d delivered with %0d bytes not as sent", id,
+             tb_block_record(id, RECORD_BYTES_NOT_AS_SENT));
+    tb_check(tb_block_record(id, RECORD_ORDER) > 0, "the block's record landed");
+    tb_check(tb_block_record(id, RECORD_MATCHES_MODEL) == 1, "the record and data area match the model");
+    tb_check(tb_block_record(id, RECORD_ROWS_MARKED) == 0 && tb_block_record(id, RECORD_COLS_MARKED) == 0,
+             "the record marks no row or column failed");
+    tb_check(tb_block_record(id, RECORD_ROWS_UNCORRECTABLE) == 0 && tb_block_record(id, RECORD_COLS_UNCORRECTABLE) == 0,
+             "the record counts no uncorrectable row or column");
+    tb_check(tb_block_record(id, RECORD_ROWS_FIRST_PASS_ERRORS) == longint'(first_pass_errors),
+             $sformatf("the record counts %0d rows failing pass 1", first_pass_errors));
+    tb_check(tb_block_record(id, RECORD_SYMBOLS_CORRECTED) == longint'(symbols),
+             $sformatf("the record counts %0d symbols corrected", symbols));
+    tb_check(tb_block_record(id, RECORD_ERASURES_USED) == longint'(erasures),
+             $sformatf("the record counts %0d erasures used", erasures));
+    tb_check(tb_block_record(id, RECORD_BYTES_NOT_AS_SENT) == 0, "the block is delivered as sent");
+  endtask
+
+  // The block of the case: rows 0, 1, 2, 7 and 19 each carry a wrong byte in columns 5, 7, 8, 15, 16 and 18
+  function automatic bit six_columns_shown(input bit show);
+    int rows[5] = '{0, 1, 2, 7, 19};
+    bit shown;
+    shown = tb_trace_lost_rows(1) == 0 && tb_trace_pass_failures(1) == 5 && tb_trace_erasure_list(2) == -1
+        && tb_trace_pass_failures(2) == 6 && tb_trace_erasure_list(3) == 6 && tb_trace_pass_failures(3) == 0;
+    foreach (rows[index]) begin
+      shown &= word_matches(1, rows[index], WORD_FAILED, 0, -1, 1'b0);
+      shown &= word_matches(3, rows[index], WORD_ACCEPTED, 6, 0, show);
+    end
+    return shown;
+  endfunction
+
+  // Check that the block goes out as one row-marked run of beats with its only tlast on the last beat and
+  // no erasure flag
+  task automatic check_plain_beats(input int id);
+    bit plain;
+    int beats;
+    plain = 1'b1;
+    beats = tb_block_beats(id);
+    for (int index = 0; index < beats; index++) begin
+      int beat;
+      beat = tb_block_beat(id, index);
+      plain &= beat[9] == (index % int'(BUILD.cols) == 0) && beat[8] == 1'b0 && beat[13] == (index == beats - 1);
+    end
+    $display("[case] block %0d: %0d beats, row marks on the first beat of each row, tlast on beat %0d, no flags: %0d",
+             id, beats, beats - 1, plain);
+    tb_check(beats == int'(BUILD.rows * BUILD.cols) && plain, "the block is sent whole with marks, tlast and no flags");
+  endtask
+
+  // Four passes at the reset POLICY and CONFIDENCE on a build with ROW_PARITY 8 and COL_PARITY 4. Pass 1
+  // fails the five rows, pass 2 decodes errors only and fails the six columns, and pass 3 gives every row
+  // those six columns as erasures.
+  task automatic test_failed_row_pass_erases_six_columns_past_column_parity();
+    int rows[5] = '{0, 1, 2, 7, 19};
+    int cols[6] = '{5, 7, 8, 15, 16, 18};
+    int engines_seen[2] = '{0, 0};
+    $display("[test] six failed columns before a FAILED row pass, ROW_PARITY %0d, COL_PARITY %0d, four passes",
+             BUILD.row_parity, BUILD.col_parity);
+    tb_check(BUILD.rows == 24 && BUILD.cols == 20 && BUILD.row_parity == 8 && BUILD.col_parity == 4,
+             "the build has 24 rows, 20 columns, ROW_PARITY 8 and COL_PARITY 4");
+    default_config(1, 4);
+    for (int round = 0; round < int'(BUILD.engines); round++) begin
+      int id;
+      int engine;
+      bit placed;
+
+      // Draw the error values again where a row or column decodes as a wrong codeword
+      for (int tries = 0; tries < 4; tries++) begin
+        id = tb_block_new();
+        tb_block_exact(id);
+        foreach (rows[row]) foreach (cols[col]) tb_block_row_errors(id, rows[row], cols[col], 1, 1, 0);
+        void'(tb_trace_block(id));
+        if (six_columns_shown(1'b0)) break;
+        $display("[case] block %0d: passes 1 to 3 fail %0d, %0d and %0d in the model, drawn again", id,
+                 tb_trace_pass_failures(1), tb_trace_pass_failures(2), tb_trace_pass_failures(3));
+      end
+
+      check_plain_beats(id);
+      send_past_parity(id, 4, engine);
+      void'(tb_trace_block(id));
+      expect_pass(1, 5, -1, "pass 1 fails the five rows with six errors each");
+      placed = 1'b1;
+      for (int col = 0; col < int'(BUILD.cols); col++) begin
+        int wrong;
+        wrong = 0;
+        foreach (cols[index]) if (cols[index] == col) wrong = 5;
+        placed &= tb_trace_column_errors(2, col) == wrong;
+      end
+      tb_check(placed, "after pass 1 the six columns hold five wrong bytes each and the others none");
+      expect_pass(2, 6, -1, "pass 2 decodes errors only and fails the six columns");
+      expect_pass(3, 0, 6, "pass 3 erases the six failed columns and restores the five rows");
+      tb_check(six_columns_shown(1'b1), "each of the five rows is accepted in pass 3 with six erasures, no error");
+      placed = 1'b1;
+      for (int row = 0; row < int'(BUILD.rows); row++) begin
+        foreach (cols[slot]) placed &= tb_trace_erasure(3, row, slot) == cols[slot];
+      end
+      tb_check(placed, "every row of pass 3 takes columns 5, 7, 8, 15, 16 and 18 as erasures");
+      expect_pass(4, 0, 0, "pass 4 finds nothing");
+      expect_clean("block clean after four passes");
+      expect_record_restored(id, 5, 30, 144);
+      if (engine >= 0 && engine < 2) engines_seen[engine]++;
+    end
+    $display("[case] blocks on engine 0: %0d, on engine 1: %0d", engines_seen[0], engines_seen[1]);
+    tb_check(engines_seen[0] > 0 && (BUILD.engines < 2 || engines_seen[1] > 0), "the case is decoded on every engine");
+    check_counters();
+    check_producers(1);
+    check_statistics(1);
+  endtask
+
+  // Blocks drawn from the seed. A grid of failed rows and failed columns reaches a column pass that fails
+  // COL_PARITY + 1 to ROW_PARITY columns in pass 2. At six passes, helper rows with errors in further
+  // columns make pass 2 fail ROW_PARITY + 1 columns, so that pass 3 decodes errors only, corrects the
+  // helper rows and leaves the grid to pass 4.
+  localparam int WIDE_HELPER_ROWS = int'(BUILD.col_parity) / 2 + 1;
+
+  // Give 0 to count - 1 in an order drawn from the seed
+  function automatic void draw_order(input int count, output int order[$]);
+    order.delete();
+    for (int index = 0; index < count; index++) order.push_back(index);
+    for (int index = count - 1; index > 0; index--) begin
+      int other;
+      int kept;
+      other = $urandom_range(index);
+      kept = order[index];
+      order[index] = order[other];
+      order[other] = kept;
+    end
+  endfunction
+
+  // Place the grid and, with helpers set, the helper rows. Each helper row has an error in each of the
+  // extra columns, which pass 2 fails, and makes up one more error than the row code corrects in easy
+  // columns of at most COL_PARITY / 2 errors, which pass 2 corrects.
+  task automatic place_wide_case(input int id, input int failed_rows, input int failed_cols, input bit helpers,
+                                 output int symbols);
+    int rows[$];
+    int cols[$];
+    int extra;
+    int per_row;
+    int easy;
+    draw_order(int'(BUILD.rows), rows);
+    draw_order(int'(BUILD.cols), cols);
+    for (int row = 0; row < failed_rows; row++) begin
+      for (int col = 0; col < failed_cols; col++) tb_block_row_errors(id, rows[row], cols[col], 1, 1, 0);
+    end
+    symbols = failed_rows * failed_cols;
+    if (!helpers) return;
+
+    extra = int'(BUILD.row_parity) + 1 - failed_cols;
+    per_row = int'(BUILD.row_parity) / 2 + 1 - extra;
+    easy = (WIDE_HELPER_ROWS * per_row + int'(BUILD.col_parity) / 2 - 1) / (int'(BUILD.col_parity) / 2);
+    tb_check(failed_cols + extra + easy <= int'(BUILD.cols) && failed_rows + WIDE_HELPER_ROWS <= int'(BUILD.rows),
+             "the grid and the helper rows fit the block");
+    if (failed_cols + extra + easy > int'(BUILD.cols) || failed_rows + WIDE_HELPER_ROWS > int'(BUILD.rows)) return;
+    for (int helper = 0; helper < WIDE_HELPER_ROWS; helper++) begin
+      int row;
+      row = rows[failed_rows + helper];
+      for (int col = 0; col < extra; col++) tb_block_row_errors(id, row, cols[failed_cols + col], 1, 1, 0);
+      for (int error = 0; error < per_row; error++) begin
+        int slot;
+        slot = failed_cols + extra + (helper * per_row + error) % easy;
+        tb_block_row_errors(id, row, cols[slot], 1, 1, 0);
+      end
+    end
+    symbols += WIDE_HELPER_ROWS * (int'(BUILD.row_parity) / 2 + 1);
+  endtask
+
+  // Whether the model's trace shows the case. The column pass that fails the grid's columns is pass 2 at
+  // four passes and pass 4 at six, and the row pass after it erases them and restores the block.
+  function automatic bit wide_case_shown(input int passes, input int failed_rows, input int failed_cols);
+    bit shown;
+    shown = tb_trace_lost_rows(1) == 0 && tb_trace_erasure_list(2) == -1;
+    if (passes == 4) begin
+      shown &= tb_trace_pass_failures(1) == failed_rows && tb_trace_pass_failures(2) == failed_cols
+          && tb_trace_erasure_list(3) == failed_cols && tb_trace_pass_failures(3) == 0;
+    end else begin
+      shown &= tb_trace_pass_failures(1) == failed_rows + WIDE_HELPER_ROWS
+          && tb_trace_pass_failures(2) == int'(BUILD.row_parity) + 1 && tb_trace_erasure_list(3) == -1
+          && tb_trace_pass_failures(3) == failed_rows && tb_trace_erasure_list(4) == -1
+          && tb_trace_pass_failures(4) == failed_cols && tb_trace_erasure_list(5) == failed_cols
+          && tb_trace_pass_failures(5) == 0;
+    end
+    for (int pass = passes == 4 ? 4 : 6; pass <= passes; pass++) shown &= tb_trace_pass_failures(pass) == 0;
+    return shown && tb_trace_rows_failed() == 0 && tb_trace_cols_failed() == 0;
+  endfunction
+
+  task automatic test_failed_row_pass_erases_up_to_row_parity_columns();
+    int pass_counts[2] = '{4, 6};
+    int first_cols;
+    int shift;
+    int blocks;
+    int engines_seen[2] = '{0, 0};
+    first_cols = int'(BUILD.col_parity) + 1;
+    if (first_cols < int'(BUILD.row_parity) / 2 + 1) first_cols = int'(BUILD.row_parity) / 2 + 1;
+    $display("[test] %0d to %0d failed columns before a FAILED row pass, at four and six passes", first_cols,
+             BUILD.row_parity);
+    tb_check(first_cols <= int'(BUILD.row_parity), "the build has more row parity than column parity");
+    shift = $urandom_range(5);
+    blocks = 0;
+    foreach (pass_counts[count]) begin
+      int passes;
+      passes = pass_counts[count];
+      default_config(1, passes);
+      for (int failed_cols = first_cols; failed_cols <= int'(BUILD.row_parity); failed_cols++) begin
+        int failed_rows;
+        int id;
+        int engine;
+        int symbols;
+        int first_pass_errors;
+        int pass;
+        bit helpers;
+        failed_rows = int'(BUILD.col_parity) + 1 + (blocks + shift) % 6;
+        helpers = passes == 6;
+        first_pass_errors = failed_rows + (helpers ? WIDE_HELPER_ROWS : 0);
+        pass = helpers ? 4 : 2;
+
+        // Draw the lines and error values again where a word decodes as a wrong codeword
+        for (int tries = 0; tries < 4; tries++) begin
+          id = tb_block_new();
+          tb_block_exact(id);
+          place_wide_case(id, failed_rows, failed_cols, helpers, symbols);
+          void'(tb_trace_block(id));
+          if (wide_case_shown(passes, failed_rows, failed_cols)) break;
+          $display("[case] block %0d: the model's passes do not show the case, drawn again", id);
+        end
+
+        $display("[test] %0d passes, %0d failed rows, %0d failed columns in pass %0d%s", passes, failed_rows,
+                 failed_cols, pass, helpers ? $sformatf(", %0d helper rows", WIDE_HELPER_ROWS) : "");
+        send_past_parity(id, passes, engine);
+        void'(tb_trace_block(id));
+        for (int index = 1; index <= passes; index++) begin
+          $display("[case] pass %0d: %0d failed, erasure list %0d", index, tb_trace_pass_failures(index),
+                   tb_trace_erasure_list(index));
+        end
+        tb_check(wide_case_shown(passes, failed_rows, failed_cols),
+                 "a column pass fails more columns than COL_PARITY and the row pass after it restores the block");
+        expect_pass(pass, failed_cols, -1, "the column pass decodes errors only and fails the grid's columns");
+        expect_pass(pass + 1, 0, failed_cols, "the row pass erases every failed column and restores the block");
+        expect_clean($sformatf("block clean after %0d passes", passes));
+        expect_record_restored(id, first_pass_errors, symbols, int'(BUILD.rows) * failed_cols);
+        if (engine >= 0 && engine < 2) engines_seen[engine]++;
+        blocks++;
+      end
+    end
+    $display("[case] %0d blocks, on engine 0: %0d, on engine 1: %0d", blocks, engines_seen[0], engines_seen[1]);
+    tb_check(engines_seen[0] > 0 && (BUILD.engines < 2 || engines_seen[1] > 0), "the case is decoded on every engine");
+    check_counters();
+    check_producers(1);
+    check_statistics(1);
+  endtask
+
   task automatic run_corner_test(input string test, output bit found);
     found = 1'b1;
     case (test)
@@ -658,6 +918,9 @@
       "stream_without_ring": test_stream_without_ring();
       "raw_block_with_lost_rows": test_raw_block_with_lost_rows();
       "more_failed_rows_than_column_parity_row_0_clean": test_more_failed_rows_than_column_parity_row_0_clean();
+      "failed_row_pass_erases_six_columns_past_column_parity":
+        test_failed_row_pass_erases_six_columns_past_column_parity();
+      "failed_row_pass_erases_up_to_row_parity_columns": test_failed_row_pass_erases_up_to_row_parity_columns();
       default: found = 1'b0;
     endcase
   endtask
