@@ -1,6 +1,5 @@
 Dandenong-ECC test plan
-=======================
-
+================
 The decoder is verified mainly at the top level. The top-level testbench drives the data and header
 streams, answers the AXI write master from a memory model and programs the registers over APB. Every
 block it sends is also given to the C reference model, which frames, decodes and pairs the block as the
@@ -32,7 +31,8 @@ that start with ``[case]``, and ends with a line of the form ``N passed, N faile
 reports every cover point as hit or missed. The corner tests place their errors by row and column of the
 default geometry, so you should not run them in the small-geometry build. The exception is
 ``more_failed_rows_than_column_parity_row_0_clean``, which places its errors by the build's parity counts
-and runs in ``top_small``.
+and runs in ``top_small`` and ``top_small_row_parity8``. The two tests of failed columns past the column
+parity need a build with more row than column parity and run in ``top_small_row_parity8`` only.
 
 The second seeds of the long runs at four, six and twelve passes and of the random single framing faults
 (``top_long_b2b4_seed2``, ``top_long_b2b6_seed2``, ``top_long_b2b12_seed2`` and
@@ -42,10 +42,10 @@ in the test command, and ``make release-runs`` runs the second seeds for a relea
 Build variants
 ~~~~~~~~~~~~~~
 
-Each variant is built once with the parameters below and the defaults elsewhere. It runs 12 blocks back
-to back at the pass count that the latency table of the interface specification (section Latency) gives
-as sustained for the build, and it checks ``L`` at every pass count that the build takes, 1 to 12 with two
-engines and 1 to 6 with one.
+Each variant is built once with the parameters below and the defaults elsewhere. Where the latency table
+of the interface specification (section Latency) gives the build a sustained pass count, the variant runs
+12 blocks back to back at that count. Every variant checks ``L`` at every pass count that the build takes,
+1 to 12 with two engines and 1 to 6 with one.
 
 .. list-table::
    :header-rows: 1
@@ -78,10 +78,24 @@ engines and 1 to 6 with one.
      - ``smoke``, ``errors``, ``latency``, ``sustained``, ``memory_flip_smoke``,
        ``latency_every_pass_count``, ``weighted_small_geometry``,
        ``more_failed_rows_than_column_parity_row_0_clean``
+   * - ``top_small_row_parity8``
+     - the small geometry with ``ROW_PARITY`` = 8 and ``COL_PARITY`` = 4
+     - none given
+     - ``smoke``, ``errors``, ``latency``, ``memory_flip_smoke``,
+       ``latency_every_pass_count``, ``weighted_small_geometry``,
+       ``more_failed_rows_than_column_parity_row_0_clean``,
+       ``failed_row_pass_erases_six_columns_past_column_parity``,
+       ``failed_row_pass_erases_up_to_row_parity_columns``
 
 The ``sustained`` test is given the table's count and fails unless the rule of section Latency, applied
 to the model's ``L``, gives the same count. It then expects a record for every block and no drop. The
 default build runs it as ``top_sustained`` at twelve passes.
+
+The latency table gives ``top_small_row_parity8`` no sustained count, so that variant runs no
+``sustained`` test. The rule of section Latency for engines and banks would allow four passes (``L`` is 957
+cycles at four passes and 1,397 at five, against 1,025), but the specification promises no drop for
+``NO_BUFFER`` only in the default build, and at four passes with the write channel stalled half the time a
+block of this build is dropped for want of a buffer, as the model predicts.
 
 Corner cases of the requirements
 --------------------------------
@@ -132,9 +146,12 @@ Corner cases of the requirements
        clean. The errors fall in different columns, which pass 2 corrects errors only, or share three
        columns, which pass 2 fails and pass 3 erases. Blocks cut after one and after two rows as encoded
        fail pass 1 with 23 and 22 missing rows, whose lost marks are kept to the end of the block. Each
-       block is decoded on both engines and must reach its record with no assertion firing.
-     - ``top_small_more_failed_rows_than_column_parity_row_0_clean``
-     - trace (7 failures with row 0 accepted and pass 2 errors only; 23 and 22 lost rows), full-length
+       block is decoded on both engines and must reach its record with no assertion firing. With
+       ``ROW_PARITY`` = 8 and ``COL_PARITY`` = 4, rows 1 to 5 carry five errors each, and the shared
+       columns are five, which pass 3 takes as erasures although they are more than the column parity.
+     - ``top_small_more_failed_rows_than_column_parity_row_0_clean``,
+       ``top_small_row_parity8_more_failed_rows_than_column_parity_row_0_clean``
+     - trace (7 or 5 failures with row 0 accepted and pass 2 errors only; 23 and 22 lost rows), full-length
        blocks delivered exact
    * - A ``FAILED`` row pass after a column pass that fails more columns than ``COL_PARITY`` and at most
        ``ROW_PARITY``, in a build of 24 rows and 20 columns with ``ROW_PARITY`` 8 and ``COL_PARITY`` 4, at
@@ -147,6 +164,24 @@ Corner cases of the requirements
      - trace (5, 6, 0 and 0 failures, six erasures in every row of pass 3), a record with no failed row or
        column, 30 symbols corrected and 144 erasures used, and the block delivered exact. The random blocks
        are compared with the test's own decoder given the erasures of the reset policies.
+   * - More failed columns than column parity before a ``FAILED`` row pass, in a build with
+       ``ROW_PARITY`` = 8 and ``COL_PARITY`` = 4, at four passes and the reset POLICY and CONFIDENCE.
+       Rows 0, 1, 2, 7 and 19 each carry a wrong byte in columns 5, 7, 8, 15, 16 and 18 of a block sent
+       whole, with no flags. Pass 1 fails the five rows, pass 2 decodes errors only and fails the six
+       columns, and pass 3 gives every row the six columns as erasures and restores the block. The block is
+       decoded once on each engine.
+     - ``top_small_row_parity8_failed_row_pass_erases_six_columns_past_column_parity``
+     - trace (5, 6, 0 and 0 failures, pass 3 erasing columns 5, 7, 8, 15, 16 and 18 in every row),
+       record with no failed row or column, no uncorrectable count, 5 rows failing pass 1, 30 symbols
+       corrected and 144 erasures used, block delivered exact
+   * - The same case in blocks drawn from the seed, with 5 to 8 failed columns and 5 to 10 failed rows. At
+       four passes a grid of failed rows and columns fails pass 1 and pass 2, and pass 3 restores it. At
+       six passes three helper rows also fail pass 1 and make pass 2 fail nine columns, so pass 3 decodes
+       errors only and the grid reaches the case in passes 4 and 5.
+     - ``top_small_row_parity8_failed_row_pass_erases_up_to_row_parity_columns``
+     - trace (failures and erasure list of every pass), record with no failed row or column, rows failing
+       pass 1, symbols corrected and ``24 m`` erasures used for ``m`` failed columns, blocks delivered
+       exact on both engines
    * - Reset in mid-block while the next block's header has already been accepted and another is
        presented through the reset.
      - ``top_reset_mid_block`` (the sequence of ``top_reset``, with the reset edges checked), ``top_reset_busy``
@@ -156,10 +191,12 @@ Corner cases of the requirements
      - ``top_stream_without_ring``
      - ``c_drop_stream_without_ring``, ``c_drop_bad_stream``
    * - Parameter ends: four and sixteen Chien lanes, one stream, 64 and 256-bit AXI, the small
-       geometry, and one and two engines. Sixteen lanes sustain twelve passes and four lanes six with
-       two engines, the one-engine build sustains six at eight lanes, and the small geometry four.
+       geometry, more row than column parity, and one and two engines. Sixteen lanes sustain twelve
+       passes and four lanes six with two engines, the one-engine build sustains six at eight lanes, and
+       the small geometry four.
      - ``top_p4_streams1`` (four lanes, one stream), ``top_p16_axi256`` (sixteen lanes, 256-bit AXI),
        ``top_axi64`` (64-bit AXI, one engine), ``top_small``, each with ``sustained`` and
+       ``latency_every_pass_count``, and ``top_small_row_parity8`` (more row than column parity) with
        ``latency_every_pass_count``
      - the variant's own tests
    * - Long back-to-back runs at four, six, eight and twelve passes.

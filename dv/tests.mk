@@ -255,11 +255,16 @@ $(addprefix test-top_,$(TOP_RUNS)): test-top_%: run-top_%
 # decodes as release 1.1 at the default lanes, and the four-lane build keeps two engines. Each variant runs
 # 12 blocks back to back at the count that the latency table of the interface specification gives it as
 # sustained (section Latency), and its L at every pass count that it takes.
-TOP_VARIANTS := top_p4_streams1 top_p16_axi256 top_axi64 top_small
+TOP_VARIANTS := top_p4_streams1 top_p16_axi256 top_axi64 top_small top_small_row_parity8
 TOP_PARAMS_top_p4_streams1 := -GCHIEN_LANES=4 -GSTREAMS=1
 TOP_PARAMS_top_p16_axi256 := -GCHIEN_LANES=16 -GAXI_DATA_WIDTH=256
 TOP_PARAMS_top_axi64 := -GAXI_DATA_WIDTH=64 -GENGINES=1
 TOP_PARAMS_top_small := $(PARAMS_small)
+
+# The small geometry with more row than column parity, so that a FAILED row pass can take more failed
+# columns than a column pass has parity symbols
+TOP_PARAMS_top_small_row_parity8 := -GROWS=24 -GCOLS=20 -GROW_PARITY=8 -GCOL_PARITY=4 -GCHIEN_LANES=4 -GSTREAMS=2 \
+	-GENGINES=2
 
 # Sustained pass counts of the latency table
 TOP_SUSTAINED_top_p4_streams1 := 6
@@ -276,6 +281,11 @@ TOP_TESTS_top_axi64 := smoke throughput errors memory_flip_smoke sustained laten
 	commit_refuses_pass_counts_out_of_range engine_busy_truncated_block engine_busy_at_tlast_boundary
 TOP_TESTS_top_small := smoke errors latency sustained memory_flip_smoke latency_every_pass_count weighted_small_geometry \
 	more_failed_rows_than_column_parity_row_0_clean
+# The latency table gives the build with more row than column parity no sustained count, so it runs no
+# sustained test
+TOP_TESTS_top_small_row_parity8 := smoke errors latency memory_flip_smoke latency_every_pass_count \
+	weighted_small_geometry more_failed_rows_than_column_parity_row_0_clean \
+	failed_row_pass_erases_six_columns_past_column_parity failed_row_pass_erases_up_to_row_parity_columns
 
 .PHONY: $(addprefix build-,$(TOP_VARIANTS)) $(addprefix run-,$(TOP_VARIANTS)) $(addprefix test-,$(TOP_VARIANTS))
 # The default build shares the variants' rule, with no parameters
