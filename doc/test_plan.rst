@@ -1,5 +1,6 @@
 Dandenong-ECC test plan
-================
+=======================
+
 The decoder is verified mainly at the top level. The top-level testbench drives the data and header
 streams, answers the AXI write master from a memory model and programs the registers over APB. Every
 block it sends is also given to the C reference model, which frames, decodes and pairs the block as the
