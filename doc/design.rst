@@ -645,20 +645,22 @@ Tally and failure list
 ``dnd_ingest_tally`` keeps per bank the counts that go into the record (rows with first-pass errors,
 symbols corrected and erasures used in pass 1), the lost-rows and over-length flags, the rows received
 and the pass-1 failure list. The list takes each failed row as it fails, followed one per cycle by the
-rows skipped after it, and keeps the 16 highest-ranked positions in rank order with the total count. Lost
-and missing rows take the top key and the others their score, so that a lost row that fails after an
-intact one still ranks first. The hand-off copies all of it to the scheduler.
+rows skipped after it, and keeps the ``COL_PARITY`` highest-ranked positions (16 in the default build) in
+rank order with the total count. Lost and missing rows take the top key and the others their score, so
+that a lost row that fails after an intact one still ranks first. The hand-off copies all of it to the
+scheduler.
 
 Ranked list
 ~~~~~~~~~~~
 
 ``dnd_ranked_list`` holds up to ``DEPTH`` entries of a key and a value in ascending order of the two
 taken together. It serves three places: the row's candidates (key the rank, value the column), the
-pass-1 failed rows of each bank in the tally, and each scheduler's failed rows of a later row pass (key
-the inverted failure key, value the row). An insertion compares the new entry with every held entry in
-parallel and shifts the larger ones down by one place, so it takes one cycle whatever the list holds and
-the last entry falls off a full list. A clear and an insertion in one cycle leave the new entry alone in
-the list. Entries past the count read as zero, so a job can take the positions as they are.
+pass-1 failed rows of each bank in the tally, and each scheduler's failed codewords of a later pass (key
+the inverted failure key of a row or zero for a column, value the index). An insertion compares the new
+entry with every held entry in parallel and shifts the larger ones down by one place, so it takes one
+cycle whatever the list holds and the last entry falls off a full list. A clear and an insertion in one
+cycle leave the new entry alone in the list. Entries past the count read as zero, so a job can take the
+positions as they are.
 
 Decode engine
 -------------
@@ -809,9 +811,15 @@ Erasure lists
 Failures are recorded as the corrector reports them, with a full count, so nothing is searched at the
 barrier. A job whose weighted list was cut carries the ``cut`` bit, and the Chien and Forney stage adds
 two to the demand of its capacity compare for it (``2e + f + 2`` at most the parity count), so such a word
-is accepted only if two parity symbols are left over. A column pass keeps its first 10 failed columns in column order. A row pass keeps its 16
-highest-ranked failed rows in a ranked list, with a lost row's key at the top and an intact row's score
-taken from its row info when its job is built. The list for pass 2 is the pass-1 list from the hand-off.
+is accepted only if two parity symbols are left over.
+
+The failed codewords of a pass are kept in a ranked list of ``max(ROW_PARITY, COL_PARITY)`` entries (16 in
+the default build). A row pass can take up to ``ROW_PARITY`` failed columns as erasures and a column pass
+up to ``COL_PARITY`` failed rows, so the list is sized for the larger count. A column pass keeps its first
+failed columns in column order. A row pass keeps its highest-ranked failed rows, with a lost row's key at
+the top and an intact row's score taken from its row info when its job is built. The barrier loads every
+entry of the list into the erasure list of the next pass. The list for pass 2 is the pass-1 list from the
+hand-off, which keeps ``COL_PARITY`` rows.
 
 The failure key (``key``, a lost bit and the score) is set in the job and travels with it through the
 key-equation solver, the Chien and Forney stage and the corrector, in the registers that already carry
