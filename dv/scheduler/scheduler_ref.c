@@ -61,6 +61,14 @@ static uint8_t handoff_row_failed[DND_MAX_DIM];
 static uint8_t handoff_col_failed[DND_MAX_DIM];
 static uint64_t random_state;
 
+/* Geometry of the build under test, the default until the testbench names another */
+static dnd_geometry_t build_geometry;
+static int build_geometry_named = 0;
+
+static const dnd_geometry_t *build_under_test(void) {
+  return build_geometry_named ? &build_geometry : &dnd_geometry_default;
+}
+
 /* Confidence settings, kept from one block to the next */
 static int cutoff = 0;
 static int row_limit = 10;
@@ -584,7 +592,7 @@ extern "C" {
 int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy_bits) {
   dnd_matrix_t block;
 
-  geometry = dnd_geometry_default;
+  geometry = *build_under_test();
   dnd_config_default(&config);
   config.enable = 1;
   config.passes = passes;
@@ -811,13 +819,25 @@ int sched_ref_cuts(int which) {
   }
 }
 
-/* Hand-off delay and decode latency of the default geometry, by the model's formula */
+/* Geometry of the build, with the reset limits of its CONFIDENCE */
+void sched_ref_geometry(int rows, int cols, int row_parity, int col_parity) {
+  build_geometry = dnd_geometry_default;
+  build_geometry.rows = rows;
+  build_geometry.cols = cols;
+  build_geometry.row_parity = row_parity;
+  build_geometry.col_parity = col_parity;
+  build_geometry_named = 1;
+  row_limit = row_parity;
+  col_limit = col_parity;
+}
+
+/* Hand-off delay and decode latency of the build, by the model's formula */
 int sched_ref_handoff_delay(int lanes) {
-  return (int)dnd_handoff_delay(&dnd_geometry_default, lanes);
+  return (int)dnd_handoff_delay(build_under_test(), lanes);
 }
 
 int sched_ref_decode_latency(int lanes, int passes) {
-  return (int)dnd_decode_latency(&dnd_geometry_default, lanes, passes);
+  return (int)dnd_decode_latency(build_under_test(), lanes, passes);
 }
 
 #ifdef __cplusplus

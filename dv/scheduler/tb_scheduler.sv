@@ -5,23 +5,23 @@ module tb_scheduler;
   import dnd_pkg::*;
   import tb_word_code_pkg::*;
 
+  parameter int ROWS = BUILD_DEFAULT.rows;
+  parameter int COLS = BUILD_DEFAULT.cols;
+  parameter int ROW_PARITY = BUILD_DEFAULT.row_parity;
+  parameter int COL_PARITY = BUILD_DEFAULT.col_parity;
   parameter int CHIEN_LANES = 8;
   parameter int BLOCKS = 32;
   parameter int ENGINE = 0;
 
   localparam build_t BUILD = '{
-      rows: BUILD_DEFAULT.rows,
-      cols: BUILD_DEFAULT.cols,
-      row_parity: BUILD_DEFAULT.row_parity,
-      col_parity: BUILD_DEFAULT.col_parity,
+      rows: ROWS,
+      cols: COLS,
+      row_parity: ROW_PARITY,
+      col_parity: COL_PARITY,
       chien_lanes: CHIEN_LANES,
       streams: BUILD_DEFAULT.streams,
       engines: BUILD_DEFAULT.engines
   };
-  localparam int ROWS = BUILD.rows;
-  localparam int COLS = BUILD.cols;
-  localparam int ROW_PARITY = BUILD.row_parity;
-  localparam int COL_PARITY = BUILD.col_parity;
   localparam int WORDS = buffer_words(BUILD);
   localparam int D0 = handoff_delay(BUILD);
   localparam int unsigned SEED = 32'h5c4e_d001;
@@ -65,6 +65,7 @@ module tb_scheduler;
   import "DPI-C" function int sched_ref_ranked_model_failures(int pass);
   import "DPI-C" function int sched_ref_handoff_delay(int lanes);
   import "DPI-C" function int sched_ref_decode_latency(int lanes, int passes);
+  import "DPI-C" function void sched_ref_geometry(int rows, int cols, int row_parity, int col_parity);
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -367,7 +368,7 @@ module tb_scheduler;
       for (int lane = 0; lane < ROW_PARITY; lane++) next.syndrome[lane] = 8'($urandom);
       next.erasure_count = COUNT_W'($urandom_range(0, ROW_PARITY));
       for (int entry = 0; entry < int'(next.erasure_count); entry++) begin
-        next.erasure_pos[entry] = INDEX_W'(entry * 17 + 3);
+        next.erasure_pos[entry] = INDEX_W'((entry * 17 + 3) % COLS);
       end
       if (ENGINE == 0 && first_job_valid && !first_job_ready) begin
         check(1'b0, "a pass-1 row waited a whole row time");
@@ -523,7 +524,9 @@ module tb_scheduler;
     value.symbols_corrected = STAT_W'(sched_ref_first_stat(1));
     value.erasures_used = STAT_W'(sched_ref_first_stat(2));
     value.fail_count = (INDEX_W + 1)'(fail_total);
-    for (int entry = 0; entry < MAX_PARITY; entry++) begin
+
+    // Hand over the first COL_PARITY failed rows, as the ingest keeps them
+    for (int entry = 0; entry < COL_PARITY; entry++) begin
       value.fail_rows[entry] = INDEX_W'(sched_ref_fail_row(entry));
     end
     expect_buffer = value.buffer;
@@ -839,6 +842,9 @@ module tb_scheduler;
     automatic int expected_blocks = 0;
     void'($urandom(SEED));
     show_passes = $test$plusargs("passes");
+    sched_ref_geometry(ROWS, COLS, ROW_PARITY, COL_PARITY);
+    $display("geometry %0d x %0d, row parity %0d, column parity %0d", ROWS, COLS, ROW_PARITY,
+             COL_PARITY);
     $display("engine %0d, decode latency for P = %0d at 1 to %0d passes:", ENGINE, CHIEN_LANES,
              BUILD_PASSES);
     for (int passes = 1; passes <= BUILD_PASSES; passes++) begin
