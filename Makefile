@@ -54,7 +54,8 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 
 UNIT_TESTS = codec model model_framing_gaps engine_p4 engine_p8 engine_p16 storage_pool storage_pool_one_engine storage_store storage_store_small \
-	storage_store_one_engine storage_parts ranked_list_row ranked_list_failed_rows ranked_list_small secded ingest ingest_one_engine framing_sweep framing_sweep_stray corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep scheduler_engine1 dma_dvd_128 \
+	storage_store_one_engine storage_parts ranked_list_row ranked_list_failed_rows ranked_list_small secded ingest ingest_one_engine framing_sweep framing_sweep_stray corrector scheduler_p4 scheduler_p8 scheduler_p16 scheduler_sweep scheduler_engine1 \
+	scheduler_more_failed_columns_than_column_parity dma_dvd_128 \
 	dma_dvd_256 dma_small_64 regs regs_one_engine
 SIM_TESTS = sim_engine_p8 sim_dma_dvd_128 sim_secded sim_top_smoke sim_top_errors sim_top_syndrome_bank_handover sim_top_zero_lost_rows \
 	sim_top_reset_busy sim_top_sync

@@ -137,6 +137,8 @@ SCHEDULER_SWEEP_ARGS := +sweep=1 +sweep_passes=4 +sweep_long=13
 $(eval $(call VL_TEST,scheduler_sweep,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),,$(SCHEDULER_SWEEP_ARGS)))
 # Engine 1's scheduler, with an engine built without the pass-1 port
 $(eval $(call VL_TEST,scheduler_engine1,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GENGINE=1,))
+# A build with more row than column parity, whose row passes take more failed columns than COL_PARITY
+$(eval $(call VL_TEST,scheduler_more_failed_columns_than_column_parity,tb_scheduler,dv/scheduler/scheduler.f,dv/scheduler/scheduler_ref.c $(MODEL_C),-GROWS=24 -GCOLS=20 -GROW_PARITY=8 -GCOL_PARITY=4 -GCHIEN_LANES=4,+columns_past_col_parity))
 
 # Top level: one build, one run per test
 TOP_RUNS := smoke errors throughput latency header_pairing enable_mid_traffic syndrome_bank_handover \

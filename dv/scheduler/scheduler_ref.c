@@ -23,7 +23,8 @@ enum {
   SCENARIO_40_FAILED_ROWS = 14,
   SCENARIO_ROWS_OF_11_CANDIDATES = 15,
   SCENARIO_LOST_BESIDE_FAILED = 16,
-  SCENARIO_COUNT = 17
+  SCENARIO_COLUMNS_PAST_COL_PARITY = 17,
+  SCENARIO_COUNT = 18
 };
 
 /* Pass counts of a two-engine build, which the block model may not reach */
@@ -68,6 +69,12 @@ static int build_geometry_named = 0;
 static const dnd_geometry_t *build_under_test(void) {
   return build_geometry_named ? &build_geometry : &dnd_geometry_default;
 }
+
+/* Rows and columns of the next error grid, drawn when the testbench gives none */
+static int grid_rows[DND_MAX_DIM];
+static int grid_cols[DND_MAX_DIM];
+static int grid_row_count = 0;
+static int grid_col_count = 0;
 
 /* Confidence settings, kept from one block to the next */
 static int cutoff = 0;
@@ -143,6 +150,33 @@ static void fail_spread_rows(int count) {
     int start = below(geometry.cols);
     for (int error = 0; error < 7; error++) damage(row, (start + 25 * error) % geometry.cols, 0);
   }
+}
+
+/* Pick count distinct indices below limit */
+static void pick_distinct(int count, int limit, int *picked) {
+  int pool[DND_MAX_DIM];
+  for (int index = 0; index < limit; index++) pool[index] = index;
+  for (int index = 0; index < count; index++) {
+    int other = index + below(limit - index);
+    int kept = pool[other];
+    pool[other] = pool[index];
+    pool[index] = kept;
+    picked[index] = kept;
+  }
+}
+
+/* Draw more failing rows than the column parity, and more failing columns than the column parity but
+   at most the row parity. Each row then holds more errors than the row code corrects, and each column
+   more than the column code corrects without erasures. */
+static void draw_grid(void) {
+  int least_cols = 1 + (geometry.col_parity > geometry.row_parity / 2 ? geometry.col_parity
+                                                                      : geometry.row_parity / 2);
+  if (least_cols > geometry.row_parity) least_cols = geometry.row_parity;
+  grid_row_count = geometry.col_parity + 1 + below(4);
+  if (grid_row_count > geometry.rows) grid_row_count = geometry.rows;
+  grid_col_count = least_cols + below(geometry.row_parity - least_cols + 1);
+  pick_distinct(grid_row_count, geometry.rows, grid_rows);
+  pick_distinct(grid_col_count, geometry.cols, grid_cols);
 }
 
 static void column_syndromes(const dnd_matrix_t *matrix, int col, uint8_t *syndromes) {
@@ -269,6 +303,13 @@ static void damage_block(int scenario) {
       damage(lost, below(cols), 0);
       break;
     }
+    case SCENARIO_COLUMNS_PAST_COL_PARITY:
+      /* One error where each grid row meets each grid column */
+      if (grid_row_count == 0 || grid_col_count == 0) draw_grid();
+      for (int row = 0; row < grid_row_count; row++) {
+        for (int col = 0; col < grid_col_count; col++) damage(grid_rows[row], grid_cols[col], 0);
+      }
+      break;
     case SCENARIO_TRUNCATED:
     default: {
       int received = rows - 1 - below(12);
@@ -613,6 +654,8 @@ int sched_ref_block(int seed, int scenario, int passes, int raw_mode, int policy
   memset(errored, 0, sizeof(errored));
   for (int row = 0; row < geometry.rows; row++) stored_cols[row] = geometry.cols;
   damage_block(scenario % SCENARIO_COUNT);
+  grid_row_count = 0;
+  grid_col_count = 0;
 
   /* Rank the stored bytes and build the row lists */
   reliability_state = 0x2545f4914f6cdd1dull ^ (uint64_t)(uint32_t)seed;
@@ -829,6 +872,15 @@ void sched_ref_geometry(int rows, int cols, int row_parity, int col_parity) {
   build_geometry_named = 1;
   row_limit = row_parity;
   col_limit = col_parity;
+}
+
+/* Lines of the error grid of the next block of its scenario */
+void sched_ref_grid_row(int row) {
+  if (grid_row_count < DND_MAX_DIM) grid_rows[grid_row_count++] = row;
+}
+
+void sched_ref_grid_col(int col) {
+  if (grid_col_count < DND_MAX_DIM) grid_cols[grid_col_count++] = col;
 }
 
 /* Hand-off delay and decode latency of the build, by the model's formula */

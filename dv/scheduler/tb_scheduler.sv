@@ -66,6 +66,8 @@ module tb_scheduler;
   import "DPI-C" function int sched_ref_handoff_delay(int lanes);
   import "DPI-C" function int sched_ref_decode_latency(int lanes, int passes);
   import "DPI-C" function void sched_ref_geometry(int rows, int cols, int row_parity, int col_parity);
+  import "DPI-C" function void sched_ref_grid_row(int row);
+  import "DPI-C" function void sched_ref_grid_col(int col);
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -309,6 +311,7 @@ module tb_scheduler;
   // Compare the erasures of every later-pass job with the reference, as a set of positions
   int job_faults = 0;
   int jobs_checked = 0;
+  int wide_row_jobs = 0;
 
   always @(posedge clk) begin
     if (rst_n && job_valid && job_ready && due_cycle >= 0) begin
@@ -339,6 +342,7 @@ module tb_scheduler;
         job_faults++;
       end
       jobs_checked++;
+      if (job.kind == CW_ROW && int'(job.erasure_count) > COL_PARITY) wide_row_jobs++;
     end
   end
 
@@ -535,6 +539,7 @@ module tb_scheduler;
     lost_clears = 0;
     job_faults = 0;
     jobs_checked = 0;
+    wide_row_jobs = 0;
 
     @(negedge clk);
     handoff_valid = 1'b1;
@@ -821,6 +826,19 @@ module tb_scheduler;
     return "";
   endfunction
 
+  // Blocks with more failed columns than COL_PARITY before a FAILED row pass. The first has five rows,
+  // each wrong in the same six columns, where the build has room for them, and the rest are drawn.
+  localparam int SCENARIO_COLUMNS_PAST_COL_PARITY = 17;
+  localparam int COLUMN_BLOCKS = 8;
+  localparam int COLUMN_PASSES[COLUMN_BLOCKS] = '{4, 3, 5, 6, 4, 12, 3, 8};
+  localparam int GRID_ROWS[5] = '{0, 1, 2, 7, 19};
+  localparam int GRID_COLS[6] = '{5, 7, 8, 15, 16, 18};
+
+  // Use the fixed grid only where its rows fail pass 1 and its columns an errors-only pass 2
+  function automatic bit fixed_grid_fits();
+    return ROWS > 19 && COLS > 18 && 5 > COL_PARITY && 6 > ROW_PARITY / 2 && 6 <= ROW_PARITY;
+  endfunction
+
   // Hand a kept block to the other engine, which this scheduler must ignore
   task automatic send_other_engine(int passes);
     automatic longint left = due_cycle - longint'(cycle);
@@ -840,6 +858,7 @@ module tb_scheduler;
     automatic int policies[3] = '{POLICY_DEFAULT, POLICY_ROW_FLAGS, POLICY_NONE};
     automatic int sweep_step = 0;
     automatic int expected_blocks = 0;
+    automatic bit regular_list = 1'b0;
     void'($urandom(SEED));
     show_passes = $test$plusargs("passes");
     sched_ref_geometry(ROWS, COLS, ROW_PARITY, COL_PARITY);
@@ -890,7 +909,50 @@ module tb_scheduler;
         end
       end
       check(expected_blocks > 0, "the sweep part holds no block");
+    end else if ($test$plusargs("columns_past_col_parity")) begin
+      // Row passes after a column pass that fails more columns than COL_PARITY
+      $display("blocks with more failed columns than column parity before a row pass");
+      check(ROW_PARITY > COL_PARITY, "the build has no more row parity than column parity");
+      for (int index = 0; index < COLUMN_BLOCKS; index++) begin
+        automatic int passes = COLUMN_PASSES[index];
+        automatic bit raw = index % 3 == 2;
+        automatic int phase = (index % 4 == 3) ? -1 : (index * 7) % COLS;
+        automatic string name;
+        automatic int pass2_failures;
+        name = $sformatf("failed-column block %0d (%0d passes, phase %0d)", index, passes, phase);
+        if (raw) name = $sformatf("failed-column block %0d (%0d passes, raw, phase %0d)", index, passes,
+                                  phase);
+        if (index == 0 && fixed_grid_fits()) begin
+          automatic string lines = "";
+          foreach (GRID_ROWS[entry]) begin
+            sched_ref_grid_row(GRID_ROWS[entry]);
+            lines = {lines, $sformatf(" %0d", GRID_ROWS[entry])};
+          end
+          lines = {lines, " each wrong in columns"};
+          foreach (GRID_COLS[entry]) begin
+            sched_ref_grid_col(GRID_COLS[entry]);
+            lines = {lines, $sformatf(" %0d", GRID_COLS[entry])};
+          end
+          $display("%s: rows%s", name, lines);
+        end
+        start_block(300 + index, SCENARIO_COLUMNS_PAST_COL_PARITY, passes, raw, POLICY_DEFAULT,
+                    phase);
+        pass2_failures = sched_ref_pass_failures(2);
+        check(pass2_failures > COL_PARITY && pass2_failures <= ROW_PARITY,
+              $sformatf("%s: pass 2 fails %0d columns, the case needs %0d to %0d", name,
+                        pass2_failures, COL_PARITY + 1, ROW_PARITY));
+        $display("%s: %0d rows fail pass 1 and %0d columns fail pass 2, then %0d symbols corrected and %0d erasures used",
+                 name, sched_ref_pass_failures(1), pass2_failures, sched_ref_final_stat(3),
+                 sched_ref_final_stat(4));
+        finish_block(name);
+        check(wide_row_jobs >= ROWS,
+              $sformatf("%s: %0d row jobs took more erasures than COL_PARITY, expected at least %0d",
+                        name, wide_row_jobs, ROWS));
+        expected_blocks++;
+        repeat ($urandom_range(1, 40)) @(negedge clk);
+      end
     end else begin
+      regular_list = 1'b1;
       for (int index = 0; index < BLOCKS; index++) begin
         automatic int scenario = index % 8;
         automatic int passes = 1 + (index * 5 + index / 7) % LEGACY_PASSES;
@@ -1037,7 +1099,7 @@ module tb_scheduler;
             "engine 1 took pass-1 rows in %0d cycles and returned %0d of %0d offered",
             first_ready_cycles, first_returned, first_offered));
     end
-    if (sweep_step == 0) begin
+    if (regular_list) begin
       for (int passes = 1; passes <= BUILD_PASSES; passes++) begin
         check(completions_by_passes[passes] > 0, $sformatf("no block of %0d passes completed",
                                                            passes));
