@@ -183,6 +183,16 @@ Corner cases of the requirements
      - trace (failures and erasure list of every pass), record with no failed row or column, rows failing
        pass 1, symbols corrected and ``24 m`` erasures used for ``m`` failed columns, blocks delivered
        exact on both engines
+   * - More failed columns than column parity before a ``FAILED`` row pass, in a build of 24 by 20
+       bytes with ``ROW_PARITY`` 8, ``COL_PARITY`` 4 and four Chien lanes, at the reset POLICY and
+       CONFIDENCE. Five to eight rows are each wrong in the same five to eight columns, so pass 1 fails
+       the rows, pass 2 runs errors only and fails the columns, and pass 3 gives every row those columns
+       as erasures. The first block has rows 0, 1, 2, 7 and 19 wrong in columns 5, 7, 8, 15, 16 and 18
+       at four passes. The eight blocks run three to twelve passes, two of them in raw mode, and the
+       erasures of every later-pass job, the record, the buffer and the stored syndromes are compared
+       with the scheduler reference.
+     - ``scheduler_more_failed_columns_than_column_parity``
+     - reference (pass 2 fails 5 to 8 columns), at least 24 row jobs with more than 4 erasures
    * - Reset in mid-block while the next block's header has already been accepted and another is
        presented through the reset.
      - ``top_reset_mid_block`` (the sequence of ``top_reset``, with the reset edges checked), ``top_reset_busy``
