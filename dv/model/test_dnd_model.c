@@ -63,6 +63,15 @@ static uint8_t slow_eval(const uint8_t *poly, int degree, uint8_t x) {
   return sum;
 }
 
+// Syndromes at alpha^0 upward
+static void slow_syndromes(int n, int parity, const uint8_t *word, uint8_t *syndromes) {
+  for (int j = 0; j < parity; j++) {
+    uint8_t sum = 0;
+    for (int position = 0; position < n; position++) sum = slow_mul(sum, slow_pow(j)) ^ word[position];
+    syndromes[j] = sum;
+  }
+}
+
 static int independent_decode(int n, int parity, const uint8_t *word, const uint8_t *erasure_pos,
                               int erasure_count, uint8_t *fixed) {
   enum { SIZE = 2 * DND_MAX_PARITY + 2 };
@@ -72,12 +81,7 @@ static int independent_decode(int n, int parity, const uint8_t *word, const uint
   uint8_t scratch[SIZE];
   int length = erasure_count;
 
-  // Syndromes at alpha^0 upward
-  for (int j = 0; j < parity; j++) {
-    uint8_t sum = 0;
-    for (int position = 0; position < n; position++) sum = slow_mul(sum, slow_pow(j)) ^ word[position];
-    syndromes[j] = sum;
-  }
+  slow_syndromes(n, parity, word, syndromes);
 
   // Erasure locator, then Berlekamp-Massey
   memset(lambda, 0, sizeof(lambda));
@@ -1196,10 +1200,10 @@ static void test_schedule(void) {
 static const dnd_geometry_t wide_rows = {24, 20, 8, 4, 2};
 
 static int slow_codeword(int n, int parity, const uint8_t *word) {
+  uint8_t syndromes[DND_MAX_PARITY];
+  slow_syndromes(n, parity, word, syndromes);
   for (int j = 0; j < parity; j++) {
-    uint8_t sum = 0;
-    for (int position = 0; position < n; position++) sum = slow_mul(sum, slow_pow(j)) ^ word[position];
-    if (sum) return 0;
+    if (syndromes[j]) return 0;
   }
   return 1;
 }
@@ -1287,6 +1291,17 @@ static int same_as_schedule(const dnd_geometry_t *geometry, int passes, const fa
   }
   for (int col = 0; col < geometry->cols; col++) same &= decoded.col_failed[col] == want->col_failed[col];
   return same;
+}
+
+// Mark count distinct lines below limit
+static void choose_distinct(uint64_t *seed, int count, int limit, uint8_t *chosen) {
+  memset(chosen, 0, DND_MAX_DIM);
+  for (int marked = 0; marked < count;) {
+    const int line = (int)(dnd_random(seed) % (uint32_t)limit);
+    if (chosen[line]) continue;
+    chosen[line] = 1;
+    marked++;
+  }
 }
 
 static void test_row_parity_above_column_parity(void) {
@@ -1379,20 +1394,8 @@ static void test_row_parity_above_column_parity(void) {
     // Draw the rows and columns whose crossings hold the errors
     dnd_block_random(geometry, &seed, &block);
     memcpy(&received, &block, sizeof(received));
-    memset(chosen_row, 0, sizeof(chosen_row));
-    memset(chosen_col, 0, sizeof(chosen_col));
-    for (int count = 0; count < row_count;) {
-      const int row = (int)(dnd_random(&seed) % (uint32_t)geometry->rows);
-      if (chosen_row[row]) continue;
-      chosen_row[row] = 1;
-      count++;
-    }
-    for (int count = 0; count < col_count;) {
-      const int col = (int)(dnd_random(&seed) % (uint32_t)geometry->cols);
-      if (chosen_col[col]) continue;
-      chosen_col[col] = 1;
-      count++;
-    }
+    choose_distinct(&seed, row_count, geometry->rows, chosen_row);
+    choose_distinct(&seed, col_count, geometry->cols, chosen_col);
     for (int row = 0; row < geometry->rows; row++) {
       for (int col = 0; col < geometry->cols; col++) {
         if (chosen_row[row] && chosen_col[col]) received.byte[row][col] ^= (uint8_t)(1 + dnd_random(&seed) % 255u);
