@@ -55,6 +55,7 @@ tools-check:
 	done
 
 # Layout: the stock OpenROAD flow scripts with laypnr as their OpenROAD
+PNR_THREADS ?= 4
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 PNR_DIR = $(BUILD_OUT)/pnr
 PNR_NETLIST = $(BUILD_OUT)/synth/dnd_top/dnd_top.v
@@ -68,7 +69,7 @@ PNR_KEEP = $(foreach file,1_2_yosys.v 1_2_yosys.sdc,$(if $(shell cmp -s $(PNR_RE
 	$(if $(filter %.v,$(file)),$(PNR_NETLIST),syn/constraints.sdc) && echo same),-o $(abspath $(PNR_RESULTS)/$(file))))
 PNR_RUN = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_KEEP) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
-	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=4 \
+	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_THREADS) \
 	MACRO_ROWS=$(PNR_MACRO_ROWS)
 
 # Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in its own folder and paths
