@@ -206,3 +206,9 @@ foreach {title to} $list_groups {
   file delete $report_file
 }
 puts "synth: netlist and reports in $out_dir"
+
+# Fail on a missed clock, once every report is written
+if {$failing > 0 || $result(worst slack) < 0} {
+  puts "synth: $top misses the clock at $failing endpoints (worst setup slack $result(worst slack) ps)"
+  exit 1
+}
