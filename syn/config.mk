@@ -35,6 +35,9 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 10 2
 export PLACE_DENSITY ?= 0.60
 
+# Macro obstructions closed up to the pin edge
+export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)/macro_pin_keepout.tcl
+
 # Macro rows of the project's own placement, where MACRO_ROWS is 1; else the macro placer chooses
 export MACRO_PLACEMENT_TCL = $(if $(filter 1,$(MACRO_ROWS)),$(LAYOUT_DIR)/macro_rows.tcl)
 
