@@ -244,11 +244,15 @@ $(PNR_FAST_LIB): syn/fast_library.py
 	$(PYTHON) syn/fast_library.py --slow $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 	  --fast $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz --out $@
 
-pnr-layout: $(PNR_FAST_LIB)
+# Keep the flow's exit status for the summary. The fast library is made in the recipe, after the old
+# status is removed, so that a failure there cannot leave the status of an earlier layout behind.
+pnr-layout:
+	@rm -f $(PNR_DIR)/exit_status
+	@$(MAKE) --no-print-directory -s $(PNR_FAST_LIB)
 	@test -f $(PNR_NETLIST) || $(MAKE) --no-print-directory synth
 	@mkdir -p $(PNR_DIR)
 	@echo "[pnr] layout of $(PNR_NETLIST)"
-	$(PNR_RUN)
+	$(PNR_RUN); status=$$?; echo $$status > $(PNR_DIR)/exit_status; exit $$status
 
 EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 pnr-equiv:
@@ -259,7 +263,8 @@ pnr-equiv:
 	@tail -n 3 $(EQUIV_DIR)/run.log
 
 pnr-summary:
-	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS) --equivalence $(EQUIV_DIR)/exit_status $(PNR_REPORT_ARGS)
+	$(PYTHON) scripts/pnr_report.py --layout $(PNR_DIR)/exit_status --reports $(PNR_REPORTS) \
+	  --equivalence $(EQUIV_DIR)/exit_status $(PNR_REPORT_ARGS)
 
 # Synthesized netlist in the simulator: leaving reset from unknown state, and one top-level test
 GATES_NETLIST ?= $(PNR_NETLIST)

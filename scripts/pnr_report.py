@@ -87,7 +87,7 @@ def scan_logs(folder, pattern):
     return len(logs), hits
 
 
-def read_equivalence(path):
+def read_exit_status(path):
     lines = [line.strip() for line in read_report(path) if line.strip()]
     if len(lines) != 1 or not lines[0].isdigit():
         raise ReportError(f"{path}: expected one exit status, found {lines!r}")
@@ -96,6 +96,7 @@ def read_equivalence(path):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--layout", required=True, help="file holding the exit status of the layout flow")
     parser.add_argument("--reports", required=True, help="the flow's report folder")
     parser.add_argument("--corners", default="WC BC")
     parser.add_argument("--equivalence", help="file holding the exit status of the equivalence check")
@@ -108,10 +109,14 @@ def main():
     # Read the reports
     print(f"[pnr] reading {reports}")
     try:
+        layout = read_exit_status(pathlib.Path(args.layout))
+        if layout != 0:
+            raise ReportError(f"the layout flow ended with exit status {layout}, "
+                              "so its reports may be of an earlier layout")
         figures = parse_signoff(reports / "signoff.txt", corners)
         violations = count_drc(reports / "5_route_drc.rpt")
         if args.equivalence:
-            equivalence = read_equivalence(pathlib.Path(args.equivalence))
+            equivalence = read_exit_status(pathlib.Path(args.equivalence))
         if args.logs or args.skipped_arcs:
             if not (args.logs and args.skipped_arcs):
                 raise ReportError("--logs and --skipped-arcs go together")
