@@ -94,16 +94,29 @@ def read_exit_status(path):
     return int(lines[0])
 
 
+def check_final_report(signoff, result_folder):
+    # The final step writes the database first and signoff.txt last, and its log even when it stops, so
+    # a later run of the flow takes the step as done and keeps the signoff.txt of an earlier layout.
+    database = result_folder / "6_final.odb"
+    if not database.is_file():
+        raise ReportError(f"missing database {database}")
+    if signoff.stat().st_mtime_ns < database.stat().st_mtime_ns:
+        raise ReportError(f"{signoff} is older than {database}, "
+                          "so the final report of this layout did not finish")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--layout", required=True, help="file holding the exit status of the layout flow")
     parser.add_argument("--reports", required=True, help="the flow's report folder")
+    parser.add_argument("--results", required=True, help="the flow's result folder")
     parser.add_argument("--corners", default="WC BC")
     parser.add_argument("--equivalence", help="file holding the exit status of the equivalence check")
     parser.add_argument("--logs", help="the flow's log folder")
     parser.add_argument("--skipped-arcs", help="pattern of the log line that reports a timing arc left out")
     args = parser.parse_args()
     reports = pathlib.Path(args.reports)
+    result_folder = pathlib.Path(args.results)
     corners = args.corners.split()
 
     # Read the reports
@@ -114,6 +127,7 @@ def main():
             raise ReportError(f"the layout flow ended with exit status {layout}, "
                               "so its reports may be of an earlier layout")
         figures = parse_signoff(reports / "signoff.txt", corners)
+        check_final_report(reports / "signoff.txt", result_folder)
         violations = count_drc(reports / "5_route_drc.rpt")
         if args.equivalence:
             equivalence = read_exit_status(pathlib.Path(args.equivalence))
