@@ -264,7 +264,8 @@ pnr-equiv:
 
 pnr-summary:
 	$(PYTHON) scripts/pnr_report.py --layout $(PNR_DIR)/exit_status --reports $(PNR_REPORTS) \
-	  --results $(PNR_RESULTS) --equivalence $(EQUIV_DIR)/exit_status $(PNR_REPORT_ARGS)
+	  --results $(PNR_RESULTS) --equivalence $(EQUIV_DIR)/exit_status --proved-netlist $(EQUIV_DIR)/in/routed.v \
+	  $(PNR_REPORT_ARGS)
 
 # Synthesized netlist in the simulator: leaving reset from unknown state, and one top-level test
 GATES_NETLIST ?= $(PNR_NETLIST)

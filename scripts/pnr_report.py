@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Layout sign-off summary."""
 import argparse
+import filecmp
 import pathlib
 import re
 import sys
@@ -111,7 +112,9 @@ def main():
     parser.add_argument("--reports", required=True, help="the flow's report folder")
     parser.add_argument("--results", required=True, help="the flow's result folder")
     parser.add_argument("--corners", default="WC BC")
-    parser.add_argument("--equivalence", help="file holding the exit status of the equivalence check")
+    parser.add_argument("--equivalence", required=True,
+                        help="file holding the exit status of the equivalence check")
+    parser.add_argument("--proved-netlist", required=True, help="the netlist that the equivalence check read")
     parser.add_argument("--logs", help="the flow's log folder")
     parser.add_argument("--skipped-arcs", help="pattern of the log line that reports a timing arc left out")
     args = parser.parse_args()
@@ -129,8 +132,13 @@ def main():
         figures = parse_signoff(reports / "signoff.txt", corners)
         check_final_report(reports / "signoff.txt", result_folder)
         violations = count_drc(reports / "5_route_drc.rpt")
-        if args.equivalence:
-            equivalence = read_exit_status(pathlib.Path(args.equivalence))
+        equivalence = read_exit_status(pathlib.Path(args.equivalence))
+        routed = result_folder / "6_final.v"
+        proved = pathlib.Path(args.proved_netlist)
+        for netlist in (routed, proved):
+            if not netlist.is_file():
+                raise ReportError(f"missing netlist {netlist}")
+        proved_routed = filecmp.cmp(routed, proved, shallow=False)
         if args.logs or args.skipped_arcs:
             if not (args.logs and args.skipped_arcs):
                 raise ReportError("--logs and --skipped-arcs go together")
@@ -165,8 +173,9 @@ def main():
             text = "untimed" if worst is None else f"worst slack {worst:.1f} ps"
             results.append((f"{corner} {check} of the reset release {text}", worst is not None and worst >= 0))
 
-    if args.equivalence:
-        results.append((f"routed netlist equal to the RTL (checker exit {equivalence})", equivalence == 0))
+    proved_text = "" if proved_routed else f", but on a netlist other than {routed.name}"
+    results.append((f"routed netlist equal to the RTL (checker exit {equivalence}{proved_text})",
+                    equivalence == 0 and proved_routed))
 
     # Print the summary
     print(f"[pnr] cells {figures['cells']} and {figures['macros']} macros")
