@@ -262,10 +262,11 @@ pnr-equiv:
 	($(EQUIV_ROUTED)) > $(EQUIV_DIR)/run.log 2>&1; echo $$? > $(EQUIV_DIR)/exit_status
 	@tail -n 3 $(EQUIV_DIR)/run.log
 
+# Sign-off at the stated clock, in ps
 pnr-summary:
 	$(PYTHON) scripts/pnr_report.py --layout $(PNR_DIR)/exit_status --reports $(PNR_REPORTS) \
-	  --results $(PNR_RESULTS) --equivalence $(EQUIV_DIR)/exit_status --proved-netlist $(EQUIV_DIR)/in/routed.v \
-	  $(PNR_REPORT_ARGS)
+	  --results $(PNR_RESULTS) --clocks core_clock=2778 --equivalence $(EQUIV_DIR)/exit_status \
+	  --proved-netlist $(EQUIV_DIR)/in/routed.v $(PNR_REPORT_ARGS)
 
 # Synthesized netlist in the simulator: leaving reset from unknown state, and one top-level test
 GATES_NETLIST ?= $(PNR_NETLIST)

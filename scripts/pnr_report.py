@@ -8,6 +8,7 @@ import sys
 
 SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+)$")
 RESET = re.compile(r"^reset (\w+) (setup|hold) (?:worst (-?[\d.]+)|untimed)$")
+CLOCK = re.compile(r"^clock (\S+) period ([\d.]+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+)$")
 AREA = re.compile(r"^area cells ([\d.]+) macros ([\d.]+) die ([\d.]+) by ([\d.]+)$")
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
@@ -27,7 +28,7 @@ def read_report(path):
 
 
 def parse_signoff(path, corners):
-    figures = {"slack": {}, "reset": {}}
+    figures = {"slack": {}, "reset": {}, "clocks": {}}
     for number, line in enumerate(read_report(path), 1):
         if not line.strip():
             continue
@@ -37,6 +38,8 @@ def parse_signoff(path, corners):
         elif match := RESET.match(line):
             corner, check, worst = match.groups()
             figures["reset"][(corner, check)] = None if worst is None else float(worst)
+        elif match := CLOCK.match(line):
+            figures["clocks"][match.group(1)] = float(match.group(2))
         elif match := CELLS.match(line):
             figures["cells"], figures["macros"] = (int(value) for value in match.groups())
         elif match := AREA.match(line):
@@ -60,6 +63,21 @@ def parse_signoff(path, corners):
             if (corner, check) not in figures["reset"]:
                 raise ReportError(f"{path}: no reset release {check} line at corner {corner}")
     return figures
+
+
+def parse_clocks(text):
+    clocks = {}
+    for word in text.split():
+        name, _, period = word.partition("=")
+        try:
+            clocks[name] = float(period)
+        except ValueError:
+            name = ""
+        if not name:
+            raise ReportError(f"stated clock {word!r} is not of the form NAME=PERIOD")
+    if not clocks:
+        raise ReportError("no stated clock")
+    return clocks
 
 
 def count_drc(path):
@@ -112,6 +130,7 @@ def main():
     parser.add_argument("--reports", required=True, help="the flow's report folder")
     parser.add_argument("--results", required=True, help="the flow's result folder")
     parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--clocks", required=True, help="the stated clocks, as NAME=PERIOD in ps")
     parser.add_argument("--equivalence", required=True,
                         help="file holding the exit status of the equivalence check")
     parser.add_argument("--proved-netlist", required=True, help="the netlist that the equivalence check read")
@@ -125,6 +144,7 @@ def main():
     # Read the reports
     print(f"[pnr] reading {reports}")
     try:
+        stated_clocks = parse_clocks(args.clocks)
         layout = read_exit_status(pathlib.Path(args.layout))
         if layout != 0:
             raise ReportError(f"the layout flow ended with exit status {layout}, "
@@ -156,6 +176,11 @@ def main():
                     figures["unrouted"] == 0))
     results.append((f"router DRC violations {drc_count}" + (f" ({drc_kinds})" if drc_kinds else ""),
                     drc_count == 0))
+    clocks_met = set(figures["clocks"]) == set(stated_clocks) and all(
+        abs(figures["clocks"][name] - period) < 0.005 for name, period in stated_clocks.items())
+    found = ", ".join(f"{name} {period:.1f} ps" for name, period in sorted(figures["clocks"].items()))
+    stated = ", ".join(f"{name} {period:.1f} ps" for name, period in sorted(stated_clocks.items()))
+    results.append((f"clocks {found or 'none'}, stated {stated}", clocks_met))
     for corner in corners:
         for check in ("setup", "hold"):
             worst, total = figures["slack"][(corner, check)]

@@ -14,6 +14,11 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Record each clock and its period
+foreach clock [all_clocks] {
+  puts $channel [format "clock %s period %.2f" [get_name $clock] [get_property $clock period]]
+}
+
 # Check that the reset release is timed at each corner
 set reset_outputs [get_pins -quiet {u_reset_sync.u_sync.stage_q*/Q*} -filter "direction == output"]
 foreach corner $::env(CORNERS) {
