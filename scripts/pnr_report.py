@@ -16,6 +16,9 @@ PORTS = re.compile(r"^ports without delays (\d+) warnings (\d+)$")
 DRC_START = re.compile(r"^violation type: (.+)$")
 DRC_DETAIL = re.compile(r"^\s+(srcs:|bbox = |comment:|cell:|layer:)")
 
+# The timer gives a slack of 1e42 ps where no path is timed
+UNTIMED_SLACK = 1e30
+
 
 class ReportError(Exception):
     pass
@@ -34,10 +37,10 @@ def parse_signoff(path, corners):
             continue
         if match := SLACK.match(line):
             corner, check, worst, total = match.groups()
-            figures["slack"][(corner, check)] = (float(worst), float(total))
+            figures["slack"][(corner, check)] = (worst, float(total))
         elif match := RESET.match(line):
             corner, check, worst = match.groups()
-            figures["reset"][(corner, check)] = None if worst is None else float(worst)
+            figures["reset"][(corner, check)] = worst
         elif match := CLOCK.match(line):
             figures["clocks"][match.group(1)] = float(match.group(2))
         elif match := CELLS.match(line):
@@ -63,6 +66,13 @@ def parse_signoff(path, corners):
             if (corner, check) not in figures["reset"]:
                 raise ReportError(f"{path}: no reset release {check} line at corner {corner}")
     return figures
+
+
+def judge_slack(text):
+    # Take the sign from the text, because a slack a few fs below zero is written as -0.00
+    if text is None or float(text) >= UNTIMED_SLACK:
+        return "untimed", False
+    return f"{float(text):.1f} ps", not text.startswith("-")
 
 
 def parse_clocks(text):
@@ -184,8 +194,8 @@ def main():
     for corner in corners:
         for check in ("setup", "hold"):
             worst, total = figures["slack"][(corner, check)]
-            results.append((f"{corner} {check} worst slack {worst:.1f} ps, total negative {total:.1f} ps",
-                            worst >= 0))
+            text, met = judge_slack(worst)
+            results.append((f"{corner} {check} worst slack {text}, total negative {total:.1f} ps", met))
     results.append((f"ports without a min or max delay {figures['ports']}, other constraint warnings "
                     f"{figures['port_warnings']}", figures["ports"] == 0 and figures["port_warnings"] == 0))
     if args.logs:
@@ -194,9 +204,10 @@ def main():
                         + (f" ({listed})" if listed else ""), not skipped))
     for corner in corners:
         for check in ("setup", "hold"):
-            worst = figures["reset"][(corner, check)]
-            text = "untimed" if worst is None else f"worst slack {worst:.1f} ps"
-            results.append((f"{corner} {check} of the reset release {text}", worst is not None and worst >= 0))
+            text, met = judge_slack(figures["reset"][(corner, check)])
+            if text != "untimed":
+                text = f"worst slack {text}"
+            results.append((f"{corner} {check} of the reset release {text}", met))
 
     proved_text = "" if proved_routed else f", but on a netlist other than {routed.name}"
     results.append((f"routed netlist equal to the RTL (checker exit {equivalence}{proved_text})",
