@@ -72,6 +72,13 @@ PNR_RUN = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(
 	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_THREADS) \
 	MACRO_ROWS=$(PNR_MACRO_ROWS)
 
+# Router DRC of the final layout against the platform's own abstracts, in a run of its own
+PNR_RECHECK_REPORT = $(PNR_REPORTS)/drc_recheck.rpt
+PNR_RECHECK = RECHECK_TECH_LEF=$(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+	RECHECK_LEFS="$(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(foreach macro,$(MACROS),$(ASAP7_DIR)/lef/$(macro).lef)" \
+	RECHECK_DEF=$(PNR_RESULTS)/6_final.def RECHECK_REPORT=$(PNR_RECHECK_REPORT) \
+	laypnr -exit -no_init -threads $(PNR_THREADS) syn/drc_recheck.tcl > $(PNR_DIR)/drc_recheck.log 2>&1
+
 # Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in its own folder and paths
 # through links, so the job runs in EQUIV_DIR on copies one folder below it. The synthesis stages name
 # the macros without declaring them, and eqcheck skips such hints, so each stage gets the declarations.
