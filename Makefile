@@ -232,6 +232,7 @@ synth:
 # The summary runs even when a step fails, and fails itself on the reports that step did not write
 pnr:
 	-@$(MAKE) --no-print-directory pnr-layout
+	-@$(MAKE) --no-print-directory pnr-recheck
 	-@$(MAKE) --no-print-directory pnr-equiv
 	@$(MAKE) --no-print-directory pnr-summary
 
@@ -254,6 +255,14 @@ pnr-layout:
 	@echo "[pnr] layout of $(PNR_NETLIST)"
 	$(PNR_RUN); status=$$?; echo $$status > $(PNR_DIR)/exit_status; exit $$status
 
+# Check the routed wires again against the platform's macro abstracts, because the layout reads them
+# with the pin edge keep-out of syn/macro_pin_keepout.tcl
+.PHONY: pnr-recheck
+pnr-recheck:
+	@rm -f $(PNR_RECHECK_REPORT)
+	@echo "[pnr] router DRC of the final layout against the platform's abstracts"
+	$(PNR_RECHECK) || { rm -f $(PNR_RECHECK_REPORT); exit 1; }
+
 EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 pnr-equiv:
 	@echo "[pnr] equivalence of the routed netlist with the RTL"
@@ -265,7 +274,7 @@ pnr-equiv:
 # Sign-off at the stated clock, in ps
 pnr-summary:
 	$(PYTHON) scripts/pnr_report.py --layout $(PNR_DIR)/exit_status --reports $(PNR_REPORTS) \
-	  --results $(PNR_RESULTS) --clocks core_clock=2778 --equivalence $(EQUIV_DIR)/exit_status \
+	  --results $(PNR_RESULTS) --recheck-drc $(PNR_RECHECK_REPORT) --clocks core_clock=2778 --equivalence $(EQUIV_DIR)/exit_status \
 	  --proved-netlist $(EQUIV_DIR)/in/routed.v $(PNR_REPORT_ARGS)
 
 # Synthesized netlist in the simulator: leaving reset from unknown state, and one top-level test

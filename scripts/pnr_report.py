@@ -139,6 +139,8 @@ def main():
     parser.add_argument("--layout", required=True, help="file holding the exit status of the layout flow")
     parser.add_argument("--reports", required=True, help="the flow's report folder")
     parser.add_argument("--results", required=True, help="the flow's result folder")
+    parser.add_argument("--recheck-drc", required=True,
+                        help="DRC report of the final layout against the platform's own abstracts")
     parser.add_argument("--corners", default="WC BC")
     parser.add_argument("--clocks", required=True, help="the stated clocks, as NAME=PERIOD in ps")
     parser.add_argument("--equivalence", required=True,
@@ -162,6 +164,13 @@ def main():
         figures = parse_signoff(reports / "signoff.txt", corners)
         check_final_report(reports / "signoff.txt", result_folder)
         violations = count_drc(reports / "5_route_drc.rpt")
+        recheck = pathlib.Path(args.recheck_drc)
+        recheck_violations = count_drc(recheck)
+        final_def = result_folder / "6_final.def"
+        if not final_def.is_file():
+            raise ReportError(f"missing layout {final_def}")
+        if recheck.stat().st_mtime_ns < final_def.stat().st_mtime_ns:
+            raise ReportError(f"{recheck} is older than {final_def}, so it checked an earlier layout")
         equivalence = read_exit_status(pathlib.Path(args.equivalence))
         routed = result_folder / "6_final.v"
         proved = pathlib.Path(args.proved_netlist)
@@ -186,6 +195,10 @@ def main():
                     figures["unrouted"] == 0))
     results.append((f"router DRC violations {drc_count}" + (f" ({drc_kinds})" if drc_kinds else ""),
                     drc_count == 0))
+    recheck_count = sum(recheck_violations.values())
+    recheck_kinds = ", ".join(f"{kind} {count}" for kind, count in sorted(recheck_violations.items()))
+    results.append((f"router DRC violations against the platform's abstracts {recheck_count}"
+                    + (f" ({recheck_kinds})" if recheck_kinds else ""), recheck_count == 0))
     clocks_met = set(figures["clocks"]) == set(stated_clocks) and all(
         abs(figures["clocks"][name] - period) < 0.005 for name, period in stated_clocks.items())
     found = ", ".join(f"{name} {period:.1f} ps" for name, period in sorted(figures["clocks"].items()))
