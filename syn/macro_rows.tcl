@@ -1,15 +1,18 @@
 # Macro rows with pins between M5 tracks
 
-# Narrowest channel and shortest piece of row, in um
+# Narrowest channel, channel of the RAM rows and shortest piece of row, in um
 set macro_channel_min 8.0
+set ram_channel 12.96
 set row_piece_min 14.0
 
-# Keep the backs of a pair at least this far apart. The obstructions cover M1 to M4 up to the macro
-# edge, and wide shapes on M4 need 0.072 um, so abutting backs that miss by a few nm fail spacing.
+# Keep the backs of a pair, and the macros of a stack, at least this far apart. The obstructions
+# cover M1 to M4 up to the macro edge, and wide shapes on M4 need 0.072 um, so abutting edges that
+# miss by a few nm fail spacing.
 set pair_gap_min 0.1
 
 set block [ord::get_db_block]
 set units [$block getDbUnitsPerMicron]
+set gap [expr {int(ceil($pair_gap_min * $units))}]
 
 # Read the track grids of the pin layer and the layer above
 proc track_pattern {layer_name axis} {
@@ -38,6 +41,21 @@ proc gcd {a b} {
 }
 set row_height [[[lindex [$block getRows] 0] getSite] getHeight]
 set y_step [expr {$row_height * $m4_step / [gcd $row_height $m4_step]}]
+
+proc snap_up {y} {
+  global y_step
+  return [expr {(($y + $y_step - 1) / $y_step) * $y_step}]
+}
+
+proc snap_down {y} {
+  global y_step
+  return [expr {($y / $y_step) * $y_step}]
+}
+
+proc microns {value} {
+  global units
+  return [format %.3f [expr {double($value) / $units}]]
+}
 
 # Read the pin column of each macro master from its signal pins
 proc pin_column {master} {
@@ -69,7 +87,7 @@ proc pin_column {master} {
   return [list $low $high $centres]
 }
 
-# Sort instance names by their numeric indexes
+# Sort instance names by their numeric indexes, then by name
 proc index_key {name} {
   set key {}
   foreach number [regexp -all -inline {\d+} $name] {
@@ -82,6 +100,19 @@ proc by_index {a b} {
   return [string compare [index_key $a] [index_key $b]]
 }
 
+# Name the memory that a macro belongs to, which is its path without the macro's own row and column
+proc memory_of {name} {
+  if {[regexp {^(.*)\.g_macro\.g_row\[\d+\]\.} $name -> memory]} {
+    return $memory
+  }
+  return $name
+}
+
+proc by_memory {a b} {
+  set order [string compare [memory_of $a] [memory_of $b]]
+  return [expr {$order != 0 ? $order : [by_index $a $b]}]
+}
+
 # Collect the macros by master
 set groups [dict create]
 foreach inst [$block getInsts] {
@@ -90,9 +121,104 @@ foreach inst [$block getInsts] {
     dict lappend groups [$master getName] [$inst getName]
   }
 }
+set macro_count 0
+set tallest 0
 foreach master_name [dict keys $groups] {
-  dict set groups $master_name [lsort -command by_index [dict get $groups $master_name]]
-  puts "macro rows: [llength [dict get $groups $master_name]] of $master_name"
+  set names [dict get $groups $master_name]
+  dict set groups $master_name [lsort -command by_index $names]
+  incr macro_count [llength $names]
+  set tallest [expr {max($tallest, [[[ord::get_db] findMaster $master_name] getHeight])}]
+  puts "macro rows: [llength $names] of $master_name"
+}
+
+# Build units of two stacks back to back. Every macro has its pins on M4 along its left edge, so the
+# right stack is mirrored and each pin edge faces a channel. Macros of half the tallest height or less
+# are stacked, so that every unit is about as tall as the tallest macro.
+proc make_units {master_name names} {
+  global tallest gap m5_step
+  set master [[ord::get_db] findMaster $master_name]
+  set height [$master getHeight]
+  set depth [expr {max(1, $tallest / $height)}]
+  set pitch [snap_up [expr {$height + $gap}]]
+  set unit_list {}
+  for {set index 0} {$index < [llength $names]} {incr index [expr {2 * $depth}]} {
+    set members [lrange $names $index [expr {$index + 2 * $depth - 1}]]
+    set left_count [expr {([llength $members] + 1) / 2}]
+    set left [lrange $members 0 [expr {$left_count - 1}]]
+    set right [lrange $members $left_count end]
+    set width [expr {([llength $right] > 0 ? 2 : 1) * ([$master getWidth] + $m5_step) + $gap}]
+    set unit_height [expr {($left_count - 1) * $pitch + $height}]
+    lappend unit_list [dict create master $master_name left $left right $right width $width \
+      height $unit_height pitch $pitch]
+  }
+  return $unit_list
+}
+
+# Sort the macros into data RAMs, the check-bit RAMs of the same words, and register files
+set data_units {}
+set check_units {}
+set register_units {}
+foreach master_name [lsort [dict keys $groups]] {
+  set names [dict get $groups $master_name]
+  set height [[[ord::get_db] findMaster $master_name] getHeight]
+  if {![string match fakeram* $master_name]} {
+    lappend register_units {*}[make_units $master_name [lsort -command by_memory $names]]
+  } elseif {$height == $tallest} {
+    lappend data_units {*}[make_units $master_name $names]
+  } else {
+    lappend check_units {*}[make_units $master_name $names]
+  }
+}
+
+# Put each unit of check-bit RAMs between the data RAMs whose words it extends
+set ram_units {}
+set data_index 0
+set check_count [llength $check_units]
+for {set index 0} {$index < $check_count} {incr index} {
+  set data_end [expr {([llength $data_units] * ($index + 1)) / $check_count}]
+  set half [expr {($data_index + $data_end) / 2}]
+  lappend ram_units {*}[lrange $data_units $data_index [expr {$half - 1}]] [lindex $check_units $index] \
+    {*}[lrange $data_units $half [expr {$data_end - 1}]]
+  set data_index $data_end
+}
+lappend ram_units {*}[lrange $data_units $data_index end]
+
+set core [$block getCoreArea]
+set core_left [$core xMin]
+set core_right [$core xMax]
+set core_bottom [snap_up [$core yMin]]
+set core_top [$core yMax]
+set core_width [expr {$core_right - $core_left}]
+
+# Sum the widths of units, each with room for its track offsets
+proc units_width {unit_list} {
+  set sum 0
+  foreach unit $unit_list {
+    incr sum [dict get $unit width]
+  }
+  return $sum
+}
+
+proc units_height {unit_list} {
+  set height 0
+  foreach unit $unit_list {
+    set height [expr {max($height, [dict get $unit height])}]
+  }
+  return $height
+}
+
+# Take as many units for a row along the edge as leave the RAM channel between them
+proc fill_edge_row {unit_list} {
+  global core_width ram_channel units
+  set count 0
+  while {$count < [llength $unit_list]} {
+    set next [lrange $unit_list 0 $count]
+    if {[units_width $next] + ([llength $next] + 1) * $ram_channel * $units > $core_width} {
+      break
+    }
+    incr count
+  }
+  return $count
 }
 
 # Find the offset that puts a pin column midway between two M5 tracks. Where a track crosses the
@@ -118,124 +244,81 @@ proc row_offset {y centres} {
   return [lindex $offsets 0]
 }
 
-# Lay one row of back-to-back pairs. Every macro has its pins on M4 along its left edge, so the
-# second of a pair is mirrored and each pin edge faces a channel.
+# Lay one row of units with channels of equal width between them and at both ends
 set placements {}
 set widest_channel 0
-proc lay_row {masters y left right} {
-  global units macro_channel_min pair_gap_min groups placements widest_channel
-  set units_list {}
-  set width_sum 0
-  foreach master_name $masters {
-    set master [[ord::get_db] findMaster $master_name]
-    set names [dict get $groups $master_name]
-    for {set index 0} {$index < [llength $names]} {incr index 2} {
-      set pair [lrange $names $index [expr {$index + 1}]]
-      lappend units_list [list $master_name $pair]
-      incr width_sum [expr {[llength $pair] * [$master getWidth]}]
-    }
+proc lay_row {label unit_list y} {
+  global core_left core_width macro_channel_min gap placements widest_channel
+  set count [llength $unit_list]
+  set channel [expr {($core_width - [units_width $unit_list]) / ($count + 1)}]
+  set masters [lsort -unique [lmap unit $unit_list {dict get $unit master}]]
+  if {$channel < $macro_channel_min * $::units} {
+    error "macro rows: channels of [microns $channel] um are too narrow for [join $masters { }]"
   }
-  set channel [expr {($right - $left - $width_sum) / ([llength $units_list] + 1)}]
-  if {$channel < $macro_channel_min * $units} {
-    error "macro rows: channels of [expr {double($channel) / $units}] um are too narrow for $masters"
-  }
-  set row_width [expr {$width_sum + $channel * ([llength $units_list] + 1)}]
-  set x [expr {$left + ($right - $left - $row_width) / 2 + $channel}]
-  set top $y
-  foreach unit $units_list {
-    lassign $unit master_name pair
-    set master [[ord::get_db] findMaster $master_name]
-    lassign [pin_column $master] pin_low pin_high centres
+  set x [expr {$core_left + $channel}]
+  foreach unit $unit_list {
+    set master [[ord::get_db] findMaster [dict get $unit master]]
     set width [$master getWidth]
-    set y_offset [row_offset $y $centres]
+    set pitch [dict get $unit pitch]
+    lassign [pin_column $master] pin_low pin_high centres
+    set end [expr {$x + [dict get $unit width]}]
 
-    # Pins of the first macro face left, and those of the second are mirrored to face right
+    # Pins of the left stack face left, and those of the right stack are mirrored to face right
     set left_x [expr {$x + [track_offset $x $pin_low $pin_high]}]
-    lappend placements [list [lindex $pair 0] $left_x [expr {$y + $y_offset}] R0]
-    set x [expr {$left_x + $width}]
-    if {[llength $pair] == 2} {
-      incr x [expr {int(ceil($pair_gap_min * $units))}]
-      set mirrored_low [expr {$width - $pin_high}]
-      set mirrored_high [expr {$width - $pin_low}]
-      set right_x [expr {$x + [track_offset $x $mirrored_low $mirrored_high]}]
-      lappend placements [list [lindex $pair 1] $right_x [expr {$y + $y_offset}] MY]
-      set x [expr {$right_x + $width}]
+    set level 0
+    foreach name [dict get $unit left] {
+      set level_y [expr {$y + $level * $pitch}]
+      lappend placements [list $name $left_x [expr {$level_y + [row_offset $level_y $centres]}] R0]
+      incr level
     }
-    set top [expr {max($top, $y + $y_offset + [$master getHeight])}]
-    incr x $channel
+    set x [expr {$left_x + $width + $gap}]
+    set mirrored_low [expr {$width - $pin_high}]
+    set mirrored_high [expr {$width - $pin_low}]
+    set right_x [expr {$x + [track_offset $x $mirrored_low $mirrored_high]}]
+    set level 0
+    foreach name [dict get $unit right] {
+      set level_y [expr {$y + $level * $pitch}]
+      lappend placements [list $name $right_x [expr {$level_y + [row_offset $level_y $centres]}] MY]
+      incr level
+    }
+    set x [expr {$end + $channel}]
   }
   set widest_channel [expr {max($widest_channel, $channel)}]
-  puts [format "macro rows: %s in a row at y %.3f um, channels %.2f um" [join $masters ", "] \
-    [expr {double($y) / $units}] [expr {double($channel) / $units}]]
-  return $top
+  puts "macro rows: $label row of $count units ([join $masters {, }]) at y [microns $y] um,\
+    channels [format %.2f [expr {double($channel) / $::units}]] um"
 }
 
-# Snap a height to the grid of both rows and M4 tracks
-proc snap_up {y} {
-  global y_step
-  return [expr {(($y + $y_step - 1) / $y_step) * $y_step}]
-}
+# Fill a row along the bottom and one along the top edge of the core with RAM units, and set the rest
+# with the register files in a row across the middle
+set bottom_count [fill_edge_row $ram_units]
+set bottom_units [lrange $ram_units 0 [expr {$bottom_count - 1}]]
+set ram_units [lrange $ram_units $bottom_count end]
+set top_count [fill_edge_row [lreverse $ram_units]]
+set top_units [lrange $ram_units end-[expr {$top_count - 1}] end]
+set ram_units [lrange $ram_units 0 end-$top_count]
+set half [expr {[llength $ram_units] / 2}]
+set middle_units [concat [lrange $ram_units 0 [expr {$half - 1}]] $register_units \
+  [lrange $ram_units $half end]]
 
-proc snap_down {y} {
-  global y_step
-  return [expr {($y / $y_step) * $y_step}]
+if {[llength $bottom_units] > 0} {
+  lay_row bottom $bottom_units $core_bottom
 }
-
-set core [$block getCoreArea]
-set core_left [$core xMin]
-set core_right [$core xMax]
-set core_bottom [snap_up [$core yMin]]
-set core_top [$core yMax]
-
-# Split the buffer RAMs, data and check-bit macros alike, between the bottom and the top edge of the core
-set rams {}
-set register_files {}
-foreach master_name [dict keys $groups] {
-  if {[string match fakeram* $master_name]} {
-    lappend rams $master_name
-  } else {
-    lappend register_files $master_name
-  }
+if {[llength $top_units] > 0} {
+  set top_y [snap_down [expr {$core_top - [units_height $top_units] - $m4_step}]]
+  lay_row top $top_units $top_y
 }
-set top_groups [dict create]
-set tallest_ram 0
-foreach master_name $rams {
-  set names [dict get $groups $master_name]
-  set tallest_ram [expr {max($tallest_ram, [[[ord::get_db] findMaster $master_name] getHeight])}]
-  set half [expr {(([llength $names] + 3) / 4) * 2}]
-  dict set top_groups $master_name [lrange $names $half end]
-  dict set groups $master_name [lrange $names 0 [expr {$half - 1}]]
+if {[llength $middle_units] > 0} {
+  set middle_y [snap_down [expr {($core_bottom + $core_top - [units_height $middle_units]) / 2}]]
+  lay_row middle $middle_units $middle_y
 }
-if {[llength $rams] > 0} {
-  lay_row $rams $core_bottom $core_left $core_right
-  set top_rams {}
-  foreach master_name $rams {
-    if {[llength [dict get $top_groups $master_name]] > 0} {
-      dict set groups $master_name [dict get $top_groups $master_name]
-      lappend top_rams $master_name
-    }
-  }
-  if {[llength $top_rams] > 0} {
-    set top_y [snap_down [expr {$core_top - $tallest_ram - $m4_step}]]
-    lay_row $top_rams $top_y $core_left $core_right
-  }
-}
-
-# Set the register files in one row across the middle of the core
-if {[llength $register_files] > 0} {
-  set tallest 0
-  foreach master_name $register_files {
-    set tallest [expr {max($tallest, [[[ord::get_db] findMaster $master_name] getHeight])}]
-  }
-  set middle_y [snap_down [expr {($core_bottom + $core_top - $tallest) / 2}]]
-  lay_row $register_files $middle_y $core_left $core_right
+if {[llength $placements] != $macro_count} {
+  error "macro rows: [llength $placements] of $macro_count macros are in a row"
 }
 
 # Place and fix every macro
 foreach placement $placements {
   lassign $placement name x y orientation
-  place_macro -macro_name $name -location [list [expr {double($x) / $units}] [expr {double($y) / $units}]] \
-    -orientation $orientation -exact
+  place_macro -macro_name $name -location [list [microns $x] [microns $y]] -orientation $orientation -exact
   [$block findInst $name] setPlacementStatus FIRM
 }
 
@@ -245,7 +328,6 @@ set channel_halo [expr {ceil(double($widest_channel) / $units / 2 + 0.5)}]
 cut_rows -halo_width_x $channel_halo -halo_width_y 2 -row_min_width $row_piece_min
 
 # Check that the macros sit in the core with room between them, and that no M5 track crosses a pin
-set gap [expr {int(ceil($pair_gap_min * $units))}]
 set boxes {}
 set crossed 0
 foreach placement $placements {
