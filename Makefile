@@ -236,9 +236,8 @@ pnr:
 	-@$(MAKE) --no-print-directory pnr-equiv
 	@$(MAKE) --no-print-directory pnr-summary
 
-# Macro rows of syn/macro_rows.tcl in place of the macro placer, where 1. The small build keeps the
-# macro placer, whose layout of it is clean.
-PNR_MACRO_ROWS ?= $(if $(filter small,$(BUILD)),0,1)
+# Macro rows of syn/macro_rows.tcl in place of the macro placer, where 1
+PNR_MACRO_ROWS ?= 1
 
 # Fast SIMPLE library with the arcs of the slow one, which syn/config.mk reads at the BC corner
 PNR_FAST_LIB = $(PNR_DIR)/fast_lib/asap7sc7p5t_SIMPLE_RVT_FF_nldm.lib
