@@ -244,6 +244,16 @@ proc row_offset {y centres} {
   return [lindex $offsets 0]
 }
 
+# Stack macros upward from y, each with its pins on the M4 tracks
+proc lay_stack {names x y pitch centres orientation} {
+  global placements
+  set level_y $y
+  foreach name $names {
+    lappend placements [list $name $x [expr {$level_y + [row_offset $level_y $centres]}] $orientation]
+    incr level_y $pitch
+  }
+}
+
 # Lay one row of units with channels of equal width between them and at both ends
 set placements {}
 set widest_channel 0
@@ -265,22 +275,12 @@ proc lay_row {label unit_list y} {
 
     # Pins of the left stack face left, and those of the right stack are mirrored to face right
     set left_x [expr {$x + [track_offset $x $pin_low $pin_high]}]
-    set level 0
-    foreach name [dict get $unit left] {
-      set level_y [expr {$y + $level * $pitch}]
-      lappend placements [list $name $left_x [expr {$level_y + [row_offset $level_y $centres]}] R0]
-      incr level
-    }
+    lay_stack [dict get $unit left] $left_x $y $pitch $centres R0
     set x [expr {$left_x + $width + $gap}]
     set mirrored_low [expr {$width - $pin_high}]
     set mirrored_high [expr {$width - $pin_low}]
     set right_x [expr {$x + [track_offset $x $mirrored_low $mirrored_high]}]
-    set level 0
-    foreach name [dict get $unit right] {
-      set level_y [expr {$y + $level * $pitch}]
-      lappend placements [list $name $right_x [expr {$level_y + [row_offset $level_y $centres]}] MY]
-      incr level
-    }
+    lay_stack [dict get $unit right] $right_x $y $pitch $centres MY
     set x [expr {$end + $channel}]
   }
   set widest_channel [expr {max($widest_channel, $channel)}]
